@@ -1,0 +1,526 @@
+// Load queue: 64 entries in program order between a head and a tail pointer.
+// Each entry follows its load from dispatch through the load pipe, parks with
+// one wait reason when LS3 cannot finish it, and is replayed by the LSU itself
+// until it completes. LS3 merges, aligns and writes back the data, checks a
+// used prediction, and the ordering checks ask the core for flushes.
+module gl_ldq
+  import gl_pkg::*;
+  import gl_ldq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Dispatch, two per cycle in program order
+    output logic o_disp_ready,
+    output logic [LDQ_IDX_WIDTH-1:0] o_disp_idx[DEC_LOADS],
+    input logic [DEC_LOADS-1:0] i_disp_valid,
+    input ld_disp_t i_disp[DEC_LOADS],
+    input stq_ptr_t i_disp_stq_ptr[DEC_LOADS],
+
+    // Load pipes
+    input logic [LD_PIPES-1:0] i_ls0_valid,
+    input logic [LD_PIPES-1:0] i_ls0_prefetch,
+    input logic [LDQ_IDX_WIDTH-1:0] i_ls0_ldq_idx[LD_PIPES],
+    output stq_ptr_t o_ls1_stq_ptr[LD_PIPES],
+    input ls2_t i_ls2[LD_PIPES],
+    input dc_ls3_t i_dc_ls3[LD_PIPES],
+    input stq_fwd_t i_stq_fwd[LD_PIPES],
+    input fwd_t i_sbuf_fwd[LD_PIPES],
+    output miss_req_t o_ls3_miss[LD_PIPES],
+    input miss_rsp_t i_ls3_miss_rsp[LD_PIPES],
+
+    // Replays
+    output logic [LD_PIPES-1:0] o_replay_valid,
+    input logic [LD_PIPES-1:0] i_replay_ready,
+    output logic [LDQ_IDX_WIDTH-1:0] o_replay_ldq_idx[LD_PIPES],
+    output vaddr_t o_replay_va[LD_PIPES],
+    output mem_size_e o_replay_size[LD_PIPES],
+
+    // Wake events
+    input fill_done_t i_fill_done,
+    input logic i_miss_wake,
+    input logic i_tlb_wake,
+    input logic i_st_data_wake_valid,
+    input logic [STQ_IDX_WIDTH-1:0] i_st_data_wake_idx,
+    input logic i_st_addr_wake_valid,
+    input logic [STQ_IDX_WIDTH-1:0] i_st_addr_wake_idx,
+
+    // Writeback and completion
+    output logic [LD_PIPES-1:0] o_wakeup_valid,
+    output ptag_t o_wakeup_ptag[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_wb_valid,
+    output logic [LD_PIPES-1:0] o_wb_cancel,
+    output ptag_t o_wb_ptag[LD_PIPES],
+    output rob_id_t o_wb_rob_id[LD_PIPES],
+    output xlen_t o_wb_data[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_cmpl_valid,
+    output rob_id_t o_cmpl_rob_id[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_cmpl_exc,
+    output exc_cause_e o_cmpl_cause[LD_PIPES],
+    output xlen_t o_cmpl_tval[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_cmpl_flush_younger,
+
+    // Ordering
+    input st_search_t i_st_search,
+    input line_left_t i_line_left,
+    output logic o_flush_req_valid,
+    output rob_id_t o_flush_req_rob_id,
+
+    // Flush and commit
+    input logic i_flush_valid,
+    input rob_id_t i_flush_rob_id,
+    input logic i_flush_inclusive,
+    input rob_id_t i_rob_head,
+    input logic [LD_PIPES-1:0] i_commit_valid,
+
+    output logic o_empty
+);
+
+  // Queue pointers
+  ldq_ptr_t head_r;
+  ldq_ptr_t tail_r;
+  ldq_ptr_t head_nxt;
+  ldq_ptr_t tail_nxt;
+  logic [LDQ_IDX_WIDTH:0] count_nxt;
+  logic disp_ready_r;
+  logic [DEC_LOADS-1:0] disp_fire;
+  ldq_idx_t disp_slot[DEC_LOADS];
+  logic [LDQ_IDX_WIDTH:0] disp_count;
+  logic [LDQ_IDX_WIDTH:0] commit_count;
+
+  // Entries
+  logic [LDQ_DEPTH-1:0] valid_r;
+  entry_state_e state_r[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] exec_r;
+  ldq_info_t info_r[LDQ_DEPTH];
+  stq_ptr_t stq_ptr_r[LDQ_DEPTH];
+  vaddr_t va_r[LDQ_DEPTH];
+  dw_addr_t dw_r[LDQ_DEPTH];
+
+  logic [LDQ_DEPTH-1:0] squash;
+  logic [LDQ_DEPTH-1:0] commit_free;
+  logic [LDQ_DEPTH-1:0] performed;
+  logic [LDQ_DEPTH-1:0] leave;
+  ldq_pick_t first_squashed;
+  byte_mask_t entry_mask[LDQ_DEPTH];
+  mem_size_e entry_size[LDQ_DEPTH];
+  rob_id_t entry_rob_id[LDQ_DEPTH];
+  wait_reason_e wait_reason[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] wait_fault;
+
+  // Pipe ops
+  logic [LD_PIPES-1:0] ls0_take;
+  ldq_op_t ls1_nxt[LD_PIPES];
+  ldq_op_t ls1_r[LD_PIPES];
+  ldq_op_t ls2_r[LD_PIPES];
+  ptag_t ls1_ptag_r[LD_PIPES];
+  logic [LD_PIPES-1:0] ls2_killed;
+  logic [LD_PIPES-1:0] ls2_live;
+  logic [LD_PIPES-1:0] ls2_translated;
+  logic [LD_PIPES-1:0] ls2_stale;
+  dw_addr_t ls2_dw[LD_PIPES];
+  byte_mask_t ls2_mask[LD_PIPES];
+  stq_ptr_t ls2_stq_ptr[LD_PIPES];
+
+  // LS3 results
+  logic [LD_PIPES-1:0] ls3_live;
+  ldq_idx_t ls3_idx[LD_PIPES];
+  vaddr_t ls3_va[LD_PIPES];
+  dw_addr_t ls3_dw[LD_PIPES];
+  logic [LD_PIPES-1:0] ls3_done;
+  logic [LD_PIPES-1:0] ls3_exec;
+  logic [LD_PIPES-1:0] ls3_park;
+  wait_reason_e ls3_park_reason[LD_PIPES];
+  wait_id_t ls3_park_id[LD_PIPES];
+  logic line_prev_valid;
+  line_addr_t line_prev_line;
+
+  // Flush squash of younger entries
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      squash[i] = valid_r[i] && flush_hits(i_flush_valid, i_flush_rob_id, i_flush_inclusive,
+                                           i_rob_head, info_r[i].rob_id);
+    end
+  end
+
+  assign first_squashed = pick_oldest(squash, head_r.idx);
+
+  // Dispatch
+  always_comb begin
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      disp_fire[k] = i_disp_valid[k] && disp_ready_r && !i_flush_valid;
+      disp_slot[k] = tail_r.idx + ldq_idx_t'(k);
+    end
+  end
+
+  // Gated with the reset so that no dispatch is taken in the first reset cycle
+  assign o_disp_ready = disp_ready_r && i_rst_n;
+  assign o_disp_idx   = disp_slot;
+
+  // Commit
+  always_comb begin
+    commit_free = '0;
+    for (int k = 0; k < LD_PIPES; k++) begin
+      ldq_idx_t slot;
+      slot = head_r.idx + ldq_idx_t'(k);
+      if (i_commit_valid[k]) begin
+        commit_free[slot] = 1'b1;
+      end
+    end
+  end
+
+  // Pointers; a flush moves the tail back to the first squashed slot
+  always_comb begin
+    disp_count   = '0;
+    commit_count = '0;
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      disp_count = disp_count + (LDQ_IDX_WIDTH + 1)'(disp_fire[k]);
+    end
+    for (int k = 0; k < LD_PIPES; k++) begin
+      commit_count = commit_count + (LDQ_IDX_WIDTH + 1)'(i_commit_valid[k]);
+    end
+    head_nxt = head_r + commit_count;
+    if (first_squashed.found) begin
+      tail_nxt.idx  = first_squashed.idx;
+      tail_nxt.wrap = (first_squashed.idx >= head_r.idx) ? head_r.wrap : !head_r.wrap;
+    end else begin
+      tail_nxt = tail_r + disp_count;
+    end
+    count_nxt = tail_nxt - head_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+      tail_r <= '0;
+      disp_ready_r <= 1'b0;
+    end else begin
+      head_r <= head_nxt;
+      tail_r <= tail_nxt;
+      disp_ready_r <= count_nxt <= (LDQ_IDX_WIDTH + 1)'(LDQ_DEPTH - DEC_LOADS);
+    end
+  end
+
+  assign o_empty = (head_r == tail_r);
+
+  // LS0: an op starts for a waiting or parked entry
+  always_comb begin
+    leave = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ldq_idx_t idx;
+      idx = i_ls0_ldq_idx[p];
+      ls0_take[p] = i_ls0_valid[p] && !i_ls0_prefetch[p] && valid_r[idx] && !squash[idx] &&
+          ((state_r[idx] == ENTRY_ISSUE) || (state_r[idx] == ENTRY_PARKED));
+      ls1_nxt[p].valid = ls0_take[p];
+      ls1_nxt[p].killed = 1'b0;
+      ls1_nxt[p].woke = ls0_take[p] && info_r[idx].has_dest && !wait_fault[idx] &&
+          (info_r[idx].atomic == ATOMIC_NONE);
+      ls1_nxt[p].fault = wait_fault[idx];
+      ls1_nxt[p].idx = idx;
+      ls1_nxt[p].stq_ptr = stq_ptr_r[idx];
+      if (ls0_take[p]) begin
+        leave[idx] = 1'b1;
+      end
+    end
+  end
+
+  // LS1 and LS2 stage registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        ls1_r[p] <= '0;
+        ls2_r[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        ls1_r[p] <= ls1_nxt[p];
+        ls2_r[p] <= ls1_r[p];
+        ls2_r[p].killed <= ls1_r[p].killed || squash[ls1_r[p].idx];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls1_ptag_r[p] <= info_r[i_ls0_ldq_idx[p]].ptag;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      o_ls1_stq_ptr[p] = ls1_r[p].stq_ptr;
+      o_wakeup_valid[p] = ls1_r[p].valid && ls1_r[p].woke;
+      o_wakeup_ptag[p] = ls1_ptag_r[p];
+      ls2_killed[p] = ls2_r[p].killed || squash[ls2_r[p].idx];
+      ls2_live[p] = ls2_r[p].valid && !ls2_killed[p];
+      ls2_translated[p] = ls2_live[p] && !i_ls2[p].tlb_miss && !i_ls2[p].exc;
+      ls2_dw[p] = i_ls2[p].pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
+      ls2_mask[p] = size_mask(i_ls2[p].size, i_ls2[p].va[DW_OFFSET_WIDTH-1:0]);
+      ls2_stq_ptr[p] = ls2_r[p].stq_ptr;
+    end
+  end
+
+  // LS3 per pipe
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_ls3
+    gl_ldq_ls3 u_ls3 (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_ls2_valid(ls2_r[p].valid),
+        .i_ls2_killed(ls2_killed[p]),
+        .i_ls2_woke(ls2_r[p].woke),
+        .i_ls2_fault(ls2_r[p].fault),
+        .i_ls2_stale(ls2_stale[p]),
+        .i_ls2_idx(ls2_r[p].idx),
+        .i_ls2(i_ls2[p]),
+        .i_ls2_info(info_r[ls2_r[p].idx]),
+        .i_dc(i_dc_ls3[p]),
+        .i_stq_fwd(i_stq_fwd[p]),
+        .i_sbuf_fwd(i_sbuf_fwd[p]),
+        .o_miss(o_ls3_miss[p]),
+        .i_miss_rsp(i_ls3_miss_rsp[p]),
+        .i_line_prev_valid(line_prev_valid),
+        .i_line_prev_line(line_prev_line),
+        .i_flush_valid(i_flush_valid),
+        .i_flush_rob_id(i_flush_rob_id),
+        .i_flush_inclusive(i_flush_inclusive),
+        .i_rob_head(i_rob_head),
+        .o_wb_valid(o_wb_valid[p]),
+        .o_wb_cancel(o_wb_cancel[p]),
+        .o_wb_ptag(o_wb_ptag[p]),
+        .o_wb_rob_id(o_wb_rob_id[p]),
+        .o_wb_data(o_wb_data[p]),
+        .o_cmpl_valid(o_cmpl_valid[p]),
+        .o_cmpl_rob_id(o_cmpl_rob_id[p]),
+        .o_cmpl_exc(o_cmpl_exc[p]),
+        .o_cmpl_cause(o_cmpl_cause[p]),
+        .o_cmpl_tval(o_cmpl_tval[p]),
+        .o_cmpl_flush_younger(o_cmpl_flush_younger[p]),
+        .o_live(ls3_live[p]),
+        .o_idx(ls3_idx[p]),
+        .o_va(ls3_va[p]),
+        .o_dw(ls3_dw[p]),
+        .o_done(ls3_done[p]),
+        .o_exec(ls3_exec[p]),
+        .o_park(ls3_park[p]),
+        .o_park_reason(ls3_park_reason[p]),
+        .o_park_id(ls3_park_id[p])
+    );
+  end
+
+  // Entry state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      exec_r  <= '0;
+      for (int i = 0; i < LDQ_DEPTH; i++) begin
+        state_r[i] <= ENTRY_ISSUE;
+      end
+    end else begin
+      for (int k = 0; k < DEC_LOADS; k++) begin
+        if (disp_fire[k]) begin
+          valid_r[disp_slot[k]] <= 1'b1;
+          exec_r[disp_slot[k]]  <= 1'b0;
+          state_r[disp_slot[k]] <= ENTRY_ISSUE;
+        end
+      end
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (ls0_take[p]) begin
+          state_r[i_ls0_ldq_idx[p]] <= ENTRY_PIPE;
+        end
+        if (ls3_done[p]) begin
+          state_r[ls3_idx[p]] <= ENTRY_DONE;
+          exec_r[ls3_idx[p]]  <= ls3_exec[p];
+        end
+        if (ls3_park[p]) begin
+          state_r[ls3_idx[p]] <= ENTRY_PARKED;
+        end
+      end
+      for (int i = 0; i < LDQ_DEPTH; i++) begin
+        if (squash[i] || commit_free[i]) begin
+          valid_r[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Entry payload
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        info_r[disp_slot[k]].rob_id <= i_disp[k].rob_id;
+        info_r[disp_slot[k]].has_dest <= i_disp[k].has_dest;
+        info_r[disp_slot[k]].ptag <= i_disp[k].ptag;
+        info_r[disp_slot[k]].size <= i_disp[k].size;
+        info_r[disp_slot[k]].is_signed <= i_disp[k].is_signed;
+        info_r[disp_slot[k]].atomic <= i_disp[k].atomic;
+        info_r[disp_slot[k]].pred_used <= i_disp[k].pred_used;
+        info_r[disp_slot[k]].pred_value <= i_disp[k].pred_value;
+        stq_ptr_r[disp_slot[k]] <= i_disp_stq_ptr[k];
+      end
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ls3_live[p]) begin
+        va_r[ls3_idx[p]] <= ls3_va[p];
+      end
+      if (ls3_done[p]) begin
+        dw_r[ls3_idx[p]] <= ls3_dw[p];
+      end
+    end
+  end
+
+  // Entry views for the scheduler and the ordering checks
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      performed[i] = state_r[i] == ENTRY_DONE;
+      entry_size[i] = info_r[i].size;
+      entry_rob_id[i] = info_r[i].rob_id;
+      entry_mask[i] = size_mask(info_r[i].size, va_r[i][DW_OFFSET_WIDTH-1:0]);
+    end
+  end
+
+  gl_ldq_replay u_replay (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_park_valid(ls3_park),
+      .i_park_idx(ls3_idx),
+      .i_park_reason(ls3_park_reason),
+      .i_park_id(ls3_park_id),
+      .i_leave(leave),
+      .i_squash(squash),
+      .i_fill_done(i_fill_done),
+      .i_miss_wake(i_miss_wake),
+      .i_tlb_wake(i_tlb_wake),
+      .i_st_data_wake_valid(i_st_data_wake_valid),
+      .i_st_data_wake_idx(i_st_data_wake_idx),
+      .o_reason(wait_reason),
+      .o_fault(wait_fault),
+      .i_head(head_r.idx),
+      .i_va(va_r),
+      .i_size(entry_size),
+      .o_replay_valid(o_replay_valid),
+      .i_replay_ready(i_replay_ready),
+      .o_replay_idx(o_replay_ldq_idx),
+      .o_replay_va(o_replay_va),
+      .o_replay_size(o_replay_size)
+  );
+
+  gl_ldq_order u_order (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_st_search(i_st_search),
+      .i_line_left(i_line_left),
+      .o_line_prev_valid(line_prev_valid),
+      .o_line_prev_line(line_prev_line),
+      .i_ls2_live(ls2_translated),
+      .i_ls2_dw(ls2_dw),
+      .i_ls2_mask(ls2_mask),
+      .i_ls2_stq_ptr(ls2_stq_ptr),
+      .o_ls2_stale(ls2_stale),
+      .i_ls3_idx(ls3_idx),
+      .i_head(head_r.idx),
+      .i_valid(valid_r),
+      .i_performed(performed),
+      .i_exec(exec_r),
+      .i_free(squash | commit_free),
+      .i_dw(dw_r),
+      .i_mask(entry_mask),
+      .i_stq_ptr(stq_ptr_r),
+      .i_rob_id(entry_rob_id),
+      .o_flush_req_valid(o_flush_req_valid),
+      .o_flush_req_rob_id(o_flush_req_rob_id)
+  );
+
+  // Dispatch fields for atomics and predictor training, and the store-set
+  // address wake, are consumed by parts that are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  always_comb begin
+    unused_inputs = i_st_addr_wake_valid ^ (^i_st_addr_wake_idx);
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      unused_inputs = unused_inputs ^
+          (^{i_disp[k].amo_op, i_disp[k].aq, i_disp[k].rl, i_disp[k].pc, i_disp[k].dec_tag});
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  if (LDQ_DEPTH != (1 << LDQ_IDX_WIDTH)) begin : g_depth_check
+    $error("gl_ldq: pointer arithmetic needs a power-of-two depth");
+  end
+
+  logic [LDQ_IDX_WIDTH:0] count;
+  logic [  LDQ_DEPTH-1:0] in_range;
+  always_comb begin
+    count = tail_r - head_r;
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      ldq_idx_t age;
+      age = ldq_idx_t'(i) - head_r.idx;
+      in_range[i] = {1'b0, age} < count;
+    end
+  end
+
+  a_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count <= (LDQ_IDX_WIDTH + 1)'(LDQ_DEPTH));
+  a_valid_matches_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == in_range);
+  a_disp_only_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_disp_valid) |-> o_disp_ready);
+  a_disp_lanes_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid[1] |-> i_disp_valid[0]);
+  a_commit_lanes_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid[1] |-> i_commit_valid[0]);
+  a_commit_only_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (commit_free & ~(valid_r & performed & ~squash)) == '0);
+  a_ls0_pipes_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &(i_ls0_valid & ~i_ls0_prefetch) |-> (i_ls0_ldq_idx[0] != i_ls0_ldq_idx[1]));
+
+  for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry_checks
+    a_one_wait_reason :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (valid_r[i] && (state_r[i] == ENTRY_PARKED)) == (wait_reason[i] != WAIT_NONE));
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe_checks
+    logic ls0_entry_waiting;
+    logic ls1_entry_in_pipe;
+    logic ls2_entry_in_pipe;
+    logic ls3_entry_in_pipe;
+    assign ls0_entry_waiting = valid_r[i_ls0_ldq_idx[p]] &&
+        ((state_r[i_ls0_ldq_idx[p]] == ENTRY_ISSUE) || (state_r[i_ls0_ldq_idx[p]] == ENTRY_PARKED));
+    assign ls1_entry_in_pipe = valid_r[ls1_r[p].idx] && (state_r[ls1_r[p].idx] == ENTRY_PIPE) &&
+        (wait_reason[ls1_r[p].idx] == WAIT_NONE);
+    assign ls2_entry_in_pipe = valid_r[ls2_r[p].idx] && (state_r[ls2_r[p].idx] == ENTRY_PIPE) &&
+        (wait_reason[ls2_r[p].idx] == WAIT_NONE);
+    assign ls3_entry_in_pipe = valid_r[ls3_idx[p]] && (state_r[ls3_idx[p]] == ENTRY_PIPE) &&
+        (wait_reason[ls3_idx[p]] == WAIT_NONE);
+
+    a_ls0_for_waiting_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ls0_valid[p] && !i_ls0_prefetch[p] |-> ls0_entry_waiting);
+    a_replay_starts_pipe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay_valid[p] && i_replay_ready[p] |-> i_ls0_valid[p] && !i_ls0_prefetch[p] &&
+        (i_ls0_ldq_idx[p] == o_replay_ldq_idx[p]));
+    a_ls1_in_pipe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ls1_r[p].valid && !ls1_r[p].killed |-> ls1_entry_in_pipe);
+    a_ls2_in_pipe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ls2_live[p] |-> ls2_entry_in_pipe);
+    a_ls3_in_pipe :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ls3_live[p] |-> ls3_entry_in_pipe);
+    a_ls2_matches_agu :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ls2_r[p].valid |-> i_ls2[p].valid && !i_ls2[p].prefetch &&
+        (i_ls2[p].ldq_idx == ls2_r[p].idx));
+    a_wb_for_valid_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid[p] |-> ls3_entry_in_pipe);
+    a_cmpl_for_valid_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmpl_valid[p] |-> ls3_entry_in_pipe && (info_r[ls3_idx[p]].rob_id == o_cmpl_rob_id[p]));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,206 @@
+// Store-load and load-load ordering checks. When a store address arrives we
+// look for younger loads that overlap it and already took their data, and when
+// a line leaves the cache we look for loads that read it while an older load
+// was not yet performed. We ask the core to flush from the oldest such load,
+// one request at a time. Loads in LS2 when a store address arrives are not
+// flushed: they are marked stale and replay from LS3 instead.
+module gl_ldq_order
+  import gl_pkg::*;
+  import gl_ldq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Ordering events
+    input st_search_t i_st_search,
+    input line_left_t i_line_left,
+    output logic o_line_prev_valid,
+    output line_addr_t o_line_prev_line,
+
+    // Translated ops in LS2, and LS3
+    input logic [LD_PIPES-1:0] i_ls2_live,
+    input dw_addr_t i_ls2_dw[LD_PIPES],
+    input byte_mask_t i_ls2_mask[LD_PIPES],
+    input stq_ptr_t i_ls2_stq_ptr[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_ls2_stale,
+    input ldq_idx_t i_ls3_idx[LD_PIPES],
+
+    // Entries
+    input ldq_idx_t i_head,
+    input logic [LDQ_DEPTH-1:0] i_valid,
+    input logic [LDQ_DEPTH-1:0] i_performed,
+    input logic [LDQ_DEPTH-1:0] i_exec,
+    input logic [LDQ_DEPTH-1:0] i_free,
+    input dw_addr_t i_dw[LDQ_DEPTH],
+    input byte_mask_t i_mask[LDQ_DEPTH],
+    input stq_ptr_t i_stq_ptr[LDQ_DEPTH],
+    input rob_id_t i_rob_id[LDQ_DEPTH],
+
+    // Flush request to the core
+    output logic o_flush_req_valid,
+    output rob_id_t o_flush_req_rob_id
+);
+
+  localparam int DW_LINE_SHIFT = LINE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
+
+  st_search_t search_prev_r;
+  logic line_prev_valid_r;
+  line_addr_t line_prev_line_r;
+  logic [LD_PIPES-1:0] ls3_live_r;
+  dw_addr_t ls3_dw_r[LD_PIPES];
+  byte_mask_t ls3_mask_r[LD_PIPES];
+  stq_ptr_t ls3_stq_ptr_r[LD_PIPES];
+
+  logic [LDQ_DEPTH-1:0] store_hits;
+  logic [LDQ_DEPTH-1:0] line_hits;
+  logic [LDQ_DEPTH-1:0] violations;
+  ldq_pick_t oldest_unperformed;
+  ldq_pick_t oldest_violation;
+  ldq_idx_t boundary_age;
+  logic [LDQ_DEPTH-1:0] behind_unperformed;
+  logic [LDQ_DEPTH-1:0] behind_unperformed_r;
+  ldq_idx_t violation_age;
+  ldq_idx_t request_age;
+
+  logic request_valid_r;
+  rob_id_t request_rob_id_r;
+  ldq_idx_t request_idx_r;
+  logic request_keep;
+  logic request_take;
+
+  // A store older than the load overlaps bytes the load reads
+  function automatic logic store_exposes(input st_search_t search, input dw_addr_t dw,
+                                         input byte_mask_t mask, input stq_ptr_t load_stq_ptr);
+    return search.valid && (search.dw == dw) && ((search.mask & mask) != '0) &&
+        stq_older(search.stq_ptr, load_stq_ptr);
+  endfunction
+
+  // Event history and LS3 copies
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_prev_r.valid <= 1'b0;
+      line_prev_valid_r <= 1'b0;
+      ls3_live_r <= '0;
+    end else begin
+      search_prev_r.valid <= i_st_search.valid;
+      line_prev_valid_r <= i_line_left.valid;
+      ls3_live_r <= i_ls2_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    search_prev_r.stq_ptr <= i_st_search.stq_ptr;
+    search_prev_r.dw <= i_st_search.dw;
+    search_prev_r.mask <= i_st_search.mask;
+    line_prev_line_r <= i_line_left.line;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls3_dw_r[p] <= i_ls2_dw[p];
+      ls3_mask_r[p] <= i_ls2_mask[p];
+      ls3_stq_ptr_r[p] <= i_ls2_stq_ptr[p];
+    end
+  end
+
+  assign o_line_prev_valid = line_prev_valid_r;
+  assign o_line_prev_line  = line_prev_line_r;
+
+  // An op in LS2 now, or in LS1 when the previous search came, did its
+  // forwarding match before the store address was written
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      o_ls2_stale[p] = i_ls2_live[p] &&
+          (store_exposes(i_st_search, i_ls2_dw[p], i_ls2_mask[p], i_ls2_stq_ptr[p]) ||
+           store_exposes(search_prev_r, i_ls2_dw[p], i_ls2_mask[p], i_ls2_stq_ptr[p]));
+    end
+  end
+
+  // Store-load: loads that took data, and the op in LS3 whether it finishes or
+  // not. Its outcome is left out to keep this path short; an op that parks
+  // gets a needless flush, which is rare and harmless.
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      store_hits[i] = i_exec[i] && store_exposes(i_st_search, i_dw[i], i_mask[i], i_stq_ptr[i]);
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      logic exposed;
+      exposed = store_exposes(i_st_search, ls3_dw_r[p], ls3_mask_r[p], ls3_stq_ptr_r[p]);
+      if (ls3_live_r[p] && exposed) begin
+        store_hits[i_ls3_idx[p]] = 1'b1;
+      end
+    end
+  end
+
+  // Loads younger than the oldest load not yet performed. We register the set
+  // to keep it off the request path; a set one cycle old can only be larger,
+  // because a performed load stays performed and new loads are not executed.
+  always_comb begin
+    oldest_unperformed = pick_oldest(i_valid & ~i_performed, i_head);
+    boundary_age = oldest_unperformed.idx - i_head;
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      ldq_idx_t age;
+      age = ldq_idx_t'(i) - i_head;
+      behind_unperformed[i] = oldest_unperformed.found && (age > boundary_age);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      behind_unperformed_r <= '0;
+    end else begin
+      behind_unperformed_r <= behind_unperformed;
+    end
+  end
+
+  // Load-load against the line that left in the previous cycle. Ops in LS3 now
+  // that read it replay on their own.
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      line_hits[i] = line_prev_valid_r && behind_unperformed_r[i] && i_exec[i] &&
+          (i_dw[i][DW_ADDR_WIDTH-1:DW_LINE_SHIFT] == line_prev_line_r);
+    end
+  end
+
+  // Oldest violation against the request already raised
+  assign violations = (store_hits | line_hits) & i_valid & ~i_free;
+  assign oldest_violation = pick_oldest(violations, i_head);
+  assign violation_age = oldest_violation.idx - i_head;
+  assign request_age = request_idx_r - i_head;
+  assign request_keep = request_valid_r && !i_free[request_idx_r];
+  assign request_take = oldest_violation.found && (!request_keep || (violation_age < request_age));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_valid_r <= 1'b0;
+    end else begin
+      request_valid_r <= request_keep || oldest_violation.found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (request_take) begin
+      request_rob_id_r <= i_rob_id[oldest_violation.idx];
+      request_idx_r <= oldest_violation.idx;
+    end
+  end
+
+  assign o_flush_req_valid  = request_valid_r;
+  assign o_flush_req_rob_id = request_rob_id_r;
+
+  // Set and way of a leaving line matter to the store buffer only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{i_line_left.set, i_line_left.way};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  a_request_names_live_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_flush_req_valid |-> i_valid[request_idx_r] &&
+      (i_rob_id[request_idx_r] == o_flush_req_rob_id));
+  a_request_moves_only_older :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    request_keep && !request_take |=> o_flush_req_valid && $stable(
+      o_flush_req_rob_id
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,263 @@
+// Wait, wake and replay of parked loads. A parked entry holds one wait reason
+// and the id it waits on (MSHR id or STQ index), and the matching event marks
+// it ready. Each cycle we pick the two oldest ready entries and present them
+// from flops on the replay ports, the older one on pipe 0.
+module gl_ldq_replay
+  import gl_pkg::*;
+  import gl_ldq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Parking in LS3, leaving when an op starts in LS0, squash
+    input logic [LD_PIPES-1:0] i_park_valid,
+    input ldq_idx_t i_park_idx[LD_PIPES],
+    input wait_reason_e i_park_reason[LD_PIPES],
+    input wait_id_t i_park_id[LD_PIPES],
+    input logic [LDQ_DEPTH-1:0] i_leave,
+    input logic [LDQ_DEPTH-1:0] i_squash,
+
+    // Wake events
+    input fill_done_t i_fill_done,
+    input logic i_miss_wake,
+    input logic i_tlb_wake,
+    input logic i_st_data_wake_valid,
+    input logic [STQ_IDX_WIDTH-1:0] i_st_data_wake_idx,
+
+    // Entry view
+    output wait_reason_e o_reason[LDQ_DEPTH],
+    output logic [LDQ_DEPTH-1:0] o_fault,
+
+    // Replay ports
+    input ldq_idx_t i_head,
+    input vaddr_t i_va[LDQ_DEPTH],
+    input mem_size_e i_size[LDQ_DEPTH],
+    output logic [LD_PIPES-1:0] o_replay_valid,
+    input logic [LD_PIPES-1:0] i_replay_ready,
+    output ldq_idx_t o_replay_idx[LD_PIPES],
+    output vaddr_t o_replay_va[LD_PIPES],
+    output mem_size_e o_replay_size[LD_PIPES]
+);
+
+  // Cycles of wake history seen by a load that parks
+  localparam int WAKE_HISTORY = 2;
+
+  wait_reason_e reason_r[LDQ_DEPTH];
+  wait_id_t id_r[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] ready_r;
+  logic [LDQ_DEPTH-1:0] fault_r;
+  wait_reason_e reason_nxt[LDQ_DEPTH];
+  wait_id_t id_nxt[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] ready_nxt;
+  logic [LDQ_DEPTH-1:0] fault_nxt;
+
+  logic [WAKE_HISTORY-1:0] miss_wake_hist_r;
+  logic [WAKE_HISTORY-1:0] tlb_wake_hist_r;
+  logic [WAKE_HISTORY-1:0] st_wake_hist_valid_r;
+  logic [STQ_IDX_WIDTH-1:0] st_wake_hist_idx_r[WAKE_HISTORY];
+  logic miss_wake_recent;
+  logic tlb_wake_recent;
+
+  logic [LD_PIPES-1:0] park_ready;
+  logic [LD_PIPES-1:0] park_fault;
+
+  logic [LDQ_DEPTH-1:0] presented;
+  logic [LDQ_DEPTH-1:0] candidates;
+  ldq_pick_two_t picks;
+  logic [LDQ_DEPTH-1:0] pick_onehot[LD_PIPES];
+  ldq_idx_t pick_idx[LD_PIPES];
+  logic [LD_PIPES-1:0] replay_valid_r;
+  ldq_idx_t replay_idx_r[LD_PIPES];
+  vaddr_t replay_va_r[LD_PIPES];
+  mem_size_e replay_size_r[LD_PIPES];
+
+  // Whether an event satisfies a wait reason
+  function automatic logic wait_met(input wait_reason_e reason, input logic fill_hit,
+                                    input logic miss_wake, input logic tlb_wake,
+                                    input logic st_hit);
+    case (reason)
+      WAIT_REPLAY, WAIT_BANK: return 1'b1;
+      WAIT_FILL: return fill_hit;
+      WAIT_LINE_BUSY: return fill_hit || miss_wake;
+      WAIT_MSHR_FULL: return miss_wake;
+      WAIT_TLB: return tlb_wake;
+      WAIT_ST_DATA: return st_hit;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic fill_matches(input logic valid, input mshr_id_t fill_id,
+                                        input wait_id_t id);
+    return valid && (wait_id_t'(fill_id) == id);
+  endfunction
+
+  // Wake history
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      miss_wake_hist_r <= '0;
+      tlb_wake_hist_r <= '0;
+      st_wake_hist_valid_r <= '0;
+    end else begin
+      miss_wake_hist_r <= {miss_wake_hist_r[WAKE_HISTORY-2:0], i_miss_wake};
+      tlb_wake_hist_r <= {tlb_wake_hist_r[WAKE_HISTORY-2:0], i_tlb_wake};
+      st_wake_hist_valid_r <= {st_wake_hist_valid_r[WAKE_HISTORY-2:0], i_st_data_wake_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    st_wake_hist_idx_r[0] <= i_st_data_wake_idx;
+    for (int h = 1; h < WAKE_HISTORY; h++) begin
+      st_wake_hist_idx_r[h] <= st_wake_hist_idx_r[h-1];
+    end
+  end
+
+  assign miss_wake_recent = i_miss_wake || (|miss_wake_hist_r);
+  assign tlb_wake_recent  = i_tlb_wake || (|tlb_wake_hist_r);
+
+  // A load that parks counts events of this cycle and of the last two as already
+  // seen, because a unit may have sampled its state before the event while the
+  // load was still in LS1 or LS2.
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      logic fill_hit;
+      logic st_hit;
+      fill_hit = fill_matches(i_fill_done.valid, i_fill_done.mshr_id, i_park_id[p]);
+      st_hit   = i_st_data_wake_valid && (wait_id_t'(i_st_data_wake_idx) == i_park_id[p]);
+      for (int h = 0; h < WAKE_HISTORY; h++) begin
+        st_hit = st_hit || (st_wake_hist_valid_r[h] &&
+                            (wait_id_t'(st_wake_hist_idx_r[h]) == i_park_id[p]));
+      end
+      park_ready[p] =
+          wait_met(i_park_reason[p], fill_hit, miss_wake_recent, tlb_wake_recent, st_hit);
+      park_fault[p] = (i_park_reason[p] == WAIT_FILL) && fill_hit && i_fill_done.error;
+    end
+  end
+
+  // Entry next state
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      logic fill_hit;
+      logic st_hit;
+      fill_hit = fill_matches(i_fill_done.valid, i_fill_done.mshr_id, id_r[i]);
+      st_hit = i_st_data_wake_valid && (wait_id_t'(i_st_data_wake_idx) == id_r[i]);
+      reason_nxt[i] = reason_r[i];
+      id_nxt[i] = id_r[i];
+      ready_nxt[i] = ready_r[i] || wait_met(reason_r[i], fill_hit, i_miss_wake, i_tlb_wake, st_hit);
+      fault_nxt[i] = fault_r[i] || ((reason_r[i] == WAIT_FILL) && fill_hit && i_fill_done.error);
+    end
+
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (i_park_valid[p]) begin
+        reason_nxt[i_park_idx[p]] = i_park_reason[p];
+        id_nxt[i_park_idx[p]] = i_park_id[p];
+        ready_nxt[i_park_idx[p]] = park_ready[p];
+        fault_nxt[i_park_idx[p]] = park_fault[p];
+      end
+    end
+
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      if (i_leave[i] || i_squash[i]) begin
+        reason_nxt[i] = WAIT_NONE;
+        id_nxt[i] = '0;
+        ready_nxt[i] = 1'b0;
+        fault_nxt[i] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < LDQ_DEPTH; i++) begin
+        reason_r[i] <= WAIT_NONE;
+        id_r[i] <= '0;
+      end
+      ready_r <= '0;
+      fault_r <= '0;
+    end else begin
+      reason_r <= reason_nxt;
+      id_r <= id_nxt;
+      ready_r <= ready_nxt;
+      fault_r <= fault_nxt;
+    end
+  end
+
+  assign o_reason = reason_r;
+  assign o_fault  = fault_r;
+
+  // Replay pick, oldest first; entries on the ports this cycle sit out one pick
+  always_comb begin
+    presented = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (replay_valid_r[p]) begin
+        presented[replay_idx_r[p]] = 1'b1;
+      end
+    end
+    candidates = ready_r & ~presented;
+    picks = pick_two_oldest(candidates, i_head);
+    pick_onehot[0] = picks.first;
+    pick_onehot[1] = picks.second;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_valid_r <= '0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        replay_valid_r[p] <= |pick_onehot[p] && !(|(pick_onehot[p] & i_squash));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      pick_idx[p] = onehot_idx(pick_onehot[p]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      replay_idx_r[p]  <= pick_idx[p];
+      replay_va_r[p]   <= i_va[pick_idx[p]];
+      replay_size_r[p] <= i_size[pick_idx[p]];
+    end
+  end
+
+  assign o_replay_valid = replay_valid_r;
+  assign o_replay_idx = replay_idx_r;
+  assign o_replay_va = replay_va_r;
+  assign o_replay_size = replay_size_r;
+
+`ifndef SYNTHESIS
+  for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry_checks
+    a_idle_entry_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (reason_r[i] == WAIT_NONE) |-> !ready_r[i] && !fault_r[i]);
+    a_fault_only_on_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fault_r[i] |-> (reason_r[i] == WAIT_FILL) && ready_r[i]);
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe_checks
+    a_park_into_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_park_valid[p] |-> (reason_r[i_park_idx[p]] == WAIT_NONE));
+    a_park_has_reason :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_park_valid[p] |-> (i_park_reason[p] != WAIT_NONE));
+    a_replay_is_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay_valid[p] |-> ready_r[o_replay_idx[p]]);
+    a_replay_ready_after_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay_valid[p] |-> i_replay_ready[p]);
+  end
+
+  a_two_pipes_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &o_replay_valid |-> (o_replay_idx[0] != o_replay_idx[1]));
+  a_parks_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &i_park_valid |-> (i_park_idx[0] != i_park_idx[1]));
+`endif
+
+endmodule

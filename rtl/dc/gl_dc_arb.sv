@@ -1,0 +1,151 @@
+// Bank and tag-port arbitration of the data cache, decided combinationally in the
+// cycle the macros are addressed. A fill beat takes its half of the banks and the
+// last beat every tag port; the line engine reads one way of either half where
+// the fill leaves that way free; loads take free banks, pipe 0 first; the drain
+// gets what is left, or goes ahead of loads when urgent. On the write-side tag
+// copy a snoop lookup goes before the engine's tag read and the drain lookup.
+module gl_dc_arb
+  import gl_pkg::*;
+  import gl_dc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Load pipes in LS0
+    input dc_ls0_req_t i_ls0_req[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_load_grant,
+
+    // Fill beat
+    input logic i_fill_data,
+    input logic i_fill_beat,
+    input dc_way_t i_fill_way,
+    input logic i_tag_write,
+
+    // Line engine
+    input logic i_op_valid,
+    input dc_way_t i_op_way,
+    input logic i_op_need_tag,
+    input half_mask_t i_op_need_half,
+    output logic o_op_tag_grant,
+    output half_mask_t o_op_half_grant,
+
+    // Write-side tag lookups
+    input  logic i_snp_valid,
+    input  logic i_snp_allowed,
+    output logic o_snp_ready,
+    input  logic i_lookup_valid,
+    output logic o_lookup_grant,
+
+    // Store-buffer drain
+    input logic i_drain_valid,
+    input logic i_drain_urgent,
+    input dc_bank_t i_drain_bank,
+    output logic o_drain_grant
+);
+
+  logic [DC_BANKS-1:0] bank_busy;
+  logic [LD_PIPES-1:0] load_req;
+  logic [LD_PIPES-1:0] load_free;
+  logic drain_urgent;
+  logic write_tag_busy;
+
+  // Line engine, beside the fill
+  always_comb begin
+    for (int h = 0; h < DC_HALVES; h++) begin
+      o_op_half_grant[h] = i_rst_n && i_op_valid && i_op_need_half[h] &&
+          !(i_fill_data && i_fill_beat == h[HALF_WIDTH-1:0] && i_fill_way == i_op_way);
+    end
+  end
+
+  // A snoop lookup goes ahead of the engine's tag read
+  assign o_op_tag_grant = i_rst_n && i_op_valid && i_op_need_tag &&
+      !(i_tag_write && i_fill_way == i_op_way) && !(i_snp_valid && o_snp_ready);
+
+  // Banks taken by the fill and the line engine
+  always_comb begin
+    for (int b = 0; b < DC_BANKS; b++) begin
+      bank_busy[b] = (i_fill_data && i_fill_beat == b[DC_BANK_WIDTH-1]) ||
+          o_op_half_grant[b/HALF_BANKS];
+    end
+  end
+
+  // Loads
+  assign drain_urgent = i_drain_valid && i_drain_urgent;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      load_req[p] = i_ls0_req[p].valid;
+      load_free[p] = i_rst_n && i_ls0_req[p].valid && !bank_busy[i_ls0_req[p].bank] &&
+          !i_tag_write && !(drain_urgent && i_drain_bank == i_ls0_req[p].bank);
+    end
+  end
+
+  // Pipe 1 shares pipe 0's read when both want the same set and bank
+  assign o_load_grant[0] = load_free[0];
+  assign o_load_grant[1] = load_free[1] && !(o_load_grant[0] &&
+      i_ls0_req[0].bank == i_ls0_req[1].bank && i_ls0_req[0].set != i_ls0_req[1].set);
+
+  // Drain
+  always_comb begin
+    o_drain_grant = i_rst_n && i_drain_valid && !bank_busy[i_drain_bank];
+    if (!i_drain_urgent) begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (o_load_grant[p] && i_ls0_req[p].bank == i_drain_bank) begin
+          o_drain_grant = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Write-side tag copy: fill, snoop, engine, drain lookup
+  assign o_snp_ready = i_rst_n && i_snp_allowed && !i_tag_write;
+  assign write_tag_busy = i_tag_write || (i_snp_valid && o_snp_ready) || o_op_tag_grant;
+  assign o_lookup_grant = i_rst_n && i_lookup_valid && !write_tag_busy;
+
+`ifndef SYNTHESIS
+  logic fill_load_clash;
+  logic engine_fill_clash;
+
+  always_comb begin
+    fill_load_clash = 1'b0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (o_load_grant[p] && i_fill_data && i_ls0_req[p].bank[DC_BANK_WIDTH-1] == i_fill_beat) begin
+        fill_load_clash = 1'b1;
+      end
+    end
+    engine_fill_clash = i_fill_data && o_op_half_grant[i_fill_beat] && i_op_way == i_fill_way;
+  end
+
+  a_fill_load_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_load_clash);
+  a_engine_fill_macro :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !engine_fill_clash);
+  a_load_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load_grant & ~load_req) == '0);
+  a_load_tag_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag_write |-> o_load_grant == '0);
+  a_drain_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain_grant |-> i_drain_valid);
+  a_drain_bank_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drain_grant |-> !bank_busy[i_drain_bank]);
+  a_drain_load_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drain_grant && o_load_grant[0] |-> i_ls0_req[0].bank != i_drain_bank);
+  a_drain_load1_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drain_grant && o_load_grant[1] |-> i_ls0_req[1].bank != i_drain_bank);
+  a_lookup_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_grant |-> i_lookup_valid);
+  a_engine_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_tag_grant || o_op_half_grant != '0 |-> i_op_valid);
+  a_lookup_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lookup_grant |-> !i_tag_write && !o_op_tag_grant && !(i_snp_valid && o_snp_ready));
+  a_engine_tag_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_tag_grant |-> !(i_snp_valid && o_snp_ready));
+`endif
+
+endmodule

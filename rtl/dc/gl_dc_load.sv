@@ -1,0 +1,155 @@
+// One load pipe through the cache. The tag copy and bank read in LS0 come out in
+// LS1 and are registered; LS2 compares the four tags with the physical address,
+// takes the line state from the flops and selects the hit way's doubleword into
+// the LS3 result. A last fill beat into the load's set after its tag read marks
+// the result as a fill race, because the tags it compared may be stale.
+module gl_dc_load
+  import gl_pkg::*;
+  import gl_dc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LS0 request and grant
+    input dc_set_t i_set,
+    input dc_bank_t i_bank,
+    input logic i_grant,
+
+    // LS1 macro outputs
+    input dc_tag_t i_tag_rdata [ DC_WAYS],
+    input xlen_t   i_data_rdata[DC_BANKS][DC_WAYS],
+
+    // LS2 address and line state; the queue index, size and I/O fields are not
+    // needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ls2_t i_ls2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output dc_set_t o_ls2_set,
+    input set_state_t i_ls2_state,
+
+    // Tag writes by the last fill beat
+    input logic i_tag_write,
+    input dc_set_t i_tag_write_set,
+
+    // LS3 result and PLRU touch
+    output dc_ls3_t   o_ls3,
+    output line_ref_t o_touch
+);
+
+  // LS1
+  logic ls1_grant_r;
+  dc_set_t ls1_set_r;
+  dc_bank_t ls1_bank_r;
+  logic ls1_race;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ls1_grant_r <= 1'b0;
+    end else begin
+      ls1_grant_r <= i_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ls1_set_r  <= i_set;
+    ls1_bank_r <= i_bank;
+  end
+
+  assign ls1_race = i_tag_write && i_tag_write_set == ls1_set_r;
+
+  // LS2
+  logic ls2_grant_r;
+  logic ls2_race_r;
+  dc_set_t ls2_set_r;
+  dc_tag_t ls2_tag_r[DC_WAYS];
+  xlen_t ls2_data_r[DC_WAYS];
+  dc_tag_t ls2_pa_tag;
+  way_mask_t ls2_match;
+  way_mask_t ls2_hit_ways;
+  logic ls2_hit;
+  dc_way_t ls2_way;
+  logic ls2_race;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ls2_grant_r <= 1'b0;
+      ls2_race_r  <= 1'b0;
+    end else begin
+      ls2_grant_r <= ls1_grant_r;
+      ls2_race_r  <= ls1_race;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ls2_set_r <= ls1_set_r;
+    if (ls1_grant_r) begin
+      for (int w = 0; w < DC_WAYS; w++) begin
+        ls2_tag_r[w]  <= i_tag_rdata[w];
+        ls2_data_r[w] <= i_data_rdata[ls1_bank_r][w];
+      end
+    end
+  end
+
+  assign o_ls2_set  = ls2_set_r;
+  assign ls2_pa_tag = i_ls2.pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH];
+
+  always_comb begin
+    for (int w = 0; w < DC_WAYS; w++) begin
+      ls2_match[w] = ls2_tag_r[w] == ls2_pa_tag;
+    end
+  end
+
+  assign ls2_hit_ways = ls2_match & i_ls2_state.valid;
+  assign ls2_hit = ls2_grant_r && !i_ls2.tlb_miss && !i_ls2.exc && (ls2_hit_ways != '0);
+  assign ls2_way = way_encode(ls2_hit_ways);
+  assign ls2_race = ls2_race_r || (i_tag_write && i_tag_write_set == ls2_set_r);
+
+  // LS3
+  dc_ls3_t ls3_r;
+  dc_set_t ls3_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ls3_r <= '0;
+    end else begin
+      ls3_r.valid <= i_ls2.valid;
+      ls3_r.granted <= ls2_grant_r;
+      ls3_r.hit <= ls2_hit;
+      ls3_r.fill_race <= ls2_grant_r && ls2_race;
+      ls3_r.way <= ls2_way;
+      ls3_r.state <= ls2_hit ? way_state(i_ls2_state, ls2_way) : LINE_I;
+      ls3_r.data <= ls2_data_r[ls2_way];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ls3_set_r <= ls2_set_r;
+  end
+
+  always_comb begin
+    o_ls3 = ls3_r;
+    o_ls3.fill_race = ls3_r.fill_race ||
+        (ls3_r.granted && i_tag_write && i_tag_write_set == ls3_set_r);
+  end
+
+  assign o_touch.valid = ls3_r.valid && ls3_r.hit && !ls3_r.fill_race;
+  assign o_touch.set   = ls3_set_r;
+  assign o_touch.way   = ls3_r.way;
+
+`ifndef SYNTHESIS
+  dc_set_t ls2_va_set;
+
+  assign ls2_va_set = i_ls2.va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
+
+  logic ls2_hit_single;
+
+  assign ls2_hit_single = $onehot(ls2_hit_ways);
+
+  a_hit_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ls2_hit && !ls2_race |-> ls2_hit_single);
+  a_set_matches_va :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ls2.valid && ls2_grant_r |-> ls2_set_r == ls2_va_set);
+`endif
+
+endmodule

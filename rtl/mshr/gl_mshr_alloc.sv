@@ -1,0 +1,622 @@
+// MSHR allocator. In LS2 each load pipe's line is compared with every MSHR and
+// write-back entry and the result is registered. In LS3 one decision covers both
+// pipes and the store buffer's ownership request, with at most one new MSHR per
+// cycle. The other pipe's miss and the previous cycle's allocation are compared
+// too, so two misses to one line always share one MSHR.
+module gl_mshr_alloc
+  import gl_pkg::*;
+  import gl_mshr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Load pipes
+    input ls2_t i_ls2[LD_PIPES],
+    input miss_req_t i_ls3_miss[LD_PIPES],
+    output miss_rsp_t o_ls3_miss_rsp[LD_PIPES],
+
+    // Store-buffer ownership request
+    input logic i_own_valid,
+    input line_addr_t i_own_line,
+    input colour_t i_own_colour,
+    input logic i_own_upgrade,
+    input dc_way_t i_own_way,
+    output logic o_own_ready,
+    output mshr_id_t o_own_mshr_id,
+
+    // MSHR state
+    input logic [MSHR_NUM-1:0] i_mshr_valid,
+    input logic [MSHR_NUM-1:0] i_mshr_done,
+    input logic [MSHR_NUM-1:0] i_mshr_slots_left,
+    input logic [MSHR_NUM-1:0] i_mshr_two_slots_left,
+    input line_addr_t i_mshr_line[MSHR_NUM],
+    input colour_t i_mshr_colour[MSHR_NUM],
+    input dc_way_t i_mshr_way[MSHR_NUM],
+    input logic [MSHR_ID_WIDTH:0] i_busy_count,
+
+    // Lines installed by a tag write and lines a snoop took from the cache
+    input logic i_install_valid,
+    input line_addr_t i_install_line,
+    input colour_t i_install_colour,
+    input dc_way_t i_install_way,
+    input logic i_lost_valid,
+    input line_addr_t i_lost_line,
+    input colour_t i_lost_colour,
+
+    // Write-back buffer state
+    input logic [WBB_NUM-1:0] i_wbb_valid,
+    input logic [WBB_NUM-1:0] i_wbb_known,
+    input line_addr_t i_wbb_line[WBB_NUM],
+    input dc_set_t i_wbb_set[WBB_NUM],
+
+    // Set of the snoop being resolved in the cache
+    input logic i_snoop_busy,
+    input dc_set_t i_snoop_set,
+
+    // Victim choice and eviction
+    output dc_set_t o_victim_set,
+    input logic i_victim_valid,
+    input dc_way_t i_victim_way,
+    input line_state_e i_victim_state,
+    output logic o_alloc_valid,
+    output dc_set_t o_alloc_set,
+    output dc_way_t o_alloc_way,
+    output logic o_alloc_writeback,
+    output wbb_id_t o_alloc_wbb_id,
+
+    // New entries and merges
+    output mshr_new_t o_new,
+    output wbb_new_t o_wbb_new,
+    output logic [MSHR_NUM-1:0] o_merge[LD_PIPES],
+
+    // Completion owed to a stale ownership request
+    output logic o_stale_done_valid,
+    input  logic i_stale_done_taken
+);
+
+  if (LD_PIPES != 2) begin : g_pipes_check
+    $error("gl_mshr_alloc: the allocator is written for two load pipes");
+  end
+
+  // LS2 line match
+  line_addr_t ls2_line[LD_PIPES];
+  colour_t ls2_colour[LD_PIPES];
+  logic [MSHR_NUM-1:0] same_nxt[LD_PIPES];
+  logic [MSHR_NUM-1:0] other_nxt[LD_PIPES];
+  logic [WBB_NUM-1:0] wbb_nxt[LD_PIPES];
+  logic [WBB_NUM-1:0] wbb_maybe_nxt[LD_PIPES];
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls2_line[p]   = i_ls2[p].pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+      ls2_colour[p] = i_ls2[p].va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
+      for (int k = 0; k < MSHR_NUM; k++) begin
+        same_nxt[p][k] = i_mshr_valid[k] && (i_mshr_line[k] == ls2_line[p]) &&
+            (i_mshr_colour[k] == ls2_colour[p]);
+        other_nxt[p][k] = i_mshr_valid[k] && (i_mshr_line[k] == ls2_line[p]) &&
+            (i_mshr_colour[k] != ls2_colour[p]);
+      end
+      for (int j = 0; j < WBB_NUM; j++) begin
+        wbb_nxt[p][j] = i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == ls2_line[p]);
+        wbb_maybe_nxt[p][j] = i_wbb_valid[j] && !i_wbb_known[j] &&
+            (i_wbb_set[j] == set_of(ls2_line[p][SET_LINE_BITS-1:0], ls2_colour[p]));
+      end
+    end
+  end
+
+  // LS2 to LS3
+  line_addr_t ls3_line_r[LD_PIPES];
+  colour_t ls3_colour_r[LD_PIPES];
+  logic [MSHR_NUM-1:0] same_r[LD_PIPES];
+  logic [MSHR_NUM-1:0] other_r[LD_PIPES];
+  logic [WBB_NUM-1:0] wbb_r[LD_PIPES];
+  logic [WBB_NUM-1:0] wbb_maybe_r[LD_PIPES];
+  logic pipes_line_eq_r;
+  logic pipes_colour_eq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        same_r[p] <= '0;
+        other_r[p] <= '0;
+        wbb_r[p] <= '0;
+        wbb_maybe_r[p] <= '0;
+      end
+      pipes_line_eq_r   <= 1'b0;
+      pipes_colour_eq_r <= 1'b0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        same_r[p] <= same_nxt[p];
+        other_r[p] <= other_nxt[p];
+        wbb_r[p] <= wbb_nxt[p];
+        wbb_maybe_r[p] <= wbb_maybe_nxt[p];
+      end
+      pipes_line_eq_r   <= (ls2_line[0] == ls2_line[1]);
+      pipes_colour_eq_r <= (ls2_colour[0] == ls2_colour[1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls3_line_r[p]   <= ls2_line[p];
+      ls3_colour_r[p] <= ls2_colour[p];
+    end
+  end
+
+  // Previous cycle's allocation
+  logic prev_valid_r;
+  mshr_id_t prev_id_r;
+  line_addr_t prev_line_r;
+  colour_t prev_colour_r;
+  dc_set_t prev_set_r;
+  logic prev_evict_r;
+  logic prev_writeback_r;
+
+  // Ways filled recently
+  logic [FRESH_CYCLES-1:0] fresh_valid_r;
+  dc_set_t fresh_set_r[FRESH_CYCLES];
+  dc_way_t fresh_way_r[FRESH_CYCLES];
+
+  // Ownership event history
+  logic [OWN_HISTORY-1:0] line_seen_valid_r;
+  line_addr_t line_seen_r[OWN_HISTORY];
+  colour_t line_seen_colour_r[OWN_HISTORY];
+  logic [OWN_HISTORY-1:0] way_seen_valid_r;
+  dc_set_t way_seen_set_r[OWN_HISTORY];
+  dc_way_t way_seen_way_r[OWN_HISTORY];
+  logic [DC_SETS-1:0] line_spilled_r;
+  logic [DC_SETS-1:0] way_spilled_r;
+
+  logic own_sticky_r;
+  logic stale_valid_r;
+
+  // Free entries
+  logic free_any;
+  mshr_id_t new_id;
+  logic wbb_free_any;
+  wbb_id_t wbb_new_id;
+  logic prefetch_room;
+  logic wake_pending;
+
+  assign free_any = (~i_mshr_valid != '0);
+  assign new_id = mshr_first(~i_mshr_valid);
+  assign wbb_free_any = (~i_wbb_valid != '0);
+  assign wbb_new_id = wbb_first(~i_wbb_valid);
+  assign prefetch_room = (i_busy_count < (MSHR_ID_WIDTH + 1)'(VPF_MSHR_LIMIT));
+  assign wake_pending = (i_busy_count != '0) || (i_wbb_valid != '0);
+
+  // LS3 line state per pipe
+  logic [MSHR_NUM-1:0] mergeable;
+  logic [MSHR_NUM-1:0] prev_onehot;
+  dc_set_t ls3_set[LD_PIPES];
+  logic [MSHR_NUM-1:0] target[LD_PIPES];
+  logic [MSHR_NUM-1:0] busy_target[LD_PIPES];
+  logic [LD_PIPES-1:0] same_gone;
+  logic [LD_PIPES-1:0] other_done;
+  logic [LD_PIPES-1:0] in_wbb;
+  logic [LD_PIPES-1:0] wbb_maybe;
+  logic [LD_PIPES-1:0] need_alloc;
+  logic [LD_PIPES-1:0] blocked;
+  logic [LD_PIPES-1:0] prefetch;
+  logic [LD_PIPES-1:0] eligible;
+  logic [LD_PIPES-1:0] demand_eligible;
+
+  always_comb begin
+    mergeable   = i_mshr_valid & ~i_mshr_done;
+    prev_onehot = prev_valid_r ? (MSHR_NUM'(1) << prev_id_r) : '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      logic prev_line_eq;
+      logic prev_colour_eq;
+      prev_line_eq = prev_valid_r && (prev_line_r == ls3_line_r[p]);
+      prev_colour_eq = (prev_colour_r == ls3_colour_r[p]);
+      ls3_set[p] = set_of(ls3_line_r[p][SET_LINE_BITS-1:0], ls3_colour_r[p]);
+      target[p] = (same_r[p] & mergeable) | ((prev_line_eq && prev_colour_eq) ? prev_onehot : '0);
+      busy_target[p] = (other_r[p] & mergeable) |
+          ((prev_line_eq && !prev_colour_eq) ? prev_onehot : '0);
+      same_gone[p] = (same_r[p] != '0) && ((same_r[p] & mergeable) == '0);
+      other_done[p] = ((other_r[p] & i_mshr_valid & i_mshr_done) != '0);
+      in_wbb[p] = ((wbb_r[p] & i_wbb_valid) != '0);
+      wbb_maybe[p] = ((wbb_maybe_r[p] & i_wbb_valid) != '0) ||
+          (prev_writeback_r && (prev_set_r == ls3_set[p]));
+      need_alloc[p] = (target[p] == '0) && !same_gone[p] && (busy_target[p] == '0) &&
+          !other_done[p] && !in_wbb[p] && !wbb_maybe[p];
+      blocked[p] = (prev_evict_r && (prev_set_r == ls3_set[p])) ||
+          (i_snoop_busy && (i_snoop_set == ls3_set[p]));
+      prefetch[p] = i_ls3_miss[p].prefetch;
+      eligible[p] = i_ls3_miss[p].valid && need_alloc[p] && !blocked[p] &&
+          (!prefetch[p] || prefetch_room);
+      demand_eligible[p] = eligible[p] && !prefetch[p];
+    end
+  end
+
+  // Ownership request
+  dc_set_t own_set;
+  logic [MSHR_NUM-1:0] own_line_match;
+  logic [MSHR_NUM-1:0] own_way_match;
+  logic [MSHR_NUM-1:0] own_wait_match;
+  logic [OWN_HISTORY-1:0] own_line_seen;
+  logic [OWN_HISTORY-1:0] own_way_seen;
+  logic own_event;
+  logic own_way_taken;
+  logic own_in_wbb;
+  logic own_wbb_maybe;
+  logic own_stale;
+  logic own_wait;
+  logic own_stale_accept;
+  logic own_need_alloc;
+  logic own_blocked;
+  logic own_eligible;
+
+  assign own_set = set_of(i_own_line[SET_LINE_BITS-1:0], i_own_colour);
+
+  always_comb begin
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      own_line_match[k] = i_mshr_valid[k] && (i_mshr_line[k] == i_own_line);
+      own_way_match[k] = i_mshr_valid[k] &&
+          (set_of(i_mshr_line[k][SET_LINE_BITS-1:0], i_mshr_colour[k]) == own_set) &&
+          (i_mshr_way[k] == i_own_way);
+    end
+    for (int h = 0; h < OWN_HISTORY; h++) begin
+      own_line_seen[h] = line_seen_valid_r[h] && (line_seen_r[h] == i_own_line);
+      own_way_seen[h] = i_own_upgrade && way_seen_valid_r[h] && (way_seen_set_r[h] == own_set) &&
+          (way_seen_way_r[h] == i_own_way);
+    end
+    own_in_wbb = 1'b0;
+    own_wbb_maybe = 1'b0;
+    for (int j = 0; j < WBB_NUM; j++) begin
+      own_in_wbb |= i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == i_own_line);
+      own_wbb_maybe |= i_wbb_valid[j] && !i_wbb_known[j] && (i_wbb_set[j] == own_set);
+    end
+  end
+
+  // The store buffer's lookup is stale when its line was installed, upgraded
+  // or snooped out since, or when the way it holds in S was taken as a victim.
+  // It may have looked the line up long before it presents the request, so each
+  // such event stays in a history until a stale request uses it or newer events
+  // push it out, and an event pushed out marks its whole set. A stale request
+  // is taken without going to the L2 and completes with a fill_done for MSHR 0,
+  // so the store buffer looks the line up again.
+  assign own_event = (i_install_valid && (i_install_line == i_own_line)) ||
+      (i_lost_valid && (i_lost_line == i_own_line));
+  assign own_wait_match = own_line_match & mergeable;
+
+  // Another request evicts an Upgrade's way only in a cycle the Upgrade is not
+  // taken as a new MSHR, so that eviction only needs to be remembered
+  assign own_way_taken = i_own_upgrade && o_alloc_valid && (o_alloc_set == own_set) &&
+      (o_alloc_way == i_own_way);
+  assign own_stale = ((own_line_match & i_mshr_done) != '0) || (own_line_seen != '0) ||
+      (own_way_seen != '0) || line_spilled_r[own_set] ||
+      (i_own_upgrade && (way_spilled_r[own_set] || (own_way_match != '0))) || own_event ||
+      own_sticky_r;
+  assign own_wait = i_own_valid && (own_wait_match != '0);
+  assign own_stale_accept = i_own_valid && !own_wait && own_stale && !stale_valid_r;
+  assign own_need_alloc = i_own_valid && !own_wait && !own_stale && !own_in_wbb && !own_wbb_maybe;
+  assign own_blocked = !i_own_upgrade && ((prev_evict_r && (prev_set_r == own_set)) ||
+      (i_snoop_busy && (i_snoop_set == own_set)));
+  assign own_eligible = own_need_alloc && !own_blocked;
+
+  // One allocation slot: ownership request, then demand misses, then prefetches
+  logic win_own;
+  logic [LD_PIPES-1:0] win;
+  logic any_win;
+  logic win_upgrade;
+  line_addr_t win_line;
+  colour_t win_colour;
+  dc_set_t win_set;
+  logic victim_dirty;
+  logic victim_fresh;
+  logic writeback;
+  logic resources_ok;
+  logic alloc_fire;
+  miss_result_e wait_result;
+
+  assign win_own = own_eligible;
+  assign win[0] = !win_own && (demand_eligible[0] || (eligible[0] && !demand_eligible[1]));
+  assign win[1] = !win_own && !win[0] && eligible[1];
+  assign any_win = win_own || (win != '0);
+  assign win_upgrade = win_own && i_own_upgrade;
+
+  always_comb begin
+    if (win_own) begin
+      win_line = i_own_line;
+      win_colour = i_own_colour;
+      win_set = own_set;
+    end else if (win[0]) begin
+      win_line = ls3_line_r[0];
+      win_colour = ls3_colour_r[0];
+      win_set = ls3_set[0];
+    end else begin
+      win_line = ls3_line_r[1];
+      win_colour = ls3_colour_r[1];
+      win_set = ls3_set[1];
+    end
+  end
+
+  // A way filled in the last FRESH_CYCLES cycles is not evicted. Without this,
+  // more store-buffer lines in one set than it has ways can evict each other's
+  // ReadUnique fills before the store buffer looks them up and pins them, and
+  // loads to the line lose it before their replay reads it.
+  logic [DC_WAYS-1:0] fresh_ways;
+
+  always_comb begin
+    fresh_ways = '0;
+    for (int h = 0; h < FRESH_CYCLES; h++) begin
+      if (fresh_valid_r[h] && (fresh_set_r[h] == win_set)) begin
+        fresh_ways[fresh_way_r[h]] = 1'b1;
+      end
+    end
+  end
+
+  assign o_victim_set = win_set;
+  assign victim_dirty = (i_victim_state == LINE_M);
+  assign victim_fresh = fresh_ways[i_victim_way];
+  assign writeback = !win_upgrade && victim_dirty;
+  assign resources_ok = free_any &&
+      (win_upgrade || (i_victim_valid && !victim_fresh && (!victim_dirty || wbb_free_any)));
+  assign alloc_fire = any_win && resources_ok;
+
+  // FULL only while a later o_miss_wake is certain. A fresh victim frees itself
+  // with time, not with a wake, so that wait is a retry.
+  assign wait_result = (wake_pending && !(i_victim_valid && victim_fresh)) ? MISS_FULL : MISS_RETRY;
+
+  // Misses that join this cycle's new MSHR
+  logic [LD_PIPES-1:0] joins;
+  logic [LD_PIPES-1:0] joins_colour;
+
+  always_comb begin
+    joins[0] = alloc_fire && win_own && (i_own_line == ls3_line_r[0]);
+    joins_colour[0] = (i_own_colour == ls3_colour_r[0]);
+    if (win_own) begin
+      joins[1] = alloc_fire && (i_own_line == ls3_line_r[1]);
+      joins_colour[1] = (i_own_colour == ls3_colour_r[1]);
+    end else begin
+      joins[1] = alloc_fire && win[0] && pipes_line_eq_r;
+      joins_colour[1] = pipes_colour_eq_r;
+    end
+  end
+
+  // Secondary slots; pipe 1 needs two when pipe 0 merges into the same MSHR
+  logic [LD_PIPES-1:0] slots_ok;
+  logic merge0;
+
+  assign slots_ok[0] = ((target[0] & i_mshr_slots_left) != '0);
+  assign merge0 = i_ls3_miss[0].valid && !prefetch[0] && (target[0] != '0) && slots_ok[0];
+  assign slots_ok[1] = (merge0 && (target[0] == target[1])) ?
+      ((target[1] & i_mshr_two_slots_left) != '0) : ((target[1] & i_mshr_slots_left) != '0);
+
+  // LS3 result per pipe
+  logic [LD_PIPES-1:0] new_merge;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      o_ls3_miss_rsp[p].result = MISS_NONE;
+      o_ls3_miss_rsp[p].mshr_id = new_id;
+      o_merge[p] = '0;
+      new_merge[p] = 1'b0;
+      if (i_ls3_miss[p].valid) begin
+        if (prefetch[p]) begin
+          o_ls3_miss_rsp[p].result = (win[p] && alloc_fire) ? MISS_ALLOC : MISS_FULL;
+        end else if (target[p] != '0) begin
+          o_ls3_miss_rsp[p].mshr_id = mshr_first(target[p]);
+          if (slots_ok[p]) begin
+            o_ls3_miss_rsp[p].result = MISS_MERGE;
+            o_merge[p] = target[p];
+          end else begin
+            o_ls3_miss_rsp[p].result = MISS_LINE_BUSY;
+          end
+        end else if (same_gone[p]) begin
+          o_ls3_miss_rsp[p].result = MISS_RETRY;
+        end else if (busy_target[p] != '0) begin
+          o_ls3_miss_rsp[p].result  = MISS_LINE_BUSY;
+          o_ls3_miss_rsp[p].mshr_id = mshr_first(busy_target[p]);
+        end else if (other_done[p]) begin
+          o_ls3_miss_rsp[p].result = MISS_RETRY;
+        end else if (in_wbb[p]) begin
+          o_ls3_miss_rsp[p].result = MISS_FULL;
+        end else if (wbb_maybe[p]) begin
+          o_ls3_miss_rsp[p].result = MISS_RETRY;
+        end else if (joins[p]) begin
+          o_ls3_miss_rsp[p].result = joins_colour[p] ? MISS_MERGE : MISS_LINE_BUSY;
+          new_merge[p] = joins_colour[p];
+        end else if (win[p]) begin
+          o_ls3_miss_rsp[p].result = alloc_fire ? MISS_ALLOC : wait_result;
+        end else if (blocked[p] || alloc_fire) begin
+          o_ls3_miss_rsp[p].result = MISS_RETRY;
+        end else begin
+          o_ls3_miss_rsp[p].result = wait_result;
+        end
+      end
+    end
+  end
+
+  // Ownership handshake
+  assign o_own_ready = own_wait || own_stale_accept || (win_own && alloc_fire);
+
+  always_comb begin
+    if (own_wait) begin
+      o_own_mshr_id = mshr_first(own_wait_match);
+    end else if (own_stale_accept) begin
+      o_own_mshr_id = STALE_MSHR_ID;
+    end else begin
+      o_own_mshr_id = new_id;
+    end
+  end
+
+  // Eviction in the cache
+  assign o_alloc_valid = alloc_fire && !win_upgrade;
+  assign o_alloc_set = win_set;
+  assign o_alloc_way = i_victim_way;
+  assign o_alloc_writeback = writeback;
+  assign o_alloc_wbb_id = wbb_new_id;
+
+  // New MSHR and write-back entry
+  always_comb begin
+    o_new.valid = alloc_fire;
+    o_new.id = new_id;
+    o_new.line = win_line;
+    o_new.colour = win_colour;
+    o_new.way = win_upgrade ? i_own_way : i_victim_way;
+    if (!win_own) begin
+      o_new.op = L2_REQ_READ_SHARED;
+    end else if (i_own_upgrade) begin
+      o_new.op = L2_REQ_UPGRADE;
+    end else begin
+      o_new.op = L2_REQ_READ_UNIQUE;
+    end
+    o_new.own = win_own;
+    o_new.writeback = writeback;
+    o_new.wbb_id = wbb_new_id;
+    o_new.count = SECONDARY_WIDTH'(new_merge[0]) + SECONDARY_WIDTH'(new_merge[1]);
+
+    o_wbb_new.valid = alloc_fire && writeback;
+    o_wbb_new.id = wbb_new_id;
+    o_wbb_new.set = win_set;
+  end
+
+  // Allocation registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_valid_r <= 1'b0;
+      prev_evict_r <= 1'b0;
+      prev_writeback_r <= 1'b0;
+      own_sticky_r <= 1'b0;
+      stale_valid_r <= 1'b0;
+    end else begin
+      prev_valid_r <= alloc_fire;
+      prev_evict_r <= alloc_fire && !win_upgrade;
+      prev_writeback_r <= alloc_fire && writeback;
+      own_sticky_r <= i_own_valid && !o_own_ready && (own_sticky_r || own_event || own_way_taken);
+      if (own_stale_accept) begin
+        stale_valid_r <= 1'b1;
+      end else if (i_stale_done_taken) begin
+        stale_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prev_id_r <= new_id;
+    prev_line_r <= win_line;
+    prev_colour_r <= win_colour;
+    prev_set_r <= win_set;
+  end
+
+  // Recent fills, one stage per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_valid_r <= '0;
+    end else begin
+      fresh_valid_r <= {fresh_valid_r[FRESH_CYCLES-2:0], i_install_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fresh_set_r[0] <= set_of(i_install_line[SET_LINE_BITS-1:0], i_install_colour);
+    fresh_way_r[0] <= i_install_way;
+    for (int h = 1; h < FRESH_CYCLES; h++) begin
+      fresh_set_r[h] <= fresh_set_r[h-1];
+      fresh_way_r[h] <= fresh_way_r[h-1];
+    end
+  end
+
+  // Event history for stale ownership requests. An install and a snoop loss
+  // in the same cycle are rare, so the loss then marks its set at once.
+  logic line_push;
+  line_addr_t line_push_line;
+  colour_t line_push_colour;
+  logic [OWN_HISTORY-1:0] line_kept;
+  logic [OWN_HISTORY-1:0] way_kept;
+  logic [DC_SETS-1:0] line_spilled_nxt;
+  logic [DC_SETS-1:0] way_spilled_nxt;
+
+  assign line_push = i_install_valid || i_lost_valid;
+  assign line_push_line = i_install_valid ? i_install_line : i_lost_line;
+  assign line_push_colour = i_install_valid ? i_install_colour : i_lost_colour;
+  assign line_kept = line_seen_valid_r & ~(own_stale_accept ? own_line_seen : '0);
+  assign way_kept = way_seen_valid_r & ~(own_stale_accept ? own_way_seen : '0);
+
+  always_comb begin
+    line_spilled_nxt = line_spilled_r;
+    way_spilled_nxt  = way_spilled_r;
+    if (line_push && line_kept[OWN_HISTORY-1]) begin
+      line_spilled_nxt[set_of(line_seen_r[OWN_HISTORY-1][SET_LINE_BITS-1:0],
+                              line_seen_colour_r[OWN_HISTORY-1])] = 1'b1;
+    end
+    if (i_install_valid && i_lost_valid) begin
+      line_spilled_nxt[set_of(i_lost_line[SET_LINE_BITS-1:0], i_lost_colour)] = 1'b1;
+    end
+    if (o_alloc_valid && way_kept[OWN_HISTORY-1]) begin
+      way_spilled_nxt[way_seen_set_r[OWN_HISTORY-1]] = 1'b1;
+    end
+    if (own_stale_accept) begin
+      line_spilled_nxt[own_set] = 1'b0;
+      if (i_own_upgrade) begin
+        way_spilled_nxt[own_set] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_seen_valid_r <= '0;
+      way_seen_valid_r <= '0;
+      line_spilled_r <= '0;
+      way_spilled_r <= '0;
+    end else begin
+      line_seen_valid_r <= line_push ? {line_kept[OWN_HISTORY-2:0], 1'b1} : line_kept;
+      way_seen_valid_r <= o_alloc_valid ? {way_kept[OWN_HISTORY-2:0], 1'b1} : way_kept;
+      line_spilled_r <= line_spilled_nxt;
+      way_spilled_r <= way_spilled_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (line_push) begin
+      line_seen_r[0] <= line_push_line;
+      line_seen_colour_r[0] <= line_push_colour;
+      for (int h = 1; h < OWN_HISTORY; h++) begin
+        line_seen_r[h] <= line_seen_r[h-1];
+        line_seen_colour_r[h] <= line_seen_colour_r[h-1];
+      end
+    end
+    if (o_alloc_valid) begin
+      way_seen_set_r[0] <= o_alloc_set;
+      way_seen_way_r[0] <= o_alloc_way;
+      for (int h = 1; h < OWN_HISTORY; h++) begin
+        way_seen_set_r[h] <= way_seen_set_r[h-1];
+        way_seen_way_r[h] <= way_seen_way_r[h-1];
+      end
+    end
+  end
+
+  assign o_stale_done_valid = stale_valid_r;
+
+`ifndef SYNTHESIS
+  logic new_line_present;
+
+  always_comb begin
+    new_line_present = 1'b0;
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      new_line_present |= i_mshr_valid[k] && (i_mshr_line[k] == win_line);
+    end
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe_checks
+    a_ls3_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ls3_miss[p].valid |-> (i_ls3_miss[p].line == ls3_line_r[p]) &&
+                              (i_ls3_miss[p].colour == ls3_colour_r[p]));
+    a_merge_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_merge[p] & ~mergeable) == '0);
+  end
+
+  a_alloc_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new.valid |-> !i_mshr_valid[o_new.id]);
+  a_alloc_new_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new.valid |-> !new_line_present);
+  a_wbb_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wbb_new.valid |-> !i_wbb_valid[o_wbb_new.id]);
+`endif
+
+endmodule

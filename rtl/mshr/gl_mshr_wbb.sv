@@ -1,0 +1,197 @@
+// Write-back buffer. A dirty victim takes an entry when its MSHR is allocated,
+// and the line with its tag arrives from the cache a few cycles later. Until
+// then only the set is known, so misses and snoops to that set wait. The entry
+// sends its WriteBack request and two data beats once the line is in, and the
+// WriteBackAck frees it. A snoop that finds the line here is answered from it.
+module gl_mshr_wbb
+  import gl_pkg::*;
+  import gl_mshr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // New entry and its victim data
+    input wbb_new_t i_new,
+    input logic i_victim_data_valid,
+    input wbb_id_t i_victim_data_wbb_id,
+    input dc_tag_t i_victim_data_tag,
+    input line_data_t i_victim_data,
+
+    // Entry state
+    output logic [WBB_NUM-1:0] o_valid,
+    output logic [WBB_NUM-1:0] o_known,
+    output line_addr_t o_line[WBB_NUM],
+    output dc_set_t o_set[WBB_NUM],
+
+    // WriteBack request
+    output logic o_req_valid,
+    output wbb_id_t o_req_id,
+    output line_addr_t o_req_line,
+    output colour_t o_req_colour,
+    input logic i_req_taken,
+
+    // Data beats
+    output logic o_beat_valid,
+    output wbb_id_t o_beat_id,
+    output logic o_beat,
+    output beat_data_t o_beat_data,
+    input logic i_beat_taken,
+
+    // WriteBackAck
+    input logic i_ack_valid,
+    input wbb_id_t i_ack_id,
+    input logic i_ack_error,
+    output logic o_ack_unexpected,
+    output logic o_freed,
+    output logic o_err_valid,
+    output paddr_t o_err_addr,
+
+    // Snoop check
+    input line_addr_t i_snoop_line,
+    input dc_set_t i_snoop_set,
+    output logic o_snoop_hit,
+    output logic o_snoop_pending,
+    output logic o_snoop_answered,
+    output line_data_t o_snoop_data,
+    input logic i_snoop_taken
+);
+
+  logic [WBB_NUM-1:0] valid_r;
+  logic [WBB_NUM-1:0] data_valid_r;
+  logic [WBB_NUM-1:0] req_sent_r;
+  logic [WBB_NUM-1:0] beat0_sent_r;
+  logic [WBB_NUM-1:0] beat1_sent_r;
+  logic [WBB_NUM-1:0] snooped_r;
+  dc_set_t set_r[WBB_NUM];
+  dc_tag_t tag_r[WBB_NUM];
+  line_data_t data_r[WBB_NUM];
+  line_addr_t line[WBB_NUM];
+
+  always_comb begin
+    for (int j = 0; j < WBB_NUM; j++) begin
+      line[j] = {tag_r[j], set_r[j][SET_LINE_BITS-1:0]};
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_known = data_valid_r;
+  assign o_line  = line;
+  assign o_set   = set_r;
+
+  // WriteBack request once the line is in
+  logic [WBB_NUM-1:0] req_pending;
+
+  assign req_pending = valid_r & data_valid_r & ~req_sent_r;
+  assign o_req_valid = (req_pending != '0);
+  assign o_req_id = wbb_first(req_pending);
+  assign o_req_line = line[o_req_id];
+  assign o_req_colour = set_r[o_req_id][DC_SET_WIDTH-1-:COLOUR_WIDTH];
+
+  // Beats follow the accepted request
+  logic [WBB_NUM-1:0] beat_pending;
+
+  assign beat_pending = valid_r & req_sent_r & ~beat1_sent_r;
+  assign o_beat_valid = (beat_pending != '0);
+  assign o_beat_id = wbb_first(beat_pending);
+  assign o_beat = beat0_sent_r[o_beat_id];
+  assign o_beat_data = o_beat ? data_r[o_beat_id][L2_DATA_WIDTH+:L2_DATA_WIDTH] :
+      data_r[o_beat_id][L2_DATA_WIDTH-1:0];
+
+  // WriteBackAck
+  logic ack_expected;
+
+  assign ack_expected = valid_r[i_ack_id] && req_sent_r[i_ack_id] && beat1_sent_r[i_ack_id];
+  assign o_ack_unexpected = i_ack_valid && !ack_expected;
+  assign o_freed = i_ack_valid && ack_expected;
+  assign o_err_valid = o_freed && i_ack_error;
+  assign o_err_addr = line_base(line[i_ack_id]);
+
+  // Snoop check; an entry still waiting for its tag holds snoops to its set.
+  // Once a snoop has taken the entry's data, the L2 holds the latest copy and a
+  // later snoop is answered without data.
+  logic [WBB_NUM-1:0] snoop_match;
+  logic [WBB_NUM-1:0] snoop_set_match;
+
+  always_comb begin
+    for (int j = 0; j < WBB_NUM; j++) begin
+      snoop_match[j] = valid_r[j] && data_valid_r[j] && (line[j] == i_snoop_line);
+      snoop_set_match[j] = valid_r[j] && !data_valid_r[j] && (set_r[j] == i_snoop_set);
+    end
+  end
+
+  assign o_snoop_hit = (snoop_match != '0);
+  assign o_snoop_pending = (snoop_set_match != '0);
+  assign o_snoop_answered = ((snoop_match & snooped_r) != '0);
+  assign o_snoop_data = data_r[wbb_first(snoop_match)];
+
+  // Entry state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      data_valid_r <= '0;
+      req_sent_r <= '0;
+      beat0_sent_r <= '0;
+      beat1_sent_r <= '0;
+      snooped_r <= '0;
+    end else begin
+      if (i_snoop_taken) begin
+        snooped_r <= snooped_r | snoop_match;
+      end
+      if (i_new.valid) begin
+        valid_r[i_new.id] <= 1'b1;
+        data_valid_r[i_new.id] <= 1'b0;
+        req_sent_r[i_new.id] <= 1'b0;
+        beat0_sent_r[i_new.id] <= 1'b0;
+        beat1_sent_r[i_new.id] <= 1'b0;
+        snooped_r[i_new.id] <= 1'b0;
+      end
+      if (i_victim_data_valid) begin
+        data_valid_r[i_victim_data_wbb_id] <= 1'b1;
+      end
+      if (o_req_valid && i_req_taken) begin
+        req_sent_r[o_req_id] <= 1'b1;
+      end
+      if (o_beat_valid && i_beat_taken) begin
+        if (o_beat) begin
+          beat1_sent_r[o_beat_id] <= 1'b1;
+        end else begin
+          beat0_sent_r[o_beat_id] <= 1'b1;
+        end
+      end
+      if (o_freed) begin
+        valid_r[i_ack_id] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_new.valid) begin
+      set_r[i_new.id] <= i_new.set;
+    end
+    if (i_victim_data_valid) begin
+      tag_r[i_victim_data_wbb_id]  <= i_victim_data_tag;
+      data_r[i_victim_data_wbb_id] <= i_victim_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_new_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new.valid |-> !valid_r[i_new.id]);
+  a_victim_data_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_victim_data_valid |-> valid_r[i_victim_data_wbb_id] && !data_valid_r[i_victim_data_wbb_id]);
+  a_ack_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_valid |-> ack_expected);
+  a_snoop_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(snoop_match));
+
+  for (genvar j = 0; j < WBB_NUM; j++) begin : g_entry_checks
+    for (genvar i = j + 1; i < WBB_NUM; i++) begin : g_pair
+      a_unique_line :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(valid_r[j] && valid_r[i] && data_valid_r[j] && data_valid_r[i] && (line[j] == line[i])));
+    end
+  end
+`endif
+
+endmodule

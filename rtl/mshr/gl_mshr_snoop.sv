@@ -75,6 +75,7 @@ module gl_mshr_snoop
   logic held;
   logic take;
   logic from_wbb;
+  logic from_wbb_hit;
   logic from_cache;
 
   assign held = i_resv_hold && (i_resv_line == snoop_r.line);
@@ -82,13 +83,16 @@ module gl_mshr_snoop
   assign take = i_snp_msg_valid && o_snp_msg_ready;
   assign o_wbb_line = snoop_r.line;
   assign o_wbb_set = o_busy_set;
-  assign from_wbb = (state_r == SNOOP_CHECK) && !held && i_wbb_hit;
+  // An entry whose data a snoop already took holds no copy any more, so a later
+  // snoop goes to the cache, which may hold the line again under a new grant.
+  assign from_wbb = (state_r == SNOOP_CHECK) && !held && i_wbb_hit && !i_wbb_answered;
   assign o_wbb_taken = from_wbb;
+  assign from_wbb_hit = i_wbb_hit && !i_wbb_answered;
 
   // The write-back check and the cache request are made in the same cycle. A
   // write-back entry of this set that still waits for its tag could be this
   // line, so the snoop waits for it.
-  assign o_snp_valid = ((state_r == SNOOP_CHECK) && !held && !i_wbb_hit && !i_wbb_pending) ||
+  assign o_snp_valid = ((state_r == SNOOP_CHECK) && !held && !from_wbb_hit && !i_wbb_pending) ||
       (state_r == SNOOP_LOOKUP);
   assign o_snp_op = snoop_r.op;
   assign o_snp_line = snoop_r.line;
@@ -147,7 +151,7 @@ module gl_mshr_snoop
     end
     if (from_wbb) begin
       found_r <= WBB_SNOOP_STATE;
-      has_data_r <= !i_wbb_answered;
+      has_data_r <= 1'b1;
       data_r <= i_wbb_data;
     end
     if (from_cache) begin
@@ -181,7 +185,7 @@ module gl_mshr_snoop
 `ifndef SYNTHESIS
   a_lookup_clear_of_wbb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_snp_valid |-> !i_wbb_hit && !i_wbb_pending);
+    o_snp_valid |-> !from_wbb_hit && !i_wbb_pending);
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_snp_rsp_valid |-> state_r == SNOOP_WAIT);

@@ -108,7 +108,7 @@ module gl_mshr_wbb
 
   // Snoop check; an entry still waiting for its tag holds snoops to its set.
   // Once a snoop has taken the entry's data, the L2 holds the latest copy and a
-  // later snoop is answered without data.
+  // later snoop of the line looks in the cache instead.
   logic [WBB_NUM-1:0] snoop_match;
   logic [WBB_NUM-1:0] snoop_set_match;
 

@@ -1,0 +1,941 @@
+// Cache-cluster unit tests; one test per run, selected by name
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "dc_bench.h"
+
+using namespace dcu;
+
+namespace {
+
+constexpr uint64_t BASE = 0x10000000ull;
+
+uint64_t pa_of(unsigned set, unsigned tag, unsigned dw = 0) {
+  return BASE + (uint64_t(tag) << 14) + (uint64_t(set) << 6) + (uint64_t(dw) << 3);
+}
+uint64_t line_of(uint64_t pa) { return pa >> 6; }
+
+std::string hex(uint64_t v) {
+  char buf[32];
+  snprintf(buf, sizeof buf, "0x%llx", (unsigned long long)v);
+  return buf;
+}
+
+struct Ctx {
+  int argc;
+  char **argv;
+  uint64_t seed;
+};
+
+// Issue in the next cycle on a given pipe
+unsigned issue(Bench &b, unsigned pipe, uint64_t va, unsigned size = 3) {
+  unsigned id = b.load(va, size, int(pipe), false);
+  b.issue_now(pipe, id);
+  return id;
+}
+
+bool wait_load(Bench &b, unsigned id, uint64_t max = 2000) {
+  return b.run_until([&] { return b.ld(id).st == Load::DONE; }, max, "load " + std::to_string(id));
+}
+
+bool check(Bench &b, bool cond, const std::string &what) {
+  if (!cond) b.fail(what);
+  return cond;
+}
+
+// Bring lines into the cache through misses
+bool preload(Bench &b, const std::vector<uint64_t> &pas) {
+  for (uint64_t pa : pas) b.load(pa);
+  return b.run_until([&] { return b.loads_done(); }, 20000, "preload");
+}
+
+std::string pass_text(const Pass &p) {
+  char buf[160];
+  snprintf(buf, sizeof buf, "ls0 %llu pipe %u granted %d hit %d fill_race %d miss %s id %u",
+           (unsigned long long)p.ls0, p.pipe, p.granted, p.hit, p.fill_race,
+           p.miss_sent ? miss_name(p.result) : "-", p.id);
+  return buf;
+}
+
+// ------------------------------------------------------------------ tests
+
+bool test_hit_both_pipes(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  std::vector<uint64_t> lines;
+  for (unsigned set = 0; set < 40; set++) lines.push_back(pa_of(set, 0));
+  if (!preload(b, lines)) return false;
+  b.sb_urgent = 0;
+
+  const unsigned cycles = 1000;
+  std::vector<unsigned> ids;
+  uint64_t writes0 = b.sb_writes_ok;
+  unsigned stores = 0;
+  for (unsigned k = 0; k < cycles; k++) {
+    for (unsigned p = 0; p < 2; p++) {
+      unsigned bank = (2 * k + p) % 8;
+      unsigned set = unsigned(b.rng()() % 32);
+      ids.push_back(issue(b, p, pa_of(set, 0, bank)));
+    }
+    // A stream of doubleword stores into lines 32..39, held in E
+    if (b.store(pa_of(32 + (stores / 8) % 8, 0, stores % 8), 3, b.rng()())) stores++;
+    b.step();
+    if (b.failed()) return false;
+  }
+  if (!b.run_until([&] { return b.loads_done(); }, 200, "hit stream to finish")) return false;
+  unsigned first_pass_hits = 0;
+  for (unsigned id : ids)
+    if (b.ld(id).passes == 1 && b.ld(id).history.size() == 1 && b.ld(id).history[0].hit) first_pass_hits++;
+  uint64_t drained = b.sb_writes_ok - writes0;
+  printf("  hit stream: %zu loads, %u hit on their only pass, %.3f loads/cycle issued; %llu store "
+         "doublewords drained in %u cycles (%.2f per cycle)\n",
+         ids.size(), first_pass_hits, double(ids.size()) / cycles, (unsigned long long)drained, cycles,
+         double(drained) / cycles);
+  check(b, first_pass_hits == ids.size(), "every load of the conflict-free stream hits on its first pass");
+  return b.final_check();
+}
+
+bool test_miss_fill_replay(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  unsigned sizes[] = {0, 1, 2, 3};
+  std::vector<unsigned> ids;
+  for (unsigned k = 0; k < 4; k++) {
+    uint64_t pa0 = pa_of(10 + k, 3, k) + (k == 0 ? 5 : k == 1 ? 2 : k == 2 ? 4 : 0);
+    uint64_t pa1 = pa_of(50 + k, 7, 7 - k);
+    unsigned a = issue(b, 0, pa0, sizes[k]);
+    unsigned d = issue(b, 1, pa1, sizes[3 - k]);
+    if (!wait_load(b, a) || !wait_load(b, d)) return false;
+    for (unsigned id : {a, d}) {
+      Load &l = b.ld(id);
+      // One allocation per cycle, so pipe 1 may lose the slot once to pipe 0
+      unsigned allocs = 0, retries = 0;
+      for (auto &p : l.history) {
+        if (p.miss_sent && p.result == MISS_ALLOC) allocs++;
+        if (p.miss_sent && p.result == MISS_RETRY) retries++;
+      }
+      check(b, allocs == 1 && retries <= (id == d ? 1u : 0u) && l.history.size() == 2 + retries,
+            "load " + std::to_string(id) + " allocates once and replays once: " + pass_text(l.history[0]));
+      check(b, l.history.back().hit && l.history.back().state == ST_E, "replay hits in E: " + pass_text(l.history.back()));
+      printf("  load %u: issue %llu, done %llu (%llu cycles miss to data, %u retries)\n", id,
+             (unsigned long long)l.first_issue, (unsigned long long)l.done_cycle,
+             (unsigned long long)(l.done_cycle - l.first_issue), retries);
+      check(b, b.l2().count(line_of(l.pa), REQ_RS) == 1, "one ReadShared per line");
+    }
+    if (b.failed()) return false;
+  }
+  return b.final_check();
+}
+
+// Two loads to one missing line, the second gap cycles after the first
+bool dr1_case(Bench &b, unsigned set, unsigned p0, unsigned p1, unsigned gap) {
+  uint64_t pa = pa_of(set, 9);
+  unsigned a = issue(b, p0, pa + 8);
+  unsigned d;
+  if (gap == 0) {
+    d = issue(b, p1, pa + 16);
+  } else {
+    b.step();
+    for (unsigned g = 1; g < gap; g++) b.step();
+    d = issue(b, p1, pa + 16);
+  }
+  if (!wait_load(b, a) || !wait_load(b, d)) return false;
+  // In one cycle pipe 0 takes the allocation slot
+  if (gap == 0 && p0 == 1) std::swap(a, d);
+  Load &la = b.ld(a), &ld = b.ld(d);
+  std::string tag = "gap " + std::to_string(gap) + " pipes " + std::to_string(p0) + "/" + std::to_string(p1);
+  check(b, la.history[0].result == MISS_ALLOC, tag + ": first load allocates: " + pass_text(la.history[0]));
+  check(b, ld.history[0].miss_sent && ld.history[0].result == MISS_MERGE && ld.history[0].id == la.history[0].id,
+        tag + ": second load merges on MSHR " + std::to_string(la.history[0].id) + ": " + pass_text(ld.history[0]));
+  check(b, b.l2().count(line_of(pa), REQ_RS) == 1,
+        tag + ": one ReadShared on the link, saw " + std::to_string(b.l2().count(line_of(pa), REQ_RS)));
+
+  // One way per line: an invalidation takes exactly one copy and a later load misses
+  size_t left0 = b.line_left_log.size();
+  int token = b.l2().force_snoop(line_of(pa), SNP_INVALID);
+  if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 500, "snoop")) return false;
+  b.run(4);
+  unsigned copies = 0;
+  for (size_t i = left0; i < b.line_left_log.size(); i++)
+    if (b.line_left_log[i].first == line_of(pa)) copies++;
+  check(b, copies == 1, tag + ": SnpInvalid removed " + std::to_string(copies) + " copies of the line");
+  unsigned e = issue(b, p0, pa + 24);
+  if (!wait_load(b, e)) return false;
+  check(b, !b.ld(e).history[0].hit, tag + ": load after the invalidation misses");
+  return !b.failed();
+}
+
+bool test_dr1_same_cycle(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  if (!dr1_case(b, 30, 0, 1, 0)) return false;
+  if (!dr1_case(b, 31, 1, 0, 0)) return false;
+  return b.final_check();
+}
+
+bool test_dr1_back_to_back(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  unsigned set = 40;
+  for (unsigned gap = 1; gap <= 3; gap++) {
+    if (!dr1_case(b, set++, 0, 1, gap)) return false;
+    if (!dr1_case(b, set++, 1, 0, gap)) return false;
+    if (!dr1_case(b, set++, 0, 0, gap)) return false;
+  }
+  return b.final_check();
+}
+
+bool test_fill_race(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  for (unsigned round = 0; round < 3; round++) {
+    uint64_t pa = pa_of(70 + round, 5);
+    uint64_t line = line_of(pa);
+    unsigned first = issue(b, 0, pa);
+    uint64_t t0 = b.cycle();
+    size_t fd0 = b.fill_done_log.size();
+    std::vector<unsigned> stream;
+    b.run(20);
+    // Loads to the line every cycle on both pipes, in banks 5 and 6, until after the fill
+    uint64_t done_at = 0;
+    while (b.cycle() < t0 + 300 && !b.failed()) {
+      if (done_at == 0 && b.fill_done_log.size() > fd0) done_at = b.fill_done_log[fd0].first;
+      if (done_at && b.cycle() > done_at + 4) break;
+      stream.push_back(issue(b, 0, pa + 5 * 8));
+      stream.push_back(issue(b, 1, pa + 6 * 8));
+      b.step();
+    }
+    if (!check(b, done_at != 0, "fill_done seen")) return false;
+    if (!b.run_until([&] { return b.loads_done(); }, 2000, "race loads")) return false;
+    unsigned m = b.ld(first).history[0].id;
+    check(b, b.ld(first).history[0].result == MISS_ALLOC, "first load allocates");
+    check(b, (b.fill_done_log[fd0].second & 0xff) == m, "first fill_done is the line's MSHR");
+    uint64_t f = done_at - 1;  // last fill cycle, tags written at its end
+    unsigned in_window = 0, flagged = 0;
+    for (unsigned id : stream) {
+      const Pass &p = b.ld(id).history[0];
+      std::string who = "load with LS0 at f" + std::to_string(int64_t(p.ls0) - int64_t(f)) + ": " + pass_text(p);
+      if (p.ls0 + 4 <= f) {
+        if (p.granted)
+          check(b, !p.hit && !p.fill_race && p.miss_sent &&
+                       (p.result == MISS_MERGE || p.result == MISS_LINE_BUSY) && p.id == m,
+                who + " (expected a miss that waits on MSHR " + std::to_string(m) + ")");
+      } else if (p.ls0 < f) {
+        if (!p.granted) continue;
+        in_window++;
+        if (p.fill_race) flagged++;
+        check(b, p.fill_race, who + " (tag written after its read and by its LS3: fill_race expected)");
+        check(b, !(p.miss_sent && p.result == MISS_ALLOC), who + " allocated a second MSHR");
+      } else if (p.ls0 == f) {
+        check(b, !p.granted, who + " (granted in the tag-write cycle)");
+      } else {
+        if (p.granted) check(b, p.hit, who + " (expected a hit after the tag write)");
+      }
+    }
+    printf("  round %u: fill f=%llu, %u granted loads in f-3..f-1, %u flagged fill_race\n", round,
+           (unsigned long long)f, in_window, flagged);
+    check(b, in_window >= 4, "loads were granted in the race window");
+    check(b, b.l2().count(line, REQ_RS) == 1,
+          "one ReadShared for the raced line, saw " + std::to_string(b.l2().count(line, REQ_RS)));
+    if (b.failed()) return false;
+  }
+  return b.final_check();
+}
+
+bool test_dirty_victims(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  cfg.l2.req_credits = 1;
+  cfg.l2.wb_credits = 1;
+  cfg.l2.snp_data_credits = 1;
+  cfg.l2.rsp_use = 1;
+  cfg.l2.snp_use = 1;
+  cfg.sb_active = 8;
+  Bench b(cfg, c.argc, c.argv);
+  auto store_line = [&](unsigned set, unsigned tag) {
+    for (unsigned dw = 0; dw < 8; dw++) {
+      uint64_t v = b.rng()();
+      if (!b.run_until([&] { return b.store(pa_of(set, tag, dw), 3, v); }, 5000, "store buffer space"))
+        return false;
+    }
+    return true;
+  };
+  for (unsigned set = 0; set < 8; set++)
+    for (unsigned tag = 0; tag < 4; tag++)
+      if (!store_line(set, tag)) return false;
+  if (!b.run_until([&] { return b.sb_empty(); }, 20000, "phase 1 drain")) return false;
+  uint64_t wb0 = b.l2().stats().requests[REQ_WB];
+  uint64_t ru0 = b.l2().stats().requests[REQ_RU];
+
+  // Every allocation now finds four dirty ways in its set
+  for (unsigned tag = 4; tag < 12; tag++)
+    for (unsigned set = 0; set < 8; set++) {
+      if (!store_line(set, tag)) return false;
+      b.load(pa_of(set, tag - 4, tag % 8));
+    }
+  if (!b.run_until([&] { return b.sb_empty() && b.loads_done(); }, 60000, "phase 2")) return false;
+  uint64_t wbs = b.l2().stats().requests[REQ_WB] - wb0;
+  uint64_t rus = b.l2().stats().requests[REQ_RU] - ru0;
+  for (unsigned tag = 0; tag < 12; tag++)
+    for (unsigned set = 0; set < 8; set++)
+      for (unsigned dw = 0; dw < 8; dw += 3) b.load(pa_of(set, tag, dw));
+  if (!b.run_until([&] { return b.loads_done(); }, 60000, "read back")) return false;
+  printf("  phase 2: %llu ReadUnique, %llu WriteBack at one credit per channel; %llu cycles in all\n",
+         (unsigned long long)rus, (unsigned long long)wbs, (unsigned long long)b.cycle());
+  check(b, wbs >= rus, "every phase-2 ownership fill evicted a dirty line");
+  return b.final_check();
+}
+
+bool test_dr2_snoop_between_writes(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+
+  // The store buffer follows line_left: it looks up again and asks for ownership again
+  // ignore: the store buffer keeps its stale way, so the cache's own state check must refuse
+  for (int variant = 0; variant < 3; variant++) {
+    uint64_t pa = pa_of(90 + variant, 2);
+    uint64_t line = line_of(pa);
+    bool shared = variant == 2;
+    b.sb_ignore_line_left = variant == 1;
+    b.sb_pause_after = 1;
+    b.store(pa, 3, 0x1111111111111111ull * (variant + 1));
+    b.store(pa + 8, 3, 0x2222222222222222ull * (variant + 1));
+    b.sb_pause_after = -1;
+    if (!b.run_until([&] { SbLine *s = b.sb_find(line); return s && s->paused; }, 500, "first drain write"))
+      return false;
+    size_t left0 = b.line_left_log.size();
+    int token = b.l2().force_snoop(line, shared ? SNP_SHARED : SNP_INVALID);
+    if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 500, "snoop")) return false;
+    const SnoopRecord &rec = b.l2().snoop_record(token);
+    check(b, rec.with_data && rec.state == ST_M, "snoop between the writes finds M with data");
+    bool left = false;
+    for (size_t i = left0; i < b.line_left_log.size(); i++)
+      if (b.line_left_log[i].first == line) left = true;
+    check(b, left == !shared, std::string("line_left ") + (shared ? "not " : "") + "raised by the snoop");
+    uint64_t refused0 = b.sb_writes_refused;
+    uint64_t ok0 = b.sb_writes_ok;
+    b.sb_resume(line);
+    if (!b.run_until([&] { return b.sb_find(line) == nullptr; }, 2000, "line to drain")) return false;
+    if (variant >= 1)
+      check(b, b.sb_writes_refused > refused0 && b.sb_writes_ok == ok0 + 1,
+            "the write after the snoop was refused (refused " + std::to_string(b.sb_writes_refused - refused0) + ")");
+    if (shared)
+      check(b, b.l2().count(line, REQ_UPG) == 1 && b.l2().count(line, REQ_RU) == 1,
+            "ownership asked again as an Upgrade");
+    else
+      check(b, b.l2().count(line, REQ_RU) == 2, "ownership asked again as a ReadUnique, saw " +
+                                                    std::to_string(b.l2().count(line, REQ_RU)));
+    b.sb_ignore_line_left = false;
+    unsigned l0 = issue(b, 0, pa), l1 = issue(b, 1, pa + 8);
+    if (!wait_load(b, l0) || !wait_load(b, l1)) return false;
+    if (b.failed()) return false;
+  }
+  return b.final_check();
+}
+
+bool test_fill_error_by_id(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  uint64_t x = pa_of(100, 1), y = pa_of(101, 1), z = pa_of(102, 1);
+  b.l2().error_once(line_of(x), REQ_RS);
+  unsigned a = issue(b, 0, x);
+  unsigned d = issue(b, 1, y);
+  b.step();
+  unsigned a2 = issue(b, 0, x + 8);
+  for (unsigned id : {a, d, a2})
+    if (!wait_load(b, id)) return false;
+  check(b, b.ld(a).fault && b.ld(a2).fault, "both waiters of the failed line see the error");
+  check(b, !b.ld(d).fault, "the waiter of the other MSHR does not");
+  // The fill_done that ended each allocation carries the error only for the failed line
+  for (unsigned id : {a, d}) {
+    for (auto &p : b.ld(id).history) {
+      if (!p.miss_sent || p.result != MISS_ALLOC) continue;
+      bool found = false;
+      for (auto &e : b.fill_done_log) {
+        if (e.first <= p.ls0 + 3 || (e.second & 0xff) != p.id) continue;
+        bool err = e.second >> 8;
+        check(b, err == (id == a), "fill_done for MSHR " + std::to_string(p.id) + " of load " +
+                                       std::to_string(id) + (err ? " carries" : " lacks") + " the error");
+        found = true;
+        break;
+      }
+      check(b, found, "fill_done seen for load " + std::to_string(id));
+    }
+  }
+  // A new load in a reused slot waits on another MSHR and must not see the old error
+  unsigned e = issue(b, 0, z);
+  if (!wait_load(b, e)) return false;
+  check(b, !b.ld(e).fault, "the slot's new load completes without error");
+  // Nothing was installed for the failed line
+  unsigned f = issue(b, 1, x + 16);
+  if (!wait_load(b, f)) return false;
+  check(b, !b.ld(f).history[0].hit && !b.ld(f).fault, "the failed line misses again and fills");
+  check(b, b.l2().count(line_of(x), REQ_RS) == 2, "a second ReadShared for the failed line");
+  check(b, b.err_log.empty(), "a load's fill error is not logged as imprecise");
+  return b.final_check();
+}
+
+bool test_ownership_error(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  uint64_t x = pa_of(110, 1), y = pa_of(111, 1);
+  uint64_t before = b.ref().dw(x + 24);
+  b.l2().error_once(line_of(x), REQ_RU);
+  b.store(x + 24, 3, 0xdeadbeefcafef00dull);
+  if (!b.run_until([&] { return b.sb_empty(); }, 2000, "store buffer to give up the line")) return false;
+  check(b, b.ref().dw(x + 24) == before, "the failed store never reached the cache");
+  unsigned l0 = issue(b, 0, x + 24);
+  if (!wait_load(b, l0)) return false;
+
+  // Upgrade failing on a line held in S
+  b.l2().share_line(line_of(y));
+  unsigned l1 = issue(b, 0, y);
+  if (!wait_load(b, l1)) return false;
+  check(b, b.ld(l1).history.back().state == ST_S, "line held in S");
+  b.l2().error_once(line_of(y), REQ_UPG);
+  b.store(y + 40, 2, 0x12345678);
+  if (!b.run_until([&] { return b.sb_empty(); }, 2000, "store buffer to give up the upgrade")) return false;
+  check(b, b.l2().count(line_of(y), REQ_UPG) == 1, "one Upgrade sent");
+
+  // The lines stay usable
+  b.store(x + 24, 3, 0x0102030405060708ull);
+  b.store(y + 40, 2, 0x9abcdef0);
+  if (!b.run_until([&] { return b.sb_empty(); }, 2000, "later stores")) return false;
+  unsigned l2 = issue(b, 0, x + 24), l3 = issue(b, 1, y + 40);
+  if (!wait_load(b, l2) || !wait_load(b, l3)) return false;
+  b.run(20);
+  check(b, b.err_log.size() == 2, "two imprecise errors logged, saw " + std::to_string(b.err_log.size()));
+  return b.final_check();
+}
+
+bool test_snoop_hits_wbb(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  for (int variant = 0; variant < 2; variant++) {
+    unsigned set = 120 + variant;
+    uint64_t x = pa_of(set, 0);
+    uint64_t line = line_of(x);
+    b.store(x + 16, 3, 0x5555aaaa5555aaaaull + variant);
+    if (!b.run_until([&] { return b.sb_empty(); }, 2000, "store to drain")) return false;
+    b.l2().hold_wb_ack(line, true);
+    unsigned tag = 1;
+    while (!b.l2().wb_seen(line) && tag < 16) {
+      unsigned id = issue(b, 0, pa_of(set, tag++));
+      if (!wait_load(b, id)) return false;
+      b.run(3);
+    }
+    if (!check(b, b.l2().wb_seen(line), "dirty line evicted")) return false;
+    int token = b.l2().force_snoop(line, variant ? SNP_SHARED : SNP_INVALID, variant ? -1 : 2, 0x7777000011112222ull);
+    if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 500, "snoop of the write-back entry"))
+      return false;
+    const SnoopRecord &rec = b.l2().snoop_record(token);
+    check(b, rec.with_data && rec.state == ST_I, "snoop answered from the write-back buffer with data and state I, got state " +
+                                                     std::to_string(rec.state) + (rec.with_data ? " with data" : " without data"));
+    unsigned w = issue(b, 1, x + 16);
+    b.run(60);
+    check(b, b.ld(w).st != Load::DONE, "load to the line waits for the WriteBackAck");
+    check(b, b.ld(w).history.size() >= 1 && b.ld(w).history[0].result == MISS_FULL,
+          "load to a line in the write-back buffer gets MISS_FULL: " + (b.ld(w).history.empty() ? std::string("no pass") : pass_text(b.ld(w).history[0])));
+    b.l2().hold_wb_ack(line, false);
+    unsigned w2 = issue(b, 0, x + 16);
+    if (!wait_load(b, w) || !wait_load(b, w2)) return false;
+    check(b, b.l2().count(line, REQ_RS) == 1, "one refetch after the ack");
+  }
+  return b.final_check();
+}
+
+bool test_upgrade_lost(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  uint64_t x = pa_of(130, 4);
+  uint64_t line = line_of(x);
+  b.l2().share_line(line);
+  unsigned l0 = issue(b, 0, x);
+  if (!wait_load(b, l0)) return false;
+  check(b, b.ld(l0).history.back().state == ST_S, "line held in S");
+  b.l2().hold_line(line, true);
+  b.store(x + 16, 3, 0xabcdef0123456789ull);
+  if (!b.run_until([&] { return b.l2().upgrade_waiting(line); }, 500, "Upgrade at the L2")) return false;
+  size_t left0 = b.line_left_log.size();
+  int token = b.l2().force_snoop(line, SNP_INVALID, 5, 0x0f0e0d0c0b0a0908ull);
+  if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 500, "snoop")) return false;
+  const SnoopRecord &rec = b.l2().snoop_record(token);
+  check(b, !rec.with_data && rec.state == ST_S, "the S copy is snooped out without data");
+  bool left = false;
+  for (size_t i = left0; i < b.line_left_log.size(); i++)
+    if (b.line_left_log[i].first == line) left = true;
+  check(b, left, "line_left raised by the snoop");
+  b.l2().hold_line(line, false);
+  if (!b.run_until([&] { return b.sb_empty(); }, 2000, "store to drain after GrantData")) return false;
+  check(b, b.l2().stats().upgrade_data == 1, "the Upgrade was answered with GrantData");
+  check(b, b.l2().count(line, REQ_UPG) == 1 && b.l2().count(line, REQ_RU) == 0, "no further ownership request");
+  unsigned a = issue(b, 0, x + 40), d = issue(b, 1, x + 16);
+  if (!wait_load(b, a) || !wait_load(b, d)) return false;
+  check(b, b.ld(a).history[0].hit && b.ld(d).history[0].hit, "GrantData installed the line");
+  return b.final_check();
+}
+
+bool test_urgent_drain(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  uint64_t x = pa_of(140, 1, 3), poll = pa_of(141, 1, 3);
+  if (!preload(b, {x, poll})) return false;
+  uint64_t start = 0, drained = 0;
+  uint64_t ok0 = b.sb_writes_ok;
+  unsigned lost = 0;
+  b.on_ls3 = [&](unsigned, Load &l, const Pass &p) {
+    if (l.pa == poll && !p.granted) lost++;
+  };
+  for (unsigned k = 0; k < 200 && !b.failed(); k++) {
+    if (k == 20) {
+      b.store(x, 3, 0x0badc0de0badc0deull);
+      start = b.cycle();
+    }
+    issue(b, 0, poll);
+    b.step();
+    if (start && !drained && b.sb_writes_ok > ok0) drained = b.cycle() - 1;
+  }
+  b.on_ls3 = nullptr;
+  if (!b.run_until([&] { return b.loads_done(); }, 500, "polling loads")) return false;
+  printf("  store committed at %llu, drained at %llu (%llu cycles), %u polling passes lost the bank\n",
+         (unsigned long long)start, (unsigned long long)drained, (unsigned long long)(drained - start), lost);
+  check(b, drained != 0, "the store drained under polling");
+  check(b, drained >= start + 64, "loads kept the bank until the store became urgent");
+  check(b, drained <= start + 64 + 16, "the urgent store drained within 16 cycles of its age limit");
+  check(b, lost >= 1, "the urgent drain took the bank from a load");
+  return b.final_check();
+}
+
+bool test_bank_conflict(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  std::vector<uint64_t> lines;
+  for (unsigned set = 0; set < 16; set++) lines.push_back(pa_of(set, 2));
+  if (!preload(b, lines)) return false;
+  unsigned same = 0, diff = 0, same_rows = 0, shared_rows = 0;
+  std::vector<std::pair<unsigned, unsigned>> pairs;
+  for (unsigned k = 0; k < 300 && !b.failed(); k++) {
+    unsigned s0 = unsigned(b.rng()() % 16), s1 = unsigned(b.rng()() % 16);
+    unsigned k0 = unsigned(b.rng()() % 8), k1 = (b.rng()() % 3 == 0) ? k0 : unsigned(b.rng()() % 8);
+    if (b.rng()() % 4 == 0) s1 = s0;
+    pairs.push_back({issue(b, 0, pa_of(s0, 2, k0)), issue(b, 1, pa_of(s1, 2, k1))});
+    // The cycle after each pair is left to the replays of the losers
+    b.step();
+    b.step();
+  }
+  if (!b.run_until([&] { return b.loads_done(); }, 2000, "conflict loads")) return false;
+  for (auto &pr : pairs) {
+    const Pass &p0 = b.ld(pr.first).history[0], &p1 = b.ld(pr.second).history[0];
+    bool conflict = ((b.ld(pr.first).pa >> 3) & 7) == ((b.ld(pr.second).pa >> 3) & 7);
+    bool same_row = ((b.ld(pr.first).pa >> 3) & 0x7ff) == ((b.ld(pr.second).pa >> 3) & 0x7ff);
+    if (conflict && same_row) {
+      same_rows++;
+      if (p1.granted) shared_rows++;
+      check(b, p0.granted && p0.hit && (!p1.granted || p1.hit),
+            "same set and bank: pipe 0 reads: " + pass_text(p0) + " / " + pass_text(p1));
+    } else if (conflict) {
+      same++;
+      check(b, p0.granted && p0.hit && !p1.granted, "same bank: pipe 0 reads and pipe 1 replays: " + pass_text(p0) + " / " + pass_text(p1));
+    } else {
+      diff++;
+      check(b, p0.granted && p1.granted && p0.hit && p1.hit, "different banks: both read: " + pass_text(p0) + " / " + pass_text(p1));
+    }
+    if (b.failures().size() > 6) break;
+  }
+  printf("  %u same-bank pairs in different sets, %u in the same set and bank (%u of them served to "
+         "both pipes), %u different-bank pairs\n", same, same_rows, shared_rows, diff);
+
+  return b.final_check();
+}
+
+// A store-buffer lookup hits the line that a load miss in the same set takes as its victim,
+// with the allocation placed around the lookup response; no drain write may land in the
+// evicted line, and the line must leave only by an allocation made before its pin
+bool test_pin_alloc_race(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  unsigned set = 160;
+  for (int delta = -3; delta <= 4; delta++, set++) {
+    // Ways filled in order A, B, C, D, so the tree PLRU names A
+    for (unsigned tag = 0; tag < 4; tag++)
+      if (!preload(b, {pa_of(set, tag)})) return false;
+    b.run(4);
+    uint64_t a = pa_of(set, 0);
+    uint64_t t = b.cycle() + 4;
+    // The load's LS3 (its allocation) lands at the lookup response (t + 2) plus delta
+    uint64_t ls0 = t + 2 + delta - 3;
+    unsigned id = b.load(pa_of(set, 4, 1), 3, 0, false);
+    uint64_t wr0 = b.sb_writes_ok;
+    while (b.cycle() < std::max(t, ls0) + 1) {
+      if (b.cycle() == ls0) b.issue_now(0, id);
+      if (b.cycle() == t) {
+        b.store(a, 3, 0x6666000000000000ull + uint64_t(set));
+        b.store(a + 8, 3, 0x7777000000000000ull + uint64_t(set));
+      }
+      b.step();
+    }
+    if (!wait_load(b, id)) return false;
+    if (!b.run_until([&] { return b.sb_empty(); }, 3000, "store to drain")) return false;
+    const Pass &p = b.ld(id).history[0];
+    printf("  delta %+d: load %s at %llu, store lookup at %llu, %llu writes performed\n", delta,
+           p.miss_sent ? miss_name(p.result) : "hit", (unsigned long long)(p.ls0 + 3), (unsigned long long)t,
+           (unsigned long long)(b.sb_writes_ok - wr0));
+    if (b.failed()) return false;
+  }
+  return b.final_check();
+}
+
+// An ownership request formed on a lookup miss waits at the port while a load's fill installs
+// the same line; when it is taken it must not fetch a second copy
+bool test_own_request_held(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  cfg.sb_active = 8;
+  Bench b(cfg, c.argc, c.argv);
+  uint64_t x = pa_of(200, 3);
+  // Every MSHR busy, the line X first
+  for (unsigned k = 0; k < 16; k++) b.load(k == 0 ? x : pa_of(201 + k, 3));
+  b.run(30);
+  // Stores to lines ahead of X in the store buffer hold the ownership port
+  for (unsigned k = 0; k < 4; k++) b.store(pa_of(220 + k, 3), 3, 0x4444000000000000ull + k);
+  b.run(6);
+  b.store(x + 8, 3, 0x5555555555555555ull);
+  if (!b.run_until([&] { return b.sb_empty() && b.loads_done(); }, 5000, "stores and loads")) return false;
+  printf("  ReadShared %u, ReadUnique %u, Upgrade %u for the line\n", b.l2().count(line_of(x), REQ_RS),
+         b.l2().count(line_of(x), REQ_RU), b.l2().count(line_of(x), REQ_UPG));
+  check(b, b.l2().count(line_of(x), REQ_RU) == 0, "no ReadUnique for a line the L1 holds in E");
+  return b.final_check();
+}
+
+// One physical line reached through two virtual colours: the L2 snoops the old copy out
+bool test_colour_alias(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  b.alias_mode = true;
+  uint64_t p = pa_of(5, 3);
+  uint64_t line = line_of(p);
+  uint64_t va1 = p, va2 = p ^ (uint64_t{1} << 12);
+  b.store(p + 8, 3, 0x1357924680aceb0dull, 0);
+  if (!b.run_until([&] { return b.sb_empty(); }, 2000, "store under colour 0")) return false;
+  size_t left0 = b.line_left_log.size();
+  unsigned a = b.load_alias(va2 + 8, p + 8, 0);
+  b.issue_now(0, a);
+  if (!wait_load(b, a)) return false;
+  check(b, b.l2().stats().colour_snoops == 1, "the L2 snooped the colour-0 copy out");
+  bool left = false;
+  for (size_t i = left0; i < b.line_left_log.size(); i++)
+    if (b.line_left_log[i].first == line) left = true;
+  check(b, left, "the colour-0 copy left the cache");
+
+  // Both colours in one cycle on the absent line: they do not merge, the second waits for the
+  // first fill and misses again
+  int token = b.l2().force_snoop(line, SNP_INVALID);
+  if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 500, "snoop")) return false;
+  unsigned rs0 = b.l2().count(line, REQ_RS);
+  uint64_t colour_snoops = b.l2().stats().colour_snoops;
+  unsigned d = b.load_alias(va1, p, 0), e = b.load_alias(va2 + 16, p + 16, 1);
+  b.issue_now(0, d);
+  b.issue_now(1, e);
+  if (!wait_load(b, d) || !wait_load(b, e)) return false;
+  const Pass &pd = b.ld(d).history[0], &pe = b.ld(e).history[0];
+  printf("  colour 0 load: %s; colour 1 load: %s\n", pass_text(pd).c_str(), pass_text(pe).c_str());
+  check(b, pd.miss_sent && pe.miss_sent && pd.result != MISS_MERGE && pe.result != MISS_MERGE,
+        "misses to one line under two colours do not merge");
+  check(b, b.l2().count(line, REQ_RS) == rs0 + 2 && b.l2().stats().colour_snoops == colour_snoops + 1,
+        "one ReadShared per colour and a colour snoop between them");
+  printf("  %llu colour snoops in all\n", (unsigned long long)b.l2().stats().colour_snoops);
+  return b.final_check();
+}
+
+// Both pipes on one doubleword in one cycle: one read of the row serves both pipes
+bool test_bank_same_row(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  std::vector<uint64_t> lines;
+  for (unsigned set = 0; set < 8; set++) lines.push_back(pa_of(set, 2));
+  if (!preload(b, lines)) return false;
+  std::vector<std::pair<unsigned, unsigned>> pairs;
+  for (unsigned k = 0; k < 16; k++) {
+    uint64_t pa = pa_of(k % 8, 2, k / 2 % 8);
+    pairs.push_back({issue(b, 0, pa), issue(b, 1, pa + (k & 1 ? 4 : 0), k & 1 ? 2 : 3)});
+    b.step();
+    b.step();
+  }
+  if (!b.run_until([&] { return b.loads_done(); }, 2000, "same-row loads")) return false;
+  unsigned shared = 0;
+  for (auto &pr : pairs) {
+    const Pass &p0 = b.ld(pr.first).history[0], &p1 = b.ld(pr.second).history[0];
+    check(b, p0.granted && p0.hit, "pipe 0 reads: " + pass_text(p0));
+    check(b, p1.granted && p1.hit, "pipe 1 shares the row read: " + pass_text(p1));
+    if (p1.granted) shared++;
+  }
+  printf("  %zu same-row pairs, pipe 1 granted in %u\n", pairs.size(), shared);
+  return b.final_check();
+}
+
+// Random traffic over a small set of lines that fight for ways
+struct RandomSetup {
+  unsigned cycles = 20000;
+  double load_rate = 0.7, store_rate = 0.12;
+  bool errors = false;
+};
+
+bool random_traffic(Bench &b, const RandomSetup &r, const std::vector<uint64_t> &pool) {
+  auto &rng = b.rng();
+  for (unsigned k = 0; k < r.cycles && !b.failed(); k++) {
+    for (int n = 0; n < 2; n++)
+      if (std::uniform_real_distribution<double>(0, 1)(rng) < r.load_rate && b.loads_queued() < 4) {
+        unsigned size = unsigned(rng() % 4);
+        uint64_t off = (rng() % 64) & ~uint64_t((1u << size) - 1);
+        b.load((pool[rng() % pool.size()] & ~uint64_t(63)) + off, size);
+      }
+    if (std::uniform_real_distribution<double>(0, 1)(rng) < r.store_rate) {
+      unsigned size = unsigned(rng() % 4);
+      uint64_t off = (rng() % 64) & ~uint64_t((1u << size) - 1);
+      b.store((pool[rng() % pool.size()] & ~uint64_t(63)) + off, size, rng());
+    }
+    b.step();
+  }
+  return !b.failed();
+}
+
+std::vector<uint64_t> random_pool(Bench &b) {
+  std::vector<uint64_t> pool;
+  for (unsigned set = 0; set < 6; set++)
+    for (unsigned tag = 0; tag < 7; tag++) pool.push_back(pa_of(set * 37 % 256, tag));
+  for (unsigned k = 0; k < 16; k++) pool.push_back(pa_of(unsigned(b.rng()() % 256), unsigned(8 + b.rng()() % 64)));
+  return pool;
+}
+
+BenchConfig random_config(uint64_t seed, bool errors) {
+  std::mt19937_64 rng(seed * 977 + 5);
+  BenchConfig cfg;
+  cfg.seed = seed;
+  cfg.l2.req_credits = 1 + rng() % 4;
+  cfg.l2.wb_credits = 1 + rng() % 4;
+  cfg.l2.snp_data_credits = 1 + rng() % 4;
+  cfg.l2.rsp_use = 1 + rng() % 4;
+  cfg.l2.snp_use = 1 + rng() % 2;
+  cfg.l2.delay_rate = 0.1;
+  cfg.l2.beat_gap = true;
+  cfg.l2.shared_rate = 0.25;
+  cfg.l2.modified_rate = 0.3;
+  cfg.l2.wb_ack_latency = 4 + rng() % 30;
+  cfg.l2.agent_rate = 0.005 + double(rng() % 6) * 0.005;
+  cfg.l2.error_rate = errors ? 0.03 : 0.0;
+  cfg.sb_active = 2 + rng() % 6;
+  return cfg;
+}
+
+bool random_mixed(Ctx &c, bool relookup) {
+  BenchConfig cfg = random_config(c.seed, false);
+  printf("  credits req %u wb %u snp-data %u rsp %u snp %u, store lines %u\n", cfg.l2.req_credits,
+         cfg.l2.wb_credits, cfg.l2.snp_data_credits, cfg.l2.rsp_use, cfg.l2.snp_use, cfg.sb_active);
+  Bench b(cfg, c.argc, c.argv);
+  if (relookup) b.own_timeout = 2;
+  std::vector<uint64_t> pool = random_pool(b);
+  std::vector<uint64_t> lines;
+  for (uint64_t pa : pool) lines.push_back(line_of(pa));
+  b.l2().set_agent_lines(lines);
+  RandomSetup r;
+  r.cycles = 60000;
+  r.store_rate = 0.05 + double(c.seed % 6) * 0.05;
+  if (!random_traffic(b, r, pool)) return false;
+  bool ok = b.final_check();
+  const L2Stats &s = b.l2().stats();
+  printf("  %llu loads (%llu hit passes, %llu miss passes, %llu bank losses), %llu drain writes, "
+         "%llu snoops (%llu with data), %llu agent writes, %llu WriteBacks (%llu dropped), %llu Upgrades "
+         "(%llu lost), %llu errors\n",
+         (unsigned long long)b.completed, (unsigned long long)b.hits, (unsigned long long)b.misses,
+         (unsigned long long)b.conflicts, (unsigned long long)b.sb_writes_ok, (unsigned long long)s.snoops,
+         (unsigned long long)s.snoop_data, (unsigned long long)s.agent_writes,
+         (unsigned long long)s.requests[REQ_WB], (unsigned long long)s.dropped_wb,
+         (unsigned long long)s.requests[REQ_UPG], (unsigned long long)s.upgrade_data, (unsigned long long)s.errors);
+  return ok;
+}
+
+// The store buffer of the specification holds an ownership request until it is taken; the
+// relookup variants instead withdraw a request that waited more than two cycles and look the
+// line up again, which keeps them clear of the held-request fault (own_request_held)
+bool test_random_mixed(Ctx &c) { return random_mixed(c, false); }
+bool test_random_mixed_relookup(Ctx &c) { return random_mixed(c, true); }
+
+bool random_errors(Ctx &c, bool relookup) {
+  BenchConfig cfg = random_config(c.seed, true);
+  Bench b(cfg, c.argc, c.argv);
+  if (relookup) b.own_timeout = 2;
+  std::vector<uint64_t> pool = random_pool(b);
+  std::vector<uint64_t> lines;
+  for (uint64_t pa : pool) lines.push_back(line_of(pa));
+  b.l2().set_agent_lines(lines);
+  RandomSetup r;
+  r.cycles = 40000;
+  if (!random_traffic(b, r, pool)) return false;
+  bool ok = b.final_check();
+  unsigned faults = 0;
+  for (size_t i = 0; i < b.load_count(); i++)
+    if (b.ld(unsigned(i)).fault) faults++;
+  printf("  %llu loads, %u completed with the fill error, %llu errors sent, %zu imprecise errors logged\n",
+         (unsigned long long)b.completed, faults, (unsigned long long)b.l2().stats().errors, b.err_log.size());
+  if (ok) check(b, b.l2().stats().errors > 0 && faults > 0, "errors were injected and seen");
+  return !b.failed();
+}
+
+bool test_random_errors(Ctx &c) { return random_errors(c, false); }
+bool test_random_errors_relookup(Ctx &c) { return random_errors(c, true); }
+
+bool reset_mid_traffic(Ctx &c, bool relookup) {
+  BenchConfig cfg = random_config(c.seed, false);
+  Bench b(cfg, c.argc, c.argv);
+  if (relookup) b.own_timeout = 2;
+  std::vector<uint64_t> pool = random_pool(b);
+  std::vector<uint64_t> lines;
+  for (uint64_t pa : pool) lines.push_back(line_of(pa));
+  b.l2().set_agent_lines(lines);
+  RandomSetup r;
+  r.cycles = 3000;
+  for (int round = 0; round < 3; round++) {
+    if (!random_traffic(b, r, pool)) return false;
+    printf("  reset at cycle %llu with %u loads in flight\n", (unsigned long long)b.cycle(), b.loads_in_flight());
+    b.reset(5 + round, true);
+    if (b.failed()) return false;
+    // First cycle out of reset: a load, a store lookup and an ownership request
+    uint64_t x = pool[round];
+    unsigned id = issue(b, 0, x + 8);
+    b.store(pool[round + 10] + 16, 3, 0x1234567890abcdefull + round);
+    b.run(12);
+    check(b, b.rsp_credits_seen == 4 && b.snp_credits_seen == 2,
+          "4 response and 2 snoop credits after reset, saw " + std::to_string(b.rsp_credits_seen) + " and " +
+              std::to_string(b.snp_credits_seen));
+    if (!wait_load(b, id, 3000)) return false;
+    check(b, !b.ld(id).history[0].hit, "the cache is empty after reset");
+  }
+  if (!random_traffic(b, r, pool)) return false;
+  return b.final_check();
+}
+
+bool test_reset_mid_traffic(Ctx &c) { return reset_mid_traffic(c, false); }
+bool test_reset_mid_traffic_relookup(Ctx &c) { return reset_mid_traffic(c, true); }
+
+bool bandwidth(Ctx &c, bool stream_miss) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  const unsigned lines = stream_miss ? 2048 : 512;
+  uint64_t base = 0x20000000ull;
+  unsigned loads = 0;
+  for (unsigned i = 0; i < lines; i++) {
+    if (stream_miss) {
+      b.load(base + uint64_t(i) * 64 + (i % 8) * 8);
+      loads++;
+    } else {
+      for (unsigned dw = 0; dw < 8; dw++, loads++) b.load(base + uint64_t(i) * 64 + dw * 8);
+    }
+  }
+  uint64_t start = b.cycle();
+  if (!b.run_until([&] { return b.loads_done(); }, 200000, "stream")) return false;
+  uint64_t end = b.cycle();
+  const L2Stats &s = b.l2().stats();
+  double total = double(end - start);
+  double sustained = double(s.fill_bytes) / double(s.last_fill - s.first_read + 1);
+  double beats = double(s.fill_bytes) / double(s.last_fill - s.first_fill + 1);
+  printf("  %s: %u loads over %u lines in %.0f cycles; fill %llu bytes: %.2f B/cycle from first "
+         "request to last beat, %.2f B/cycle first to last beat, %.2f B/cycle over the run; loads %.2f "
+         "B/cycle\n",
+         stream_miss ? "streaming miss, one load per line" : "unit stride", loads, lines, total,
+         (unsigned long long)s.fill_bytes, sustained, beats, double(s.fill_bytes) / total, 8.0 * loads / total);
+  uint64_t passes = b.hits + b.misses + b.conflicts + b.races;
+  printf("  %.2f passes per load: %llu hit, %llu bank or tag port lost, %llu fill_race, %llu miss "
+         "(%llu FULL, %llu RETRY)\n",
+         double(passes) / loads, (unsigned long long)b.hits, (unsigned long long)b.conflicts,
+         (unsigned long long)b.races, (unsigned long long)b.misses, (unsigned long long)b.fulls,
+         (unsigned long long)b.retries);
+  check(b, s.fill_bytes == uint64_t(lines) * 64, "every line filled once");
+  if (stream_miss)
+    check(b, sustained >= 0.8 * 32, "fill bandwidth " + std::to_string(sustained) + " B/cycle below the 25.6 target");
+  return b.final_check(400000);
+}
+
+bool test_bw_stream_miss(Ctx &c) { return bandwidth(c, true); }
+bool test_bw_unit_stride(Ctx &c) { return bandwidth(c, false); }
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::map<std::string, std::function<bool(Ctx &)>> tests = {
+      {"hit_both_pipes", test_hit_both_pipes},
+      {"miss_fill_replay", test_miss_fill_replay},
+      {"dr1_same_cycle", test_dr1_same_cycle},
+      {"dr1_back_to_back", test_dr1_back_to_back},
+      {"fill_race", test_fill_race},
+      {"dirty_victims_min_credit", test_dirty_victims},
+      {"dr2_snoop_between_writes", test_dr2_snoop_between_writes},
+      {"fill_error_by_id", test_fill_error_by_id},
+      {"ownership_error", test_ownership_error},
+      {"snoop_hits_wbb", test_snoop_hits_wbb},
+      {"upgrade_lost", test_upgrade_lost},
+      {"urgent_drain", test_urgent_drain},
+      {"bank_conflict", test_bank_conflict},
+      {"pin_alloc_race", test_pin_alloc_race},
+      {"own_request_held", test_own_request_held},
+      {"colour_alias", test_colour_alias},
+      {"bank_same_row", test_bank_same_row},
+      {"random_mixed", test_random_mixed},
+      {"random_mixed_relookup", test_random_mixed_relookup},
+      {"random_errors", test_random_errors},
+      {"random_errors_relookup", test_random_errors_relookup},
+      {"reset_mid_traffic", test_reset_mid_traffic},
+      {"reset_mid_traffic_relookup", test_reset_mid_traffic_relookup},
+      {"bw_stream_miss", test_bw_stream_miss},
+      {"bw_unit_stride", test_bw_unit_stride},
+  };
+  std::string name;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--test") && i + 1 < argc) name = argv[++i];
+    else if (!strcmp(argv[i], "--seed") && i + 1 < argc) seed = strtoull(argv[++i], nullptr, 0);
+    else if (!strcmp(argv[i], "--list")) {
+      for (auto &t : tests) printf("%s\n", t.first.c_str());
+      return 0;
+    }
+  }
+  auto it = tests.find(name);
+  if (it == tests.end()) {
+    printf("FAIL %s: no such test\n", name.c_str());
+    return 2;
+  }
+  Ctx ctx{argc, argv, seed};
+  bool ok = false;
+  std::string reason;
+  try {
+    ok = it->second(ctx);
+  } catch (const std::exception &e) {
+    reason = e.what();
+  }
+  std::string label = name + " seed " + std::to_string(seed);
+  if (ok) {
+    printf("PASS %s\n", label.c_str());
+    return 0;
+  }
+  printf("FAIL %s%s%s\n", label.c_str(), reason.empty() ? "" : ": ", reason.c_str());
+  return 1;
+}

@@ -1,0 +1,643 @@
+// Committed store buffer of 16 lines with byte masks. A committed store is
+// staged for one cycle and then coalesces into the line holding its physical
+// line or takes a free one. Every line is looked up on the write-side tag
+// copy, asks the MSHRs for ownership when the cache lacks it, and once owned
+// in E or M stays pinned in its way while gl_sbuf_drain writes its doublewords.
+// A line leaves one cycle after its last byte is written, so a load that read
+// the bank just before that write still finds the byte here.
+module gl_sbuf
+  import gl_pkg::*;
+  import gl_sbuf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Committed stores from the STQ head
+    input logic i_write_valid,
+    input sbuf_write_t i_write,
+    output logic o_write_ready,
+
+    // Forwarding to the load pipes
+    input ls2_t i_ls2[LD_PIPES],
+    output fwd_t o_ls3_fwd[LD_PIPES],
+
+    // Drain: line lookup
+    output logic o_drain_lookup_valid,
+    output line_addr_t o_drain_lookup_line,
+    output colour_t o_drain_lookup_colour,
+    input logic i_drain_lookup_grant,
+    input logic i_drain_lookup_rsp_valid,
+    input logic i_drain_lookup_rsp_hit,
+    input dc_way_t i_drain_lookup_rsp_way,
+    input line_state_e i_drain_lookup_rsp_state,
+
+    // Drain: doubleword read or write
+    output logic o_drain_bank_valid,
+    output logic o_drain_bank_write,
+    output logic o_drain_bank_urgent,
+    output dc_set_t o_drain_bank_set,
+    output dc_way_t o_drain_bank_way,
+    output dc_bank_t o_drain_bank_bank,
+    output xlen_t o_drain_bank_wdata,
+    input logic i_drain_bank_grant,
+    input logic i_drain_bank_wr_ok,
+    input logic i_drain_rdata_valid,
+    input xlen_t i_drain_rdata,
+
+    // Pinned lines
+    output logic [SBUF_LINES-1:0] o_pin_valid,
+    output dc_set_t o_pin_set[SBUF_LINES],
+    output dc_way_t o_pin_way[SBUF_LINES],
+
+    // Ownership requests
+    output logic o_own_valid,
+    output line_addr_t o_own_line,
+    output colour_t o_own_colour,
+    output logic o_own_upgrade,
+    output dc_way_t o_own_way,
+    input logic i_own_ready,
+    input mshr_id_t i_own_mshr_id,
+    input fill_done_t i_fill_done,
+
+    // Lines leaving the cache, tags written by fills
+    input line_left_t i_line_left,
+    input logic i_tag_write_valid,
+    input line_addr_t i_tag_write_line,
+
+    // Value-table update
+    output vt_update_t o_vt_update,
+
+    // Imprecise error on an ownership request
+    output logic   o_err_valid,
+    output paddr_t o_err_addr,
+
+    output logic o_empty
+);
+
+  localparam int URGENT_LINES = 12;
+  localparam int AGE_LIMIT = 64;
+  localparam int AGE_WIDTH = $clog2(AGE_LIMIT + 2);
+  localparam int COUNT_WIDTH = $clog2(SBUF_LINES + 1);
+  localparam int SET_LINE_BITS = DC_SET_WIDTH - COLOUR_WIDTH;
+  localparam int BYTE_BITS = 8;
+
+  // Lines
+  sbuf_vec_t valid_r;
+  line_addr_t line_addr_r[SBUF_LINES];
+  colour_t colour_r[SBUF_LINES];
+  line_mask_t mask_r[SBUF_LINES];
+  line_data_t data_r[SBUF_LINES];
+  drain_state_e state_r[SBUF_LINES];
+  sbuf_vec_t upgrade_r;
+  sbuf_vec_t stale_r;
+  dc_way_t way_r[SBUF_LINES];
+  mshr_id_t mshr_r[SBUF_LINES];
+  sbuf_vec_t older_r[SBUF_LINES];
+  logic [AGE_WIDTH-1:0] age_r[SBUF_LINES];
+  logic ready_r;
+
+  dc_set_t line_set[SBUF_LINES];
+  sbuf_vec_t mask_any;
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      line_set[line] = {colour_r[line], line_addr_r[line][SET_LINE_BITS-1:0]};
+      mask_any[line] = (mask_r[line] != '0);
+    end
+  end
+
+  // Input stage
+  logic stage_valid_r;
+  sbuf_write_t stage_r;
+  sbuf_vec_t free_lines;
+  logic free_one;
+  logic free_two;
+
+  assign free_lines = ~valid_r;
+  assign free_one = (free_lines != '0);
+  assign free_two = ((free_lines & (free_lines - 1'b1)) != '0);
+  assign o_write_ready = ready_r && (stage_valid_r ? free_two : free_one);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+      ready_r <= 1'b0;
+    end else begin
+      stage_valid_r <= i_write_valid && o_write_ready;
+      ready_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_write_valid && o_write_ready) begin
+      stage_r <= i_write;
+    end
+  end
+
+  // Coalesce or allocate
+  line_addr_t stage_line;
+  dc_bank_t   stage_dw;
+  sbuf_vec_t  stage_match;
+  sbuf_vec_t  alloc_onehot;
+  sbuf_vec_t  target;
+  line_mask_t stage_bytes;
+  line_data_t stage_data;
+
+  assign stage_line = stage_r.pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+  assign stage_dw = stage_r.pa[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH];
+  assign stage_bytes = LINE_BYTES'(stage_r.mask) << (stage_dw * DW_BYTES);
+  assign stage_data = {LINE_DWS{stage_r.data}};
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      stage_match[line] = stage_valid_r && valid_r[line] && (line_addr_r[line] == stage_line);
+    end
+    alloc_onehot = (stage_valid_r && (stage_match == '0)) ? sbuf_lowest(free_lines) : '0;
+    target = stage_match | alloc_onehot;
+  end
+
+  // Drain bank operations
+  logic written_valid;
+  sbuf_id_t written_line;
+  dc_bank_t written_dw;
+  byte_mask_t written_mask;
+  logic refused_valid;
+  sbuf_id_t refused_line;
+  sbuf_vec_t line_ready;
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      line_ready[line] = valid_r[line] && (state_r[line] == DRAIN_READY);
+    end
+  end
+
+  gl_sbuf_drain u_drain (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ready(line_ready),
+      .i_older(older_r),
+      .i_line_mask(mask_r),
+      .i_line_data(data_r),
+      .i_pin_set(line_set),
+      .i_pin_way(way_r),
+      .o_drain_bank_valid(o_drain_bank_valid),
+      .o_drain_bank_write(o_drain_bank_write),
+      .o_drain_bank_set(o_drain_bank_set),
+      .o_drain_bank_way(o_drain_bank_way),
+      .o_drain_bank_bank(o_drain_bank_bank),
+      .o_drain_bank_wdata(o_drain_bank_wdata),
+      .i_drain_bank_grant(i_drain_bank_grant),
+      .i_drain_bank_wr_ok(i_drain_bank_wr_ok),
+      .i_drain_rdata_valid(i_drain_rdata_valid),
+      .i_drain_rdata(i_drain_rdata),
+      .o_written_valid(written_valid),
+      .o_written_line(written_line),
+      .o_written_dw(written_dw),
+      .o_written_mask(written_mask),
+      .o_refused_valid(refused_valid),
+      .o_refused_line(refused_line)
+  );
+
+  // Lookup request, held until granted
+  logic lookup_valid_r;
+  sbuf_id_t lookup_line_r;
+  logic lookup_present;
+  logic lookup_granted;
+  sbuf_vec_t lookup_want;
+  sbuf_vec_t lookup_pick;
+
+  assign lookup_present = lookup_valid_r && valid_r[lookup_line_r] &&
+      (state_r[lookup_line_r] == DRAIN_IDLE);
+  assign lookup_granted = lookup_present && i_drain_lookup_grant;
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      lookup_want[line] = valid_r[line] && (state_r[line] == DRAIN_IDLE) && mask_any[line] &&
+          !(lookup_present && (lookup_line_r == SBUF_ID_WIDTH'(line)));
+    end
+    lookup_pick = sbuf_oldest(lookup_want, older_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+    end else if (!(lookup_present && !i_drain_lookup_grant)) begin
+      lookup_valid_r <= (lookup_pick != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!(lookup_present && !i_drain_lookup_grant)) begin
+      lookup_line_r <= sbuf_encode(lookup_pick);
+    end
+  end
+
+  assign o_drain_lookup_valid  = lookup_present;
+  assign o_drain_lookup_line   = line_addr_r[lookup_line_r];
+  assign o_drain_lookup_colour = colour_r[lookup_line_r];
+
+  // Lookups in flight; the response comes two cycles after the grant
+  logic [1:0] lookup_pipe_valid_r;
+  sbuf_id_t lookup_pipe_line_r[2];
+  sbuf_id_t rsp_line;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_pipe_valid_r <= '0;
+    end else begin
+      lookup_pipe_valid_r <= {lookup_pipe_valid_r[0], lookup_granted};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_pipe_line_r[0] <= lookup_line_r;
+    lookup_pipe_line_r[1] <= lookup_pipe_line_r[0];
+  end
+
+  assign rsp_line = lookup_pipe_line_r[1];
+
+  // Ownership request, held until accepted or until its line stops waiting
+  logic own_valid_r;
+  sbuf_id_t own_line_r;
+  logic own_present;
+  logic own_accept;
+  sbuf_vec_t own_want;
+  sbuf_vec_t own_pick;
+
+  assign own_present = own_valid_r && valid_r[own_line_r] && (state_r[own_line_r] == DRAIN_OWN);
+  assign own_accept  = own_present && i_own_ready;
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      own_want[line] = valid_r[line] && (state_r[line] == DRAIN_OWN) &&
+          !(own_present && (own_line_r == SBUF_ID_WIDTH'(line)));
+    end
+    own_pick = sbuf_oldest(own_want, older_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_valid_r <= 1'b0;
+    end else if (!(own_present && !i_own_ready)) begin
+      own_valid_r <= (own_pick != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!(own_present && !i_own_ready)) begin
+      own_line_r <= sbuf_encode(own_pick);
+    end
+  end
+
+  assign o_own_valid = own_present;
+  assign o_own_line = line_addr_r[own_line_r];
+  assign o_own_colour = colour_r[own_line_r];
+  assign o_own_upgrade = upgrade_r[own_line_r];
+  assign o_own_way = way_r[own_line_r];
+
+  // Cache events per line
+  sbuf_vec_t left_line;
+  sbuf_vec_t left_pin;
+  sbuf_vec_t tag_written;
+  sbuf_vec_t fill_hit;
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      left_line[line] = i_line_left.valid && (i_line_left.line == line_addr_r[line]);
+      left_pin[line] = i_line_left.valid && (i_line_left.set == line_set[line]) &&
+          (i_line_left.way == way_r[line]);
+      tag_written[line] = i_tag_write_valid && (i_tag_write_line == line_addr_r[line]);
+      fill_hit[line] = i_fill_done.valid && valid_r[line] && (state_r[line] == DRAIN_WAIT) &&
+          (mshr_r[line] == i_fill_done.mshr_id);
+    end
+  end
+
+  // Drain state per line
+  drain_state_e state_nxt[SBUF_LINES];
+  sbuf_vec_t upgrade_nxt;
+  sbuf_vec_t stale_nxt;
+  sbuf_vec_t valid_nxt;
+  sbuf_vec_t discard;
+  sbuf_vec_t written_onehot;
+  logic rsp_stale;
+  logic rsp_owned;
+
+  assign rsp_stale = stale_r[rsp_line] || left_line[rsp_line] || tag_written[rsp_line];
+  assign rsp_owned = i_drain_lookup_rsp_hit &&
+      ((i_drain_lookup_rsp_state == LINE_E) || (i_drain_lookup_rsp_state == LINE_M));
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      state_nxt[line] = state_r[line];
+      upgrade_nxt[line] = upgrade_r[line];
+      stale_nxt[line] = stale_r[line] || left_line[line] || tag_written[line];
+      discard[line] = 1'b0;
+      written_onehot[line] = written_valid && (written_line == SBUF_ID_WIDTH'(line));
+
+      case (state_r[line])
+        DRAIN_IDLE: begin
+          if (lookup_granted && (lookup_line_r == SBUF_ID_WIDTH'(line))) begin
+            state_nxt[line] = DRAIN_LOOKUP;
+            stale_nxt[line] = left_line[line] || tag_written[line];
+          end
+        end
+        DRAIN_LOOKUP: begin
+          if (i_drain_lookup_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line))) begin
+            if (rsp_stale) begin
+              state_nxt[line] = DRAIN_IDLE;
+            end else if (rsp_owned) begin
+              state_nxt[line] = DRAIN_READY;
+            end else begin
+              state_nxt[line]   = DRAIN_OWN;
+              upgrade_nxt[line] = i_drain_lookup_rsp_hit && (i_drain_lookup_rsp_state == LINE_S);
+            end
+          end
+        end
+        // A pinned S copy that leaves, or a fill that brings in a line believed
+        // absent, makes the lookup stale before the request goes out.
+        DRAIN_OWN: begin
+          if (own_accept && (own_line_r == SBUF_ID_WIDTH'(line))) begin
+            state_nxt[line] = DRAIN_WAIT;
+          end else if (upgrade_r[line] ? left_pin[line] : tag_written[line]) begin
+            state_nxt[line] = DRAIN_IDLE;
+          end
+        end
+        DRAIN_WAIT: begin
+          if (fill_hit[line]) begin
+            state_nxt[line] = DRAIN_IDLE;
+            discard[line]   = i_fill_done.error;
+          end
+        end
+        DRAIN_READY: begin
+          if (left_pin[line] || (refused_valid && (refused_line == SBUF_ID_WIDTH'(line)))) begin
+            state_nxt[line] = DRAIN_IDLE;
+          end
+        end
+        default: state_nxt[line] = DRAIN_IDLE;
+      endcase
+
+      // A line with no bytes left leaves unless a store joins it now
+      valid_nxt[line] = target[line] || (valid_r[line] && mask_any[line]);
+      if (!valid_nxt[line]) begin
+        state_nxt[line] = DRAIN_IDLE;
+      end
+      if (alloc_onehot[line]) begin
+        state_nxt[line] = DRAIN_IDLE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r   <= '0;
+      upgrade_r <= '0;
+      stale_r   <= '0;
+      for (int line = 0; line < SBUF_LINES; line++) begin
+        state_r[line] <= DRAIN_IDLE;
+      end
+    end else begin
+      valid_r   <= valid_nxt;
+      upgrade_r <= upgrade_nxt;
+      stale_r   <= stale_nxt;
+      state_r   <= state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      if (i_drain_lookup_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line))) begin
+        way_r[line] <= i_drain_lookup_rsp_way;
+      end
+      if (own_accept && (own_line_r == SBUF_ID_WIDTH'(line))) begin
+        mshr_r[line] <= i_own_mshr_id;
+      end
+    end
+  end
+
+  // Byte masks: a store joining now wins over a byte cleared now
+  line_mask_t mask_nxt[SBUF_LINES];
+  line_mask_t cleared [SBUF_LINES];
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      cleared[line] = written_onehot[line] ?
+          (LINE_BYTES'(written_mask) << (written_dw * DW_BYTES)) : '0;
+      if (discard[line]) begin
+        cleared[line] = '1;
+      end
+      mask_nxt[line] = (mask_r[line] & ~cleared[line]) | (target[line] ? stage_bytes : '0);
+      if (alloc_onehot[line]) begin
+        mask_nxt[line] = stage_bytes;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int line = 0; line < SBUF_LINES; line++) begin
+        mask_r[line] <= '0;
+      end
+    end else begin
+      mask_r <= mask_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      if (alloc_onehot[line]) begin
+        line_addr_r[line] <= stage_line;
+        colour_r[line] <= stage_r.colour;
+      end
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (target[line] && stage_bytes[b]) begin
+          data_r[line][b*BYTE_BITS+:BYTE_BITS] <= stage_data[b*BYTE_BITS+:BYTE_BITS];
+        end
+      end
+    end
+  end
+
+  // Allocation order; older_r[i][j] is set when line i came before line j
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int line = 0; line < SBUF_LINES; line++) begin
+        older_r[line] <= '0;
+      end
+    end else begin
+      for (int line = 0; line < SBUF_LINES; line++) begin
+        for (int other = 0; other < SBUF_LINES; other++) begin
+          if (alloc_onehot[other] && (line != other)) begin
+            older_r[line][other] <= 1'b1;
+          end else if (alloc_onehot[line]) begin
+            older_r[line][other] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Drain priority: occupancy or a line without progress for too long
+  logic [COUNT_WIDTH-1:0] occupancy;
+  sbuf_vec_t overdue;
+  logic urgent_r;
+
+  always_comb begin
+    occupancy = '0;
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      occupancy = occupancy + COUNT_WIDTH'(valid_r[line]);
+      overdue[line] = valid_r[line] && (age_r[line] > AGE_WIDTH'(AGE_LIMIT));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      urgent_r <= 1'b0;
+      for (int line = 0; line < SBUF_LINES; line++) begin
+        age_r[line] <= '0;
+      end
+    end else begin
+      urgent_r <= (occupancy >= COUNT_WIDTH'(URGENT_LINES)) || (overdue != '0);
+      for (int line = 0; line < SBUF_LINES; line++) begin
+        if (alloc_onehot[line] || written_onehot[line]) begin
+          age_r[line] <= '0;
+        end else if (valid_r[line] && (age_r[line] <= AGE_WIDTH'(AGE_LIMIT))) begin
+          age_r[line] <= age_r[line] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_drain_bank_urgent = urgent_r;
+
+  // Bytes written last cycle, still forwarded this cycle
+  logic recent_valid_r;
+  sbuf_id_t recent_line_r;
+  dc_bank_t recent_dw_r;
+  byte_mask_t recent_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_valid_r <= 1'b0;
+    end else begin
+      recent_valid_r <= written_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    recent_line_r <= written_line;
+    recent_dw_r   <= written_dw;
+    recent_mask_r <= written_mask;
+  end
+
+  // Forwarding
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_fwd
+    gl_sbuf_fwd u_fwd (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_line_valid(valid_r),
+        .i_line_addr(line_addr_r),
+        .i_line_mask(mask_r),
+        .i_line_data(data_r),
+        .i_recent_valid(recent_valid_r),
+        .i_recent_line(recent_line_r),
+        .i_recent_dw(recent_dw_r),
+        .i_recent_mask(recent_mask_r),
+        .i_ls2_valid(i_ls2[p].valid && !i_ls2[p].tlb_miss),
+        .i_ls2_line(i_ls2[p].pa[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
+        .i_ls2_dw(i_ls2[p].pa[LINE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]),
+        .o_ls3_fwd(o_ls3_fwd[p])
+    );
+  end
+
+  // Pins
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      o_pin_valid[line] = valid_r[line] &&
+          ((state_r[line] == DRAIN_READY) || ((state_r[line] == DRAIN_OWN) && upgrade_r[line]));
+      o_pin_set[line] = line_set[line];
+      o_pin_way[line] = way_r[line];
+    end
+  end
+
+  // Ownership error
+  logic   err_valid_r;
+  paddr_t err_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= (discard != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      if (discard[line]) begin
+        err_addr_r <= {line_addr_r[line], LINE_OFFSET_WIDTH'(0)};
+      end
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err_addr  = err_addr_r;
+
+  // Value table sees every store as it enters the lines
+  always_comb begin
+    o_vt_update.valid = stage_valid_r;
+    o_vt_update.dw = stage_r.pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
+    o_vt_update.mask = stage_r.mask;
+    o_vt_update.data = stage_r.data;
+  end
+
+  assign o_empty = !stage_valid_r && (valid_r == '0);
+
+  // Fields for the atomic and uncached paths, which are not taken yet
+  logic unused_inputs;
+  assign unused_inputs = ^{stage_r.io, stage_r.atomic, stage_r.amo_op, stage_r.size};
+
+`ifndef SYNTHESIS
+  a_write_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid |-> o_write_ready);
+  a_stage_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r |-> $onehot(target));
+  a_lookup_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain_lookup_rsp_valid == lookup_pipe_valid_r[1]);
+  a_written_needs_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      written_valid |-> i_drain_bank_grant && i_drain_bank_wr_ok && o_drain_bank_write);
+  a_pins_on_valid_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pin_valid & ~valid_r) == '0);
+  a_own_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      own_present && !i_own_ready |=> own_valid_r && $stable(
+      own_line_r
+  ));
+  a_lookup_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lookup_present && !i_drain_lookup_grant |=> lookup_valid_r && $stable(
+      lookup_line_r
+  ));
+
+  for (genvar line = 0; line < SBUF_LINES; line++) begin : g_line_checks
+    // Bytes disappear only when written under E or M or discarded on an error
+    a_clear_only_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (mask_r[line] & ~mask_nxt[line] & ~cleared[line]) == '0);
+    a_busy_line_has_bytes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[line] && (state_r[line] inside {DRAIN_LOOKUP, DRAIN_OWN, DRAIN_WAIT}) |->
+            mask_any[line]);
+    for (genvar other = line + 1; other < SBUF_LINES; other++) begin : g_pair
+      a_one_line_per_address :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(valid_r[line] && valid_r[other] && (line_addr_r[line] == line_addr_r[other])));
+      a_one_pin_per_way :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(o_pin_valid[line] && o_pin_valid[other] && (o_pin_set[line] == o_pin_set[other]) &&
+            (o_pin_way[line] == o_pin_way[other])));
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,75 @@
+// Line vectors, drain states and pickers of the store buffer
+package gl_sbuf_pkg;
+
+  import gl_pkg::*;
+
+  typedef logic [SBUF_LINES-1:0] sbuf_vec_t;
+  typedef logic [LINE_BYTES-1:0] line_mask_t;
+  typedef logic [LINE_DWS-1:0] dw_vec_t;
+
+  // Where a line stands on its way into the cache
+  typedef enum logic [2:0] {
+    DRAIN_IDLE = 3'd0,
+    DRAIN_LOOKUP = 3'd1,
+    DRAIN_OWN = 3'd2,
+    DRAIN_WAIT = 3'd3,
+    DRAIN_READY = 3'd4
+  } drain_state_e;
+
+  // Oldest line among the requesters, from the age matrix (older[i][j] is set
+  // when line i was allocated before line j)
+  function automatic sbuf_vec_t sbuf_oldest(input sbuf_vec_t req,
+                                            input sbuf_vec_t older[SBUF_LINES]);
+    sbuf_vec_t pick;
+    sbuf_vec_t older_than_me;
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      for (int other = 0; other < SBUF_LINES; other++) begin
+        older_than_me[other] = older[other][line];
+      end
+      pick[line] = req[line] && ((req & older_than_me) == '0);
+    end
+    return pick;
+  endfunction
+
+  function automatic sbuf_vec_t sbuf_lowest(input sbuf_vec_t vec);
+    sbuf_vec_t below;
+    below = vec << 1;
+    for (int step = 1; step < SBUF_LINES; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return vec & ~below;
+  endfunction
+
+  function automatic sbuf_id_t sbuf_encode(input sbuf_vec_t onehot);
+    sbuf_id_t  idx;
+    sbuf_id_t  line_idx;
+    sbuf_vec_t column;
+    for (int bit_pos = 0; bit_pos < SBUF_ID_WIDTH; bit_pos++) begin
+      for (int line = 0; line < SBUF_LINES; line++) begin
+        line_idx = SBUF_ID_WIDTH'(line);
+        column[line] = onehot[line] & line_idx[bit_pos];
+      end
+      idx[bit_pos] = |column;
+    end
+    return idx;
+  endfunction
+
+  function automatic dw_vec_t dw_lowest(input dw_vec_t vec);
+    return vec & ~(vec - 1'b1);
+  endfunction
+
+  function automatic dc_bank_t dw_encode(input dw_vec_t onehot);
+    dc_bank_t idx;
+    dc_bank_t dw_idx;
+    dw_vec_t  column;
+    for (int bit_pos = 0; bit_pos < DC_BANK_WIDTH; bit_pos++) begin
+      for (int dw = 0; dw < LINE_DWS; dw++) begin
+        dw_idx = DC_BANK_WIDTH'(dw);
+        column[dw] = onehot[dw] & dw_idx[bit_pos];
+      end
+      idx[bit_pos] = |column;
+    end
+    return idx;
+  endfunction
+
+endpackage

@@ -1,0 +1,138 @@
+// Register block: run-time enables, the imprecise-error log and event counters
+module gl_regs
+  import gl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Register access
+    input logic i_reg_valid,
+    input logic i_reg_write,
+    input logic [REG_ADDR_WIDTH-1:0] i_reg_addr,
+    input xlen_t i_reg_wdata,
+    output logic o_reg_ready,
+    output logic o_reg_rvalid,
+    output xlen_t o_reg_rdata,
+
+    // Run-time enables
+    output logic o_vp_enable,
+    output logic o_vpf_enable,
+    output logic o_mdp_enable,
+
+    // Error sources
+    input logic i_err_valid,
+    input paddr_t i_err_addr,
+    input logic [ERR_SOURCE_WIDTH-1:0] i_err_source,
+    input logic i_protocol_err,
+    output logic o_err_irq,
+
+    // Events, each a count for this cycle
+    input logic [EVENT_COUNT_WIDTH-1:0] i_event[EVENTS]
+);
+
+  logic [2:0] ctrl_r;
+  logic err_valid_r;
+  logic err_protocol_r;
+  paddr_t err_addr_r;
+  logic [ERR_SOURCE_WIDTH-1:0] err_source_r;
+  xlen_t counter_r[EVENTS];
+  logic rvalid_r;
+  xlen_t rdata_r;
+  xlen_t rdata_nxt;
+  logic write;
+  logic [REG_ADDR_WIDTH-4:0] word;
+  logic [REG_ADDR_WIDTH-4:0] counter_word;
+
+  assign o_reg_ready = i_rst_n;
+  assign write = i_reg_valid && i_reg_write;
+  assign word = i_reg_addr[REG_ADDR_WIDTH-1:3];
+  assign counter_word = word - REG_COUNTER_BASE[REG_ADDR_WIDTH-1:3];
+
+  // Control and error log
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r <= '1;
+      err_valid_r <= 1'b0;
+      err_protocol_r <= 1'b0;
+      err_addr_r <= '0;
+      err_source_r <= '0;
+    end else begin
+      if (write && (i_reg_addr == REG_CTRL)) begin
+        ctrl_r <= i_reg_wdata[2:0];
+      end
+
+      if (write && (i_reg_addr == REG_ERR_STATUS)) begin
+        if (i_reg_wdata[0]) begin
+          err_valid_r <= 1'b0;
+        end
+        if (i_reg_wdata[1]) begin
+          err_protocol_r <= 1'b0;
+        end
+      end
+
+      // The first error is kept until software clears it
+      if (i_err_valid && !err_valid_r) begin
+        err_valid_r  <= 1'b1;
+        err_addr_r   <= i_err_addr;
+        err_source_r <= i_err_source;
+      end
+      if (i_protocol_err) begin
+        err_protocol_r <= 1'b1;
+      end
+    end
+  end
+
+  // Counters
+  for (genvar event_index = 0; event_index < EVENTS; event_index++) begin : g_counter
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        counter_r[event_index] <= '0;
+      end else if (write && (i_reg_addr >= REG_COUNTER_BASE) &&
+                   (counter_word == (REG_ADDR_WIDTH - 3)'(event_index))) begin
+        counter_r[event_index] <= i_reg_wdata;
+      end else begin
+        counter_r[event_index] <= counter_r[event_index] + XLEN'(i_event[event_index]);
+      end
+    end
+  end
+
+  // Read port
+  always_comb begin
+    rdata_nxt = '0;
+    case (i_reg_addr)
+      REG_CTRL: rdata_nxt = XLEN'(ctrl_r);
+      REG_ERR_STATUS: rdata_nxt = XLEN'({err_protocol_r, err_valid_r});
+      REG_ERR_ADDR: rdata_nxt = XLEN'(err_addr_r);
+      REG_ERR_INFO: rdata_nxt = XLEN'(err_source_r);
+      REG_BUILD: rdata_nxt = XLEN'({MDP_EN, VPF_EN, VP_EN});
+      default: begin
+        if ((i_reg_addr >= REG_COUNTER_BASE) && (counter_word < (REG_ADDR_WIDTH - 3)'(EVENTS))) begin
+          rdata_nxt = counter_r[counter_word[$clog2(EVENTS)-1:0]];
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= 1'b0;
+      rdata_r  <= '0;
+    end else begin
+      rvalid_r <= i_reg_valid && !i_reg_write;
+      rdata_r  <= rdata_nxt;
+    end
+  end
+
+  assign o_reg_rvalid = rvalid_r;
+  assign o_reg_rdata = rdata_r;
+  assign o_vp_enable = ctrl_r[0] && VP_EN;
+  assign o_vpf_enable = ctrl_r[1] && VPF_EN;
+  assign o_mdp_enable = ctrl_r[2] && MDP_EN;
+  assign o_err_irq = err_valid_r || err_protocol_r;
+
+`ifndef SYNTHESIS
+  a_aligned_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_valid |-> i_reg_addr[2:0] == 3'd0);
+`endif
+
+endmodule

@@ -18,6 +18,7 @@ module gl_ldq_ls3
     input logic i_ls2_stale,
     input ldq_idx_t i_ls2_idx,
     input ls2_t i_ls2,
+    input logic [XLEN-VA_WIDTH-1:0] i_ls2_va_high,
     input ldq_info_t i_ls2_info,
 
     // Unit results in LS3
@@ -74,6 +75,7 @@ module gl_ldq_ls3
   logic stale_r;
   ldq_idx_t idx_r;
   vaddr_t va_r;
+  logic [XLEN-VA_WIDTH-1:0] va_high_r;
   dw_addr_t dw_r;
   logic tlb_miss_r;
   logic exc_r;
@@ -120,6 +122,7 @@ module gl_ldq_ls3
     stale_r <= i_ls2_stale;
     idx_r <= i_ls2_idx;
     va_r <= i_ls2.va;
+    va_high_r <= i_ls2_va_high;
     dw_r <= i_ls2.pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
     tlb_miss_r <= i_ls2.tlb_miss;
     exc_r <= i_ls2.exc;
@@ -249,7 +252,7 @@ module gl_ldq_ls3
   assign o_cmpl_rob_id = info_r.rob_id;
   assign o_cmpl_exc = take_exc;
   assign o_cmpl_cause = cause;
-  assign o_cmpl_tval = {{(XLEN - VA_WIDTH) {va_r[VA_WIDTH-1]}}, va_r};
+  assign o_cmpl_tval = {va_high_r, va_r};
   assign o_cmpl_flush_younger = live && take_data && info_r.pred_used &&
       (value != info_r.pred_value);
 

@@ -199,38 +199,31 @@ module gl_sbuf
   );
 
   // Lookup request, held until granted
-  logic lookup_valid_r;
   sbuf_id_t lookup_line_r;
   logic lookup_present;
   logic lookup_granted;
+  sbuf_vec_t lookup_in_state;
   sbuf_vec_t lookup_want;
-  sbuf_vec_t lookup_pick;
-
-  assign lookup_present = lookup_valid_r && valid_r[lookup_line_r] &&
-      (state_r[lookup_line_r] == DRAIN_IDLE);
-  assign lookup_granted = lookup_present && i_drain_lookup_grant;
 
   always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
-      lookup_want[line] = valid_r[line] && (state_r[line] == DRAIN_IDLE) && mask_any[line] &&
-          !(lookup_present && (lookup_line_r == SBUF_ID_WIDTH'(line)));
-    end
-    lookup_pick = sbuf_oldest(lookup_want, older_r);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lookup_valid_r <= 1'b0;
-    end else if (!(lookup_present && !i_drain_lookup_grant)) begin
-      lookup_valid_r <= (lookup_pick != '0);
+      lookup_in_state[line] = valid_r[line] && (state_r[line] == DRAIN_IDLE);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!(lookup_present && !i_drain_lookup_grant)) begin
-      lookup_line_r <= sbuf_encode(lookup_pick);
-    end
-  end
+  assign lookup_want = lookup_in_state & mask_any;
+  assign lookup_granted = lookup_present && i_drain_lookup_grant;
+
+  gl_sbuf_pick u_lookup_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_state(lookup_in_state),
+      .i_want(lookup_want),
+      .i_older(older_r),
+      .i_taken(i_drain_lookup_grant),
+      .o_present(lookup_present),
+      .o_line(lookup_line_r)
+  );
 
   assign o_drain_lookup_valid  = lookup_present;
   assign o_drain_lookup_line   = line_addr_r[lookup_line_r];
@@ -257,37 +250,29 @@ module gl_sbuf
   assign rsp_line = lookup_pipe_line_r[1];
 
   // Ownership request, held until accepted or until its line stops waiting
-  logic own_valid_r;
   sbuf_id_t own_line_r;
   logic own_present;
   logic own_accept;
-  sbuf_vec_t own_want;
-  sbuf_vec_t own_pick;
-
-  assign own_present = own_valid_r && valid_r[own_line_r] && (state_r[own_line_r] == DRAIN_OWN);
-  assign own_accept  = own_present && i_own_ready;
+  sbuf_vec_t own_in_state;
 
   always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
-      own_want[line] = valid_r[line] && (state_r[line] == DRAIN_OWN) &&
-          !(own_present && (own_line_r == SBUF_ID_WIDTH'(line)));
-    end
-    own_pick = sbuf_oldest(own_want, older_r);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      own_valid_r <= 1'b0;
-    end else if (!(own_present && !i_own_ready)) begin
-      own_valid_r <= (own_pick != '0);
+      own_in_state[line] = valid_r[line] && (state_r[line] == DRAIN_OWN);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!(own_present && !i_own_ready)) begin
-      own_line_r <= sbuf_encode(own_pick);
-    end
-  end
+  assign own_accept = own_present && i_own_ready;
+
+  gl_sbuf_pick u_own_pick (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_state(own_in_state),
+      .i_want(own_in_state),
+      .i_older(older_r),
+      .i_taken(i_own_ready),
+      .o_present(own_present),
+      .o_line(own_line_r)
+  );
 
   assign o_own_valid = own_present;
   assign o_own_line = line_addr_r[own_line_r];
@@ -608,17 +593,6 @@ module gl_sbuf
       written_valid |-> i_drain_bank_grant && i_drain_bank_wr_ok && o_drain_bank_write);
   a_pins_on_valid_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pin_valid & ~valid_r) == '0);
-  a_own_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      own_present && !i_own_ready |=> own_valid_r && $stable(
-      own_line_r
-  ));
-  a_lookup_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lookup_present && !i_drain_lookup_grant |=> lookup_valid_r && $stable(
-      lookup_line_r
-  ));
-
   for (genvar line = 0; line < SBUF_LINES; line++) begin : g_line_checks
     // Bytes disappear only when written under E or M or discarded on an error
     a_clear_only_written :

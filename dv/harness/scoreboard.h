@@ -1,0 +1,115 @@
+// Failure log shared by the harness models, and the scoreboard of committed results
+#ifndef GL_SCOREBOARD_H
+#define GL_SCOREBOARD_H
+
+#include <cstdint>
+#include <set>
+#include <string>
+#include <vector>
+
+namespace gl {
+
+// Every check in the harness reports here; one entry fails the test
+class FailureLog {
+ public:
+  void fail(uint64_t cycle, const std::string &source, const std::string &message);
+  bool failed() const { return count_ != 0; }
+  uint64_t count() const { return count_; }
+  const std::string &first() const { return first_; }
+  void set_print_limit(unsigned limit) { print_limit_ = limit; }
+
+ private:
+  uint64_t count_ = 0;
+  unsigned print_limit_ = 20;
+  std::string first_;
+};
+
+class L2Model;
+class PageTableBuilder;
+class PhysMemory;
+class RefModel;
+struct MemAccess;
+struct Program;
+struct TraceRecord;
+
+// What the LSU returned for one access
+struct Observed {
+  bool exception = false;
+  uint8_t cause = 0;
+  uint64_t tval = 0;
+  bool has_value = false;
+  uint64_t value = 0;
+  uint64_t dispatch_cycle = 0;
+};
+
+enum class Verdict { committed, retry, skip, wrong };
+
+struct ScoreboardStats {
+  uint64_t loads_checked = 0;
+  uint64_t stores_committed = 0;
+  uint64_t faults_expected = 0;
+  uint64_t stale_faults = 0;
+  uint64_t fill_error_faults = 0;
+  uint64_t lines_compared = 0;
+  uint64_t io_accesses = 0;
+};
+
+// Checks results against the reference model and, for trace runs, against the commit trace
+class Scoreboard {
+ public:
+  Scoreboard(RefModel &ref, const L2Model &l2, FailureLog &failures, const Program *program = nullptr);
+
+  void set_cycle(uint64_t cycle) { cycle_ = cycle; }
+  void set_fill_error_window(uint64_t cycles) { fill_error_window_ = cycles; }
+  void set_page_tables(PageTableBuilder *builder) { builder_ = builder; }
+  // After a reset in mid-run the reference model is reloaded by the caller and the trace starts over
+  void restart() {
+    applied_ = 0;
+    repaired_.clear();
+    fenced_.clear();
+  }
+
+  // Directed runs: one access at its commit or at its exception. committed applies the access to
+  // the reference model; retry means the exception was legal and the access runs again; skip means
+  // it was the expected exception and the access is dropped
+  Verdict check_access(const MemAccess &access, const Observed &observed, const std::string &what);
+
+  // Trace runs, as hooks of the core model
+  bool accept_load(size_t index, const TraceRecord &record, uint64_t value);
+  // Expected page fault: the leaf is repaired (V, A and, for a store, D set) and true returned.
+  // A page already repaired may fault again until an SFENCE.VMA, from a walk that was in flight,
+  // but not after one
+  bool page_fault(uint64_t vaddr, bool store);
+  void sfence(uint64_t vaddr);
+  // Legal only as the fill error of a load; since is the earliest cycle the error may be from
+  bool access_fault(const TraceRecord &record, unsigned cause, uint64_t tval, uint64_t since);
+
+  // End of run: remaining trace writes, then memory and I/O order
+  void finish_trace();
+  // Lines in lost_lines lost their stores to an ownership error and must hold their old contents
+  void check_memory(const std::vector<uint64_t> &lost_lines = {}, const PhysMemory *old_contents = nullptr);
+  void check_trace_image();
+  void check_io();
+
+  const ScoreboardStats &stats() const { return stats_; }
+
+ private:
+  void fail(const std::string &message);
+  void sync(size_t index);
+
+  RefModel &ref_;
+  const L2Model &l2_;
+  FailureLog &failures_;
+  const Program *program_;
+  PageTableBuilder *builder_ = nullptr;
+  uint64_t cycle_ = 0;
+  uint64_t fill_error_window_ = 0;
+  size_t applied_ = 0;
+  std::set<uint64_t> repaired_;  // VA pages, in units of the mapping's page size
+  std::set<uint64_t> fenced_;    // repaired pages with an SFENCE.VMA since
+  ScoreboardStats stats_;
+};
+
+}  // namespace gl
+
+#endif

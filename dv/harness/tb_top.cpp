@@ -1,0 +1,1895 @@
+// Verilator main of the gl_lsu testbench
+#include <array>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vgl_lsu.h"
+#include "core_model.h"
+#include "l2_model.h"
+#include "ref_model.h"
+#include "scoreboard.h"
+#include "tlb_model.h"
+#include "trace.h"
+#include "verilated.h"
+
+using namespace gl;
+
+namespace {
+
+constexpr uint64_t VA_MASK = (uint64_t{1} << 48) - 1;
+constexpr uint64_t DIRECTED_BASE = 0x10'0000;  // directed tests place their data from 1 MiB up
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
+  return text;
+}
+
+// Options
+
+struct Target {
+  std::string figure;
+  bool at_least = true;
+  double value = 0;
+};
+
+struct Options {
+  std::string name = "unnamed";
+  std::string elf;
+  std::string log;
+  std::string directed;
+  uint64_t seed = 1;
+
+  // L2
+  unsigned latency = 30;
+  unsigned req_credits = 4;
+  unsigned wb_credits = 4;
+  unsigned snp_data_credits = 4;
+  unsigned rsp_credit_use = 4;
+  unsigned snp_credit_use = 2;
+  double error_rate = 0;
+  std::array<double, RSP_OPS> error_rates{};
+  int error_req_op = -1;
+  std::vector<DirectedError> errors;
+  double delay_rate = 0;
+  unsigned delay_max = 8;
+  bool beat_gap = false;
+  double grant_exclusive = 1.0;
+  double grant_modified = 0.0;
+
+  // Second hart
+  bool agent = false;
+  unsigned agent_period = 200;
+  bool agent_written_lines = false;
+
+  // Core side
+  double flush_rate = 0;
+  double backpressure = 0;
+  unsigned window = 48;
+  uint64_t reset_at = 0;
+  unsigned reset_cycles = 6;
+  uint64_t max_cycles = 3'000'000;
+  uint64_t watchdog = 5000;
+
+  // Translation
+  std::string satp = "bare";
+  unsigned page_level = 0;
+  uint64_t pa_offset = 0x8000'0000ull;
+  bool accessed = true;
+  bool dirty = true;
+  std::string priv;
+  unsigned invalid_pages = 0;
+  unsigned tlb_latency_min = 4;
+  unsigned tlb_latency_max = 40;
+  double tlb_ready_rate = 1.0;
+
+  // Directed generators
+  unsigned ops = 2000;
+  unsigned lines = 64;
+
+  std::vector<Target> targets;
+  uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
+  uint64_t window_to = 0;
+  bool verbose = false;
+};
+
+[[noreturn]] void usage(const std::string &message) {
+  std::fprintf(stderr, "tb_top: %s\n", message.c_str());
+  std::fprintf(stderr,
+               "usage: tb_top --name NAME (--elf F --log F | --directed TEST) [--seed N]\n"
+               "  L2:     --latency N --req-credits N --wb-credits N --snp-data-credits N --rsp-credits N\n"
+               "          --snp-credits N --error-rate P --error-OP P (OP grant|grantdata|wback|ncdata|ncack)\n"
+               "          --error-req REQ --error-at OP:N[:REQ] --error-line OP:LINE_PA --delay-rate P --delay-max N\n"
+               "          --beat-gap\n"
+               "          --grant-shared P --grant-modified P\n"
+               "  agent:  --agent --agent-period N --agent-written\n"
+               "  core:   --flush-rate P --backpressure P --window N --reset-at CYCLE --reset-cycles N\n"
+               "          --max-cycles N --watchdog N\n"
+               "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
+               "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P\n"
+               "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
+               "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
+               "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use)\n");
+  std::exit(2);
+}
+
+uint64_t parse_number(const std::string &text) {
+  size_t used = 0;
+  uint64_t value = std::stoull(text, &used, 0);
+  if (used != text.size()) throw std::invalid_argument("bad number " + text);
+  return value;
+}
+
+int rsp_op_of(const std::string &name) {
+  if (name == "grant") return RSP_GRANT;
+  if (name == "grantdata") return RSP_GRANT_DATA;
+  if (name == "wback") return RSP_WB_ACK;
+  if (name == "ncdata") return RSP_NC_DATA;
+  if (name == "ncack") return RSP_NC_ACK;
+  usage("unknown response op " + name);
+}
+
+int req_op_of(const std::string &name) {
+  static const char *names[] = {"readshared", "readunique", "upgrade", "writeback", "readnc", "writenc"};
+  for (int op = 0; op < 6; op++)
+    if (name == names[op]) return op;
+  usage("unknown request op " + name);
+}
+
+Options parse(int argc, char **argv) {
+  Options options;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+verilator", 0) == 0) continue;
+    if (arg.rfind("--", 0) != 0) usage("unexpected argument " + arg);
+    std::string key = arg.substr(2);
+    std::string value;
+    size_t equals = key.find('=');
+    bool flag_only = key == "agent" || key == "beat-gap" || key == "clear-a" || key == "clear-d" ||
+                     key == "agent-written" || key == "verbose";
+    if (equals != std::string::npos) {
+      value = key.substr(equals + 1);
+      key = key.substr(0, equals);
+    } else if (!flag_only) {
+      if (i + 1 >= argc) usage("missing value for --" + key);
+      value = argv[++i];
+    }
+    try {
+      if (key == "name") options.name = value;
+      else if (key == "elf") options.elf = value;
+      else if (key == "log") options.log = value;
+      else if (key == "directed") options.directed = value;
+      else if (key == "seed") options.seed = parse_number(value);
+      else if (key == "latency") options.latency = unsigned(parse_number(value));
+      else if (key == "req-credits") options.req_credits = unsigned(parse_number(value));
+      else if (key == "wb-credits") options.wb_credits = unsigned(parse_number(value));
+      else if (key == "snp-data-credits") options.snp_data_credits = unsigned(parse_number(value));
+      else if (key == "rsp-credits") options.rsp_credit_use = unsigned(parse_number(value));
+      else if (key == "snp-credits") options.snp_credit_use = unsigned(parse_number(value));
+      else if (key == "credits") {
+        unsigned credits = unsigned(parse_number(value));
+        options.req_credits = options.wb_credits = options.snp_data_credits = credits;
+        options.rsp_credit_use = std::min(credits, LSU_RSP_CREDITS);
+        options.snp_credit_use = std::min(credits, LSU_SNP_CREDITS);
+      } else if (key == "error-rate") options.error_rate = std::stod(value);
+      else if (key == "error-req") options.error_req_op = req_op_of(value);
+      else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line")
+        options.error_rates[size_t(rsp_op_of(key.substr(6)))] = std::stod(value);
+      else if (key == "error-at" || key == "error-line") {
+        DirectedError error;
+        size_t colon = value.find(':');
+        if (colon == std::string::npos) usage("--" + key + " needs OP:N");
+        error.op = uint8_t(rsp_op_of(value.substr(0, colon)));
+        std::string rest = value.substr(colon + 1);
+        size_t second = rest.find(':');
+        if (second != std::string::npos) {
+          error.req_op = req_op_of(rest.substr(second + 1));
+          rest = rest.substr(0, second);
+        }
+        if (key == "error-at") error.nth = int64_t(parse_number(rest));
+        else error.line = int64_t(parse_number(rest) >> LINE_SHIFT);
+        options.errors.push_back(error);
+      } else if (key == "delay-rate") options.delay_rate = std::stod(value);
+      else if (key == "delay-max") options.delay_max = unsigned(parse_number(value));
+      else if (key == "beat-gap") options.beat_gap = true;
+      else if (key == "grant-shared") options.grant_exclusive = 1.0 - std::stod(value);
+      else if (key == "grant-modified") options.grant_modified = std::stod(value);
+      else if (key == "agent") options.agent = true;
+      else if (key == "agent-period") options.agent_period = unsigned(parse_number(value));
+      else if (key == "agent-written") options.agent_written_lines = true;
+      else if (key == "flush-rate") options.flush_rate = std::stod(value);
+      else if (key == "backpressure") options.backpressure = std::stod(value);
+      else if (key == "window") options.window = unsigned(parse_number(value));
+      else if (key == "reset-at") options.reset_at = parse_number(value);
+      else if (key == "reset-cycles") options.reset_cycles = unsigned(parse_number(value));
+      else if (key == "max-cycles") options.max_cycles = parse_number(value);
+      else if (key == "watchdog") options.watchdog = parse_number(value);
+      else if (key == "satp") options.satp = value;
+      else if (key == "page") {
+        if (value == "4k") options.page_level = 0;
+        else if (value == "2m") options.page_level = 1;
+        else if (value == "1g") options.page_level = 2;
+        else usage("page size is 4k, 2m or 1g");
+      } else if (key == "pa-offset") options.pa_offset = parse_number(value);
+      else if (key == "clear-a") options.accessed = false;
+      else if (key == "clear-d") options.dirty = false;
+      else if (key == "priv") options.priv = value;
+      else if (key == "invalid-pages") options.invalid_pages = unsigned(parse_number(value));
+      else if (key == "tlb-latency") {
+        size_t colon = value.find(':');
+        options.tlb_latency_min = unsigned(parse_number(value.substr(0, colon)));
+        options.tlb_latency_max =
+            colon == std::string::npos ? options.tlb_latency_min : unsigned(parse_number(value.substr(colon + 1)));
+      } else if (key == "tlb-ready") options.tlb_ready_rate = std::stod(value);
+      else if (key == "ops") options.ops = unsigned(parse_number(value));
+      else if (key == "lines") options.lines = unsigned(parse_number(value));
+      else if (key == "target") {
+        Target target;
+        size_t at = value.find(">=");
+        target.at_least = at != std::string::npos;
+        if (!target.at_least) at = value.find("<=");
+        if (at == std::string::npos) usage("--target needs FIGURE>=VALUE or FIGURE<=VALUE");
+        target.figure = value.substr(0, at);
+        target.value = std::stod(value.substr(at + 2));
+        options.targets.push_back(target);
+      } else if (key == "window-loads") {
+        size_t colon = value.find(':');
+        if (colon == std::string::npos) usage("--window-loads needs FROM:TO");
+        options.window_from = parse_number(value.substr(0, colon));
+        options.window_to = parse_number(value.substr(colon + 1));
+      } else if (key == "verbose") options.verbose = true;
+      else usage("unknown option --" + key);
+    } catch (const std::invalid_argument &) {
+      usage("bad value '" + value + "' for --" + key);
+    }
+  }
+  if (options.elf.empty() == options.directed.empty()) usage("give either --elf/--log or --directed");
+  if (!options.elf.empty() && options.log.empty()) usage("--elf needs --log");
+  for (double &rate : options.error_rates)
+    if (rate == 0) rate = options.error_rate;
+  return options;
+}
+
+// DUT glue
+
+void apply_core(Vgl_lsu &dut, const LsuInputs &in) {
+  auto bits = [](const bool *values, unsigned count) {
+    unsigned word = 0;
+    for (unsigned i = 0; i < count; i++) word |= unsigned(values[i]) << i;
+    return word;
+  };
+  dut.i_dec_ld_valid = bits(in.dec_ld_valid, DEC_LOADS);
+  dut.i_dec_ld_signed = bits(in.dec_ld_signed, DEC_LOADS);
+  for (unsigned k = 0; k < DEC_LOADS; k++) {
+    dut.i_dec_ld_pc[k] = in.dec_ld_pc[k] & VA_MASK;
+    dut.i_dec_ld_size[k] = in.dec_ld_size[k] & 3;
+    dut.i_dec_ld_tag[k] = in.dec_ld_tag[k] & 31;
+  }
+  dut.i_dec_st_valid = in.dec_st_valid;
+  dut.i_dec_st_pc = in.dec_st_pc & VA_MASK;
+  dut.i_dec_st_tag = in.dec_st_tag & 31;
+
+  dut.i_disp_ld_valid = bits(in.disp_ld_valid, DEC_LOADS);
+  dut.i_disp_ld_has_dest = bits(in.disp_ld_has_dest, DEC_LOADS);
+  dut.i_disp_ld_signed = bits(in.disp_ld_signed, DEC_LOADS);
+  dut.i_disp_ld_aq = bits(in.disp_ld_aq, DEC_LOADS);
+  dut.i_disp_ld_rl = bits(in.disp_ld_rl, DEC_LOADS);
+  dut.i_disp_ld_pred_used = bits(in.disp_ld_pred_used, DEC_LOADS);
+  for (unsigned k = 0; k < DEC_LOADS; k++) {
+    dut.i_disp_ld_rob_id[k] = in.disp_ld_rob_id[k];
+    dut.i_disp_ld_ptag[k] = in.disp_ld_ptag[k];
+    dut.i_disp_ld_size[k] = in.disp_ld_size[k] & 3;
+    dut.i_disp_ld_atomic[k] = in.disp_ld_atomic[k] & 3;
+    dut.i_disp_ld_amo_op[k] = in.disp_ld_amo_op[k] & 15;
+    dut.i_disp_ld_pc[k] = in.disp_ld_pc[k] & VA_MASK;
+    dut.i_disp_ld_dec_tag[k] = in.disp_ld_dec_tag[k] & 31;
+    dut.i_disp_ld_pred_value[k] = in.disp_ld_pred_value[k];
+  }
+  dut.i_disp_st_valid = in.disp_st_valid;
+  dut.i_disp_st_older = bits(in.disp_st_older, DEC_LOADS);
+  dut.i_disp_st_rob_id = in.disp_st_rob_id;
+  dut.i_disp_st_size = in.disp_st_size & 3;
+  dut.i_disp_st_atomic = in.disp_st_atomic & 3;
+  dut.i_disp_st_amo_op = in.disp_st_amo_op & 15;
+  dut.i_disp_st_aq = in.disp_st_aq;
+  dut.i_disp_st_rl = in.disp_st_rl;
+  dut.i_disp_st_pc = in.disp_st_pc & VA_MASK;
+  dut.i_disp_st_dec_tag = in.disp_st_dec_tag & 31;
+
+  dut.i_ld_issue_valid = bits(in.ld_issue_valid, LD_PIPES);
+  for (unsigned p = 0; p < LD_PIPES; p++) {
+    dut.i_ld_issue_ldq_idx[p] = in.ld_issue_ldq_idx[p] & 63;
+    dut.i_ld_issue_base[p] = in.ld_issue_base[p];
+    dut.i_ld_issue_imm[p] = in.ld_issue_imm[p] & 0xfff;
+    dut.i_ld_issue_size[p] = in.ld_issue_size[p] & 3;
+  }
+  dut.i_st_issue_valid = in.st_issue_valid;
+  dut.i_st_issue_stq_idx = in.st_issue_stq_idx & 63;
+  dut.i_st_issue_base = in.st_issue_base;
+  dut.i_st_issue_imm = in.st_issue_imm & 0xfff;
+  dut.i_st_issue_size = in.st_issue_size & 3;
+  dut.i_st_data_valid = in.st_data_valid;
+  dut.i_st_data_stq_idx = in.st_data_stq_idx & 63;
+  dut.i_st_data = in.st_data;
+
+  dut.i_flush_valid = in.flush_valid;
+  dut.i_flush_rob_id = in.flush_rob_id;
+  dut.i_flush_inclusive = in.flush_inclusive;
+  dut.i_commit_ld_valid = bits(in.commit_ld_valid, LD_PIPES);
+  dut.i_commit_st_valid = in.commit_st_valid;
+  dut.i_rob_head = in.rob_head;
+
+  dut.i_satp = in.satp;
+  dut.i_priv = in.priv & 3;
+  dut.i_sum = in.sum;
+  dut.i_mxr = in.mxr;
+  dut.i_sfence_valid = in.sfence_valid;
+  dut.i_sfence_rs1_valid = in.sfence_rs1_valid;
+  dut.i_sfence_vaddr = in.sfence_vaddr & VA_MASK;
+  dut.i_sfence_rs2_valid = in.sfence_rs2_valid;
+  dut.i_sfence_asid = in.sfence_asid;
+}
+
+void read_core(const Vgl_lsu &dut, LsuOutputs &out) {
+  for (unsigned k = 0; k < DEC_LOADS; k++) {
+    out.pred_valid[k] = (dut.o_pred_valid >> k) & 1;
+    out.pred_tag[k] = dut.o_pred_tag[k];
+    out.pred_value[k] = dut.o_pred_value[k];
+    out.disp_ldq_idx[k] = dut.o_disp_ldq_idx[k];
+  }
+  out.disp_ld_ready = dut.o_disp_ld_ready;
+  out.disp_st_ready = dut.o_disp_st_ready;
+  out.disp_stq_idx = dut.o_disp_stq_idx;
+  for (unsigned p = 0; p < LD_PIPES; p++) {
+    out.ld_issue_ready[p] = (dut.o_ld_issue_ready >> p) & 1;
+    out.wakeup_valid[p] = (dut.o_wakeup_valid >> p) & 1;
+    out.wakeup_ptag[p] = dut.o_wakeup_ptag[p];
+    out.wb_valid[p] = (dut.o_wb_valid >> p) & 1;
+    out.wb_cancel[p] = (dut.o_wb_cancel >> p) & 1;
+    out.wb_ptag[p] = dut.o_wb_ptag[p];
+    out.wb_rob_id[p] = dut.o_wb_rob_id[p];
+    out.wb_data[p] = dut.o_wb_data[p];
+    out.ld_cmpl_valid[p] = (dut.o_ld_cmpl_valid >> p) & 1;
+    out.ld_cmpl_rob_id[p] = dut.o_ld_cmpl_rob_id[p];
+    out.ld_cmpl_exc[p] = (dut.o_ld_cmpl_exc >> p) & 1;
+    out.ld_cmpl_cause[p] = dut.o_ld_cmpl_cause[p];
+    out.ld_cmpl_tval[p] = dut.o_ld_cmpl_tval[p];
+    out.ld_cmpl_flush_younger[p] = (dut.o_ld_cmpl_flush_younger >> p) & 1;
+  }
+  out.st_issue_ready = dut.o_st_issue_ready;
+  out.st_data_ready = dut.o_st_data_ready;
+  out.st_cmpl_valid = dut.o_st_cmpl_valid;
+  out.st_cmpl_rob_id = dut.o_st_cmpl_rob_id;
+  out.st_cmpl_exc = dut.o_st_cmpl_exc;
+  out.st_cmpl_cause = dut.o_st_cmpl_cause;
+  out.st_cmpl_tval = dut.o_st_cmpl_tval;
+  out.head_cmpl_valid = dut.o_head_cmpl_valid;
+  out.head_cmpl_rob_id = dut.o_head_cmpl_rob_id;
+  out.head_cmpl_exc = dut.o_head_cmpl_exc;
+  out.head_cmpl_cause = dut.o_head_cmpl_cause;
+  out.head_cmpl_tval = dut.o_head_cmpl_tval;
+  out.head_started = dut.o_head_started;
+  out.head_started_rob_id = dut.o_head_started_rob_id;
+  out.flush_req_valid = dut.o_flush_req_valid;
+  out.flush_req_rob_id = dut.o_flush_req_rob_id;
+  out.commit_st_ready = dut.o_commit_st_ready;
+  out.store_path_empty = dut.o_store_path_empty;
+}
+
+void apply_link(Vgl_lsu &dut, const L2ToLsu &l2, const TlbToLsu &tlb) {
+  dut.i_l2_req_credit = l2.req_credit;
+  dut.i_l2_rsp_valid = l2.rsp_valid;
+  dut.i_l2_rsp_op = l2.rsp_op;
+  dut.i_l2_rsp_id = l2.rsp_id;
+  dut.i_l2_rsp_state = l2.rsp_state;
+  dut.i_l2_rsp_error = l2.rsp_error;
+  dut.i_l2_rsp_beat = l2.rsp_beat;
+  for (unsigned word = 0; word < 4; word++) {
+    dut.i_l2_rsp_data[2 * word] = uint32_t(l2.rsp_data[word]);
+    dut.i_l2_rsp_data[2 * word + 1] = uint32_t(l2.rsp_data[word] >> 32);
+  }
+  dut.i_l2_snp_valid = l2.snp_valid;
+  dut.i_l2_snp_op = l2.snp_op;
+  dut.i_l2_snp_id = l2.snp_id;
+  dut.i_l2_snp_line = l2.snp_line;
+  dut.i_l2_snp_colour = l2.snp_colour;
+  dut.i_l2_dat_wb_credit = l2.dat_wb_credit;
+  dut.i_l2_dat_snp_credit = l2.dat_snp_credit;
+
+  dut.i_ptw_req_ready = tlb.req_ready;
+  dut.i_ptw_rsp_valid = tlb.rsp_valid;
+  dut.i_ptw_rsp_id = tlb.rsp_id;
+  dut.i_ptw_rsp_page_fault = tlb.page_fault;
+  dut.i_ptw_rsp_access_fault = tlb.access_fault;
+  dut.i_ptw_rsp_ppn = tlb.ppn;
+  dut.i_ptw_rsp_level = tlb.level;
+  dut.i_ptw_rsp_perm = tlb.perm;
+}
+
+void read_link(const Vgl_lsu &dut, LsuToL2 &l2, LsuToTlb &tlb) {
+  l2.req_valid = dut.o_l2_req_valid;
+  l2.req_op = dut.o_l2_req_op;
+  l2.req_id = dut.o_l2_req_id;
+  l2.req_addr = dut.o_l2_req_addr;
+  l2.req_colour = dut.o_l2_req_colour;
+  l2.req_size = dut.o_l2_req_size;
+  l2.req_wdata = dut.o_l2_req_wdata;
+  l2.req_wmask = dut.o_l2_req_wmask;
+  l2.rsp_credit = dut.o_l2_rsp_credit;
+  l2.snp_credit = dut.o_l2_snp_credit;
+  l2.dat_valid = dut.o_l2_dat_valid;
+  l2.dat_op = dut.o_l2_dat_op;
+  l2.dat_id = dut.o_l2_dat_id;
+  l2.dat_state = dut.o_l2_dat_state;
+  l2.dat_beat = dut.o_l2_dat_beat;
+  for (unsigned word = 0; word < 4; word++)
+    l2.dat_data[word] = uint64_t{dut.o_l2_dat_data[2 * word]} | (uint64_t{dut.o_l2_dat_data[2 * word + 1]} << 32);
+
+  tlb.req_valid = dut.o_ptw_req_valid;
+  tlb.req_id = dut.o_ptw_req_id;
+  tlb.req_vpn = dut.o_ptw_req_vpn;
+}
+
+// Every ready and valid output must be low while the LSU is in reset
+std::string reset_violation(const Vgl_lsu &dut) {
+  std::string names;
+  auto check = [&names](uint64_t value, const char *name) {
+    if (value) names += std::string(names.empty() ? "" : ", ") + name;
+  };
+  check(dut.o_disp_ld_ready, "o_disp_ld_ready");
+  check(dut.o_disp_st_ready, "o_disp_st_ready");
+  check(dut.o_ld_issue_ready, "o_ld_issue_ready");
+  check(dut.o_st_issue_ready, "o_st_issue_ready");
+  check(dut.o_st_data_ready, "o_st_data_ready");
+  check(dut.o_commit_st_ready, "o_commit_st_ready");
+  check(dut.o_reg_ready, "o_reg_ready");
+  check(dut.o_pred_valid, "o_pred_valid");
+  check(dut.o_wakeup_valid, "o_wakeup_valid");
+  check(dut.o_wb_valid, "o_wb_valid");
+  check(dut.o_wb_cancel, "o_wb_cancel");
+  check(dut.o_ld_cmpl_valid, "o_ld_cmpl_valid");
+  check(dut.o_st_cmpl_valid, "o_st_cmpl_valid");
+  check(dut.o_head_cmpl_valid, "o_head_cmpl_valid");
+  check(dut.o_head_started, "o_head_started");
+  check(dut.o_flush_req_valid, "o_flush_req_valid");
+  check(dut.o_reg_rvalid, "o_reg_rvalid");
+  check(dut.o_ptw_req_valid, "o_ptw_req_valid");
+  check(dut.o_l2_req_valid, "o_l2_req_valid");
+  check(dut.o_l2_rsp_credit, "o_l2_rsp_credit");
+  check(dut.o_l2_snp_credit, "o_l2_snp_credit");
+  check(dut.o_l2_dat_valid, "o_l2_dat_valid");
+  return names;
+}
+
+// Drivers of the core-side ports
+
+class Driver {
+ public:
+  virtual ~Driver() = default;
+  virtual void eval_inputs(const LsuOutputs &now, LsuInputs &in) = 0;
+  virtual void sample_outputs(const LsuOutputs &out) = 0;
+  virtual void reset() = 0;
+  virtual bool done() const = 0;
+  virtual bool hung() const { return false; }
+  virtual uint64_t loads_committed() const = 0;
+  virtual uint64_t stores_committed() const = 0;
+  virtual std::string summary() const = 0;
+};
+
+#ifdef GL_HAVE_CORE_MODEL
+class CoreDriver : public Driver {
+ public:
+  CoreDriver(const Program &program, const CoreConfig &config) : core_(program, config) {}
+  CoreModel &core() { return core_; }
+  void eval_inputs(const LsuOutputs &now, LsuInputs &in) override { core_.eval_inputs(now, in); }
+  void sample_outputs(const LsuOutputs &out) override { core_.sample_outputs(out); }
+  void reset() override { core_.reset(); }
+  bool done() const override { return core_.done(); }
+  uint64_t loads_committed() const override { return core_.stats().committed_loads; }
+  uint64_t stores_committed() const override { return core_.stats().committed_stores; }
+  std::string summary() const override { return core_.summary(); }
+
+ private:
+  CoreModel core_;
+};
+#endif
+
+// Directed driver: a small in-order-commit window that sends a list of accesses straight at the
+// ports, checks each at commit with the scoreboard, and takes random flushes
+struct DirectedOp {
+  enum class Kind { access, fence };
+  Kind kind = Kind::access;
+  MemAccess access;
+  int producer = -1;  // op whose loaded value is this load's base register
+  int64_t imm = 0;    // immediate of a dependent load
+};
+
+struct DirectedConfig {
+  unsigned window = 48;
+  double flush_rate = 0;
+  double hold_rate = 0;
+  unsigned flush_gap = 1;
+  uint64_t watchdog = 5000;
+  uint64_t seed = 1;
+  Privilege privilege;
+  bool verbose = false;
+};
+
+class DirectedCore : public Driver {
+ public:
+  DirectedCore(std::vector<DirectedOp> ops, const DirectedConfig &config, Scoreboard &scoreboard,
+               FailureLog &failures)
+      : ops_(std::move(ops)), config_(config), scoreboard_(scoreboard), failures_(failures), rng_(config.seed) {
+    if (config_.window > 64) config_.window = 64;
+    reset();
+  }
+
+  void reset() override {
+    window_.clear();
+    next_op_ = 0;
+    next_rob_ = 0;
+    last_progress_ = cycle_;
+    last_flush_ = 0;
+    flush_request_ = -1;
+    checks_.clear();
+    committed_values_.clear();
+    decided_ = Decided{};
+  }
+
+  bool done() const override { return next_op_ >= ops_.size() && window_.empty(); }
+  bool hung() const override { return hung_; }
+  uint64_t loads_committed() const override { return loads_committed_; }
+  uint64_t stores_committed() const override { return stores_committed_; }
+
+  std::string summary() const override {
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "directed: %" PRIu64 " loads, %" PRIu64 " stores committed, %" PRIu64 " expected exceptions, %" PRIu64
+                  " retries, %" PRIu64 " flushes, %" PRIu64 " flush requests",
+                  loads_committed_, stores_committed_, exceptions_, retries_, flushes_, flush_requests_);
+    return text;
+  }
+
+  void eval_inputs(const LsuOutputs &now, LsuInputs &in) override {
+    decided_ = Decided{};
+    in.satp = config_.privilege.satp;
+    in.priv = uint8_t(config_.privilege.priv);
+    in.sum = config_.privilege.sum;
+    in.mxr = config_.privilege.mxr;
+    in.rob_head = head_rob();
+
+    if (handle_head_exception(in)) return;
+    if (answer_flush_request(in)) return;
+    if (random_flush(in)) return;
+    commit(now, in);
+    issue(in);
+    dispatch(now, in);
+  }
+
+  void sample_outputs(const LsuOutputs &out) override {
+    // Handshakes
+    if (decided_.st_addr >= 0 && out.st_issue_ready) {
+      Entry &entry = window_[size_t(decided_.st_addr)];
+      entry.addr_sent = true;
+      entry.addr_cycle = cycle_;
+      trace("store address", entry);
+    }
+    if (decided_.st_data >= 0 && out.st_data_ready) {
+      window_[size_t(decided_.st_data)].data_sent = true;
+      trace("store data", window_[size_t(decided_.st_data)]);
+    }
+    for (unsigned p = 0; p < LD_PIPES; p++) {
+      if (decided_.load[p] < 0 || !out.ld_issue_ready[p]) continue;
+      Entry &entry = window_[size_t(decided_.load[p])];
+      trace(p ? "load issue pipe 1" : "load issue pipe 0", entry);
+      entry.issued = true;
+      entry.issue_cycle = cycle_;
+      entry.pipe = int(p);
+      checks_.push_back({p, entry.ptag, cycle_, entry.rob});
+    }
+    if (decided_.loads && !out.disp_ld_ready) fail("dispatched loads while o_disp_ld_ready fell");
+    if (decided_.store && !out.disp_st_ready) fail("dispatched a store while o_disp_st_ready fell");
+
+    // Results
+    for (unsigned p = 0; p < LD_PIPES; p++) {
+      if (out.wb_valid[p]) {
+        Entry *entry = find(out.wb_rob_id[p], true);
+        if (!entry) {
+          stray("writeback", out.wb_rob_id[p]);
+        } else {
+          if (out.wb_ptag[p] != entry->ptag)
+            fail("writeback of rob " + std::to_string(entry->rob) + " carries ptag " + std::to_string(out.wb_ptag[p]));
+          if (!entry->issued) fail("writeback of rob " + std::to_string(entry->rob) + " before its issue");
+          entry->wb = true;
+          entry->value = out.wb_data[p];
+        }
+      }
+      if (out.ld_cmpl_valid[p]) {
+        Entry *entry = find(out.ld_cmpl_rob_id[p], true);
+        if (!entry) {
+          stray("load completion", out.ld_cmpl_rob_id[p]);
+        } else {
+          complete(*entry, out.ld_cmpl_exc[p], out.ld_cmpl_cause[p], out.ld_cmpl_tval[p]);
+          if (out.ld_cmpl_flush_younger[p]) fail("flush_younger on a load that used no prediction");
+        }
+      }
+    }
+    if (out.st_cmpl_valid) {
+      Entry *entry = find(out.st_cmpl_rob_id, false);
+      if (!entry) stray("store completion", out.st_cmpl_rob_id);
+      else complete(*entry, out.st_cmpl_exc, out.st_cmpl_cause, out.st_cmpl_tval);
+    }
+    if (out.head_cmpl_valid) {
+      Entry *entry = find(out.head_cmpl_rob_id, true);
+      if (!entry) entry = find(out.head_cmpl_rob_id, false);
+      if (!entry) stray("head completion", out.head_cmpl_rob_id);
+      else complete(*entry, out.head_cmpl_exc, out.head_cmpl_cause, out.head_cmpl_tval);
+    }
+    if (out.flush_req_valid && flush_request_ < 0) {
+      Entry *entry = find(out.flush_req_rob_id, true);
+      if (entry) {
+        flush_request_ = int(out.flush_req_rob_id);
+        flush_request_due_ = cycle_ + 1 + rng_() % 3;
+      }
+    }
+
+    check_wakeups(out);
+
+    if (!window_.empty() && cycle_ - last_progress_ > config_.watchdog) {
+      fail("watchdog: no commit for " + std::to_string(config_.watchdog) + " cycles, head rob " +
+           std::to_string(window_.front().rob) + " " + describe(window_.front()));
+      hung_ = true;
+    }
+    cycle_++;
+  }
+
+ private:
+  struct Entry {
+    size_t op = 0;
+    bool load = false;
+    bool dispatched = false;
+    uint8_t rob = 0;
+    uint8_t ptag = 0;
+    int ldq = -1;
+    int stq = -1;
+    uint64_t dispatch_cycle = 0;
+    bool addr_sent = false;
+    uint64_t addr_cycle = 0;
+    bool data_sent = false;
+    bool issued = false;
+    uint64_t issue_cycle = 0;
+    int pipe = -1;
+    bool wb = false;
+    uint64_t value = 0;
+    bool completed = false;
+    bool exc = false;
+    uint8_t cause = 0;
+    uint64_t tval = 0;
+  };
+
+  struct WakeupCheck {
+    unsigned pipe;
+    uint8_t ptag;
+    uint64_t issue;
+    uint8_t rob;
+  };
+
+  struct Decided {
+    int st_addr = -1;
+    int st_data = -1;
+    int load[LD_PIPES] = {-1, -1};
+    unsigned loads = 0;
+    bool store = false;
+  };
+
+  void fail(const std::string &message) { failures_.fail(cycle_, "core", message); }
+
+  bool roll(double rate) { return rate > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < rate; }
+
+  std::string describe(const Entry &entry) const {
+    const MemAccess &access = ops_[entry.op].access;
+    std::string text = std::string(access.kind == AccessKind::load ? "load" : "store") + " " + hex(access.addr) +
+                       " size " + std::to_string(access.size);
+    if (!entry.dispatched) return text + " (not dispatched)";
+    if (entry.load && !entry.issued) return text + " (not issued)";
+    if (!entry.load && (!entry.addr_sent || !entry.data_sent)) return text + " (address or data not sent)";
+    if (!entry.completed) return text + " (not completed)";
+    if (entry.load && !entry.wb) return text + " (no writeback)";
+    return text;
+  }
+
+  uint8_t head_rob() const {
+    for (const Entry &entry : window_)
+      if (entry.dispatched) return entry.rob;
+    return next_rob_;
+  }
+
+  Entry *find(uint8_t rob, bool load) {
+    for (Entry &entry : window_)
+      if (entry.dispatched && entry.rob == rob && entry.load == load) return &entry;
+    return nullptr;
+  }
+
+  // A result for a rob id we do not hold is legal only around a flush that squashed it
+  void stray(const char *what, uint8_t rob) {
+    if (cycle_ <= last_flush_ + 1 && last_flush_ != 0) return;
+    fail(std::string(what) + " for rob " + std::to_string(rob) + ", which holds no such access");
+  }
+
+  void trace(const char *what, const Entry &entry) const {
+    if (!config_.verbose) return;
+    std::printf("cycle %" PRIu64 " %s rob %u ldq %d stq %d %s\n", cycle_, what, entry.rob, entry.ldq, entry.stq,
+                describe(entry).c_str());
+  }
+
+  void complete(Entry &entry, bool exc, uint8_t cause, uint64_t tval) {
+    if (config_.verbose)
+      std::printf("cycle %" PRIu64 " complete rob %u exc %d cause %u tval %s\n", cycle_, entry.rob, exc, cause,
+                  hex(tval).c_str());
+    if (entry.completed) fail("rob " + std::to_string(entry.rob) + " completes twice");
+    if (entry.load && !entry.issued) fail("rob " + std::to_string(entry.rob) + " completes before its issue");
+    entry.completed = true;
+    entry.exc = exc;
+    entry.cause = cause;
+    entry.tval = tval;
+  }
+
+  // Squash every entry from index on; they dispatch again with the same rob ids
+  void squash_from(size_t index) {
+    if (config_.verbose) std::printf("cycle %" PRIu64 " flush from window index %zu\n", cycle_, index);
+    std::set<uint8_t> squashed;
+    for (size_t i = index; i < window_.size() && window_[i].dispatched; i++) {
+      if (squashed.empty()) next_rob_ = window_[i].rob;
+      squashed.insert(window_[i].rob);
+      Entry fresh;
+      fresh.op = window_[i].op;
+      fresh.load = window_[i].load;
+      window_[i] = fresh;
+    }
+    for (auto it = checks_.begin(); it != checks_.end();)
+      it = squashed.count(it->rob) ? checks_.erase(it) : it + 1;
+    last_flush_ = cycle_;
+    flushes_++;
+  }
+
+  bool handle_head_exception(LsuInputs &in) {
+    if (window_.empty()) return false;
+    Entry &head = window_.front();
+    if (!head.dispatched || !head.completed || !head.exc) return false;
+    Observed observed;
+    observed.exception = true;
+    observed.cause = head.cause;
+    observed.tval = head.tval;
+    observed.dispatch_cycle = head.dispatch_cycle;
+    scoreboard_.set_cycle(cycle_);
+    Verdict verdict = scoreboard_.check_access(ops_[head.op].access, observed, "op " + std::to_string(head.op));
+    in.flush_valid = true;
+    in.flush_rob_id = head.rob;
+    in.flush_inclusive = true;
+    squash_from(0);
+    if (verdict == Verdict::retry) {
+      retries_++;
+    } else {
+      exceptions_++;
+      window_.pop_front();
+    }
+    last_progress_ = cycle_;
+    return true;
+  }
+
+  bool answer_flush_request(LsuInputs &in) {
+    if (flush_request_ < 0 || cycle_ < flush_request_due_) return false;
+    uint8_t rob = uint8_t(flush_request_);
+    flush_request_ = -1;
+    for (size_t i = 0; i < window_.size(); i++) {
+      if (!window_[i].dispatched || window_[i].rob != rob || !window_[i].load) continue;
+      in.flush_valid = true;
+      in.flush_rob_id = rob;
+      in.flush_inclusive = true;
+      squash_from(i);
+      flush_requests_++;
+      return true;
+    }
+    return false;
+  }
+
+  bool random_flush(LsuInputs &in) {
+    if (!roll(config_.flush_rate)) return false;
+    size_t dispatched = 0;
+    while (dispatched < window_.size() && window_[dispatched].dispatched) dispatched++;
+    if (dispatched < 2) return false;
+    size_t keep = rng_() % (dispatched - 1);  // flush everything younger than entry keep
+    in.flush_valid = true;
+    in.flush_rob_id = window_[keep].rob;
+    in.flush_inclusive = false;
+    squash_from(keep + 1);
+    return true;
+  }
+
+  void commit(const LsuOutputs &now, LsuInputs &in) {
+    if (roll(config_.hold_rate)) return;
+    unsigned loads = 0;
+    bool store = false;
+    size_t count = 0;
+    scoreboard_.set_cycle(cycle_);
+    for (Entry &entry : window_) {
+      if (!entry.dispatched || !entry.completed || entry.exc) break;
+      const MemAccess &access = ops_[entry.op].access;
+      Observed observed;
+      observed.dispatch_cycle = entry.dispatch_cycle;
+      if (entry.load) {
+        if (!entry.wb || loads == LD_PIPES) break;
+        observed.has_value = true;
+        observed.value = entry.value;
+        in.commit_ld_valid[loads++] = true;
+        loads_committed_++;
+        committed_values_[entry.op] = entry.value;
+      } else {
+        if (store || !now.commit_st_ready) break;
+        in.commit_st_valid = true;
+        store = true;
+        stores_committed_++;
+      }
+      if (config_.verbose)
+        std::printf("cycle %" PRIu64 " commit rob %u %s value %s\n", cycle_, entry.rob, describe(entry).c_str(),
+                    hex(entry.value).c_str());
+      scoreboard_.check_access(access, observed, "op " + std::to_string(entry.op));
+      count++;
+    }
+    for (size_t i = 0; i < count; i++) window_.pop_front();
+    if (count) last_progress_ = cycle_;
+  }
+
+  bool older_store_addresses_known(size_t index) const {
+    for (size_t i = 0; i < index; i++)
+      if (!window_[i].load && (!window_[i].addr_sent || window_[i].addr_cycle >= cycle_)) return false;
+    return true;
+  }
+
+  // Value of a producer load, if it has written back before this cycle
+  bool producer_value(int producer, uint64_t &value) const {
+    for (const Entry &entry : window_) {
+      if (int(entry.op) != producer) continue;
+      if (!entry.dispatched || !entry.wb) return false;
+      value = entry.value;
+      return true;
+    }
+    auto found = committed_values_.find(size_t(producer));
+    if (found == committed_values_.end()) return false;
+    value = found->second;
+    return true;
+  }
+
+  void issue(LsuInputs &in) {
+    // Store address, oldest first; store data in any order
+    for (size_t i = 0; i < window_.size(); i++) {
+      Entry &entry = window_[i];
+      if (!entry.dispatched) break;
+      if (entry.load || entry.addr_sent) continue;
+      if (roll(config_.hold_rate)) break;
+      const MemAccess &access = ops_[entry.op].access;
+      int64_t imm = int64_t(rng_() % 4096) - 2048;
+      in.st_issue_valid = true;
+      in.st_issue_stq_idx = uint8_t(entry.stq);
+      in.st_issue_base = access.addr - uint64_t(imm);
+      in.st_issue_imm = uint16_t(imm) & 0xfff;
+      in.st_issue_size = size_code(access.size);
+      decided_.st_addr = int(i);
+      break;
+    }
+    std::vector<size_t> data_candidates;
+    for (size_t i = 0; i < window_.size(); i++) {
+      if (!window_[i].dispatched) break;
+      if (!window_[i].load && !window_[i].data_sent) data_candidates.push_back(i);
+    }
+    if (!data_candidates.empty() && !roll(config_.hold_rate)) {
+      size_t i = data_candidates[rng_() % std::min<size_t>(data_candidates.size(), 3)];
+      const MemAccess &access = ops_[window_[i].op].access;
+      in.st_data_valid = true;
+      in.st_data_stq_idx = uint8_t(window_[i].stq);
+      in.st_data = access.data;
+      decided_.st_data = int(i);
+    }
+
+    // Loads, oldest ready first, one per pipe
+    unsigned pipe = rng_() % LD_PIPES;
+    for (size_t i = 0; i < window_.size(); i++) {
+      Entry &entry = window_[i];
+      if (!entry.dispatched) break;
+      if (!entry.load || entry.issued) continue;
+      if (decided_.load[0] == int(i) || decided_.load[1] == int(i)) continue;
+      if (!older_store_addresses_known(i)) break;
+      const DirectedOp &op = ops_[entry.op];
+      uint64_t base = 0;
+      int64_t imm = 0;
+      if (op.producer >= 0) {
+        uint64_t value = 0;
+        if (!producer_value(op.producer, value)) continue;
+        base = value;
+        imm = op.imm;
+      } else {
+        imm = int64_t(rng_() % 4096) - 2048;
+        base = op.access.addr - uint64_t(imm);
+      }
+      if (roll(config_.hold_rate)) continue;
+      unsigned chosen = decided_.load[pipe] < 0 ? pipe : pipe ^ 1;
+      if (decided_.load[chosen] >= 0) break;
+      in.ld_issue_valid[chosen] = true;
+      in.ld_issue_ldq_idx[chosen] = uint8_t(entry.ldq);
+      in.ld_issue_base[chosen] = base;
+      in.ld_issue_imm[chosen] = uint16_t(imm) & 0xfff;
+      in.ld_issue_size[chosen] = size_code(op.access.size);
+      decided_.load[chosen] = int(i);
+      if (decided_.load[0] >= 0 && decided_.load[1] >= 0) break;
+    }
+  }
+
+  static uint8_t size_code(unsigned size) { return size == 1 ? 0 : size == 2 ? 1 : size == 4 ? 2 : 3; }
+
+  void dispatch(const LsuOutputs &now, LsuInputs &in) {
+    if (last_flush_ && cycle_ <= last_flush_ + config_.flush_gap) return;
+
+    // Fill the window from the op list; fences wait for an empty window and store path
+    while (next_op_ < ops_.size() && window_.size() < config_.window) {
+      const DirectedOp &op = ops_[next_op_];
+      if (op.kind == DirectedOp::Kind::fence) {
+        if (!window_.empty() || !now.store_path_empty) break;
+        next_op_++;
+        continue;
+      }
+      Entry entry;
+      entry.op = next_op_++;
+      entry.load = op.access.kind == AccessKind::load;
+      window_.push_back(entry);
+    }
+    if (roll(config_.hold_rate)) return;
+
+    unsigned lane = 0;
+    bool store = false;
+    for (Entry &entry : window_) {
+      if (entry.dispatched) continue;
+      const MemAccess &access = ops_[entry.op].access;
+      if (entry.load) {
+        if (lane == DEC_LOADS || !now.disp_ld_ready) break;
+        in.disp_ld_valid[lane] = true;
+        in.disp_ld_rob_id[lane] = next_rob_;
+        in.disp_ld_has_dest[lane] = true;
+        in.disp_ld_ptag[lane] = next_rob_;
+        in.disp_ld_size[lane] = size_code(access.size);
+        in.disp_ld_signed[lane] = access.sign;
+        in.disp_ld_pc[lane] = 0x1000 + 4 * entry.op;
+        in.disp_st_older[lane] = store;
+        entry.ldq = now.disp_ldq_idx[lane];
+        lane++;
+        decided_.loads++;
+      } else {
+        if (store || !now.disp_st_ready) break;
+        in.disp_st_valid = true;
+        in.disp_st_rob_id = next_rob_;
+        in.disp_st_size = size_code(access.size);
+        in.disp_st_pc = 0x1000 + 4 * entry.op;
+        entry.stq = now.disp_stq_idx;
+        store = true;
+        decided_.store = true;
+      }
+      entry.dispatched = true;
+      entry.rob = next_rob_;
+      entry.ptag = next_rob_;
+      entry.dispatch_cycle = cycle_;
+      trace("dispatch", entry);
+      next_rob_++;
+    }
+  }
+
+  // Wakeup in t+1 and exactly one of writeback or cancel in t+3 on the issuing pipe
+  void check_wakeups(const LsuOutputs &out) {
+    for (auto it = checks_.begin(); it != checks_.end();) {
+      uint64_t age = cycle_ - it->issue;
+      if (age == 1 && (!out.wakeup_valid[it->pipe] || out.wakeup_ptag[it->pipe] != it->ptag))
+        fail("no wakeup on pipe " + std::to_string(it->pipe) + " one cycle after the issue of rob " +
+             std::to_string(it->rob));
+      if (age == 3) {
+        bool wb = out.wb_valid[it->pipe];
+        bool cancel = out.wb_cancel[it->pipe];
+        if (wb == cancel)
+          fail(std::string(wb ? "both writeback and cancel" : "neither writeback nor cancel") + " on pipe " +
+               std::to_string(it->pipe) + " three cycles after the issue of rob " + std::to_string(it->rob));
+        else if (wb && out.wb_ptag[it->pipe] != it->ptag)
+          fail("writeback three cycles after the issue of rob " + std::to_string(it->rob) + " carries ptag " +
+               std::to_string(out.wb_ptag[it->pipe]));
+        it = checks_.erase(it);
+        continue;
+      }
+      ++it;
+    }
+  }
+
+  std::vector<DirectedOp> ops_;
+  DirectedConfig config_;
+  Scoreboard &scoreboard_;
+  FailureLog &failures_;
+  std::mt19937_64 rng_;
+  std::deque<Entry> window_;
+  std::vector<WakeupCheck> checks_;
+  std::map<size_t, uint64_t> committed_values_;
+  Decided decided_;
+  size_t next_op_ = 0;
+  uint8_t next_rob_ = 0;
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  uint64_t last_flush_ = 0;
+  int flush_request_ = -1;
+  uint64_t flush_request_due_ = 0;
+  uint64_t loads_committed_ = 0;
+  uint64_t stores_committed_ = 0;
+  uint64_t exceptions_ = 0;
+  uint64_t retries_ = 0;
+  uint64_t flushes_ = 0;
+  uint64_t flush_requests_ = 0;
+  bool hung_ = false;
+};
+
+// Load-to-use on dependent chains, seen at the ports: a load issued with a base equal to the data
+// of a load that wrote back three cycles after its own issue (a first-pass hit)
+class ChainObserver {
+ public:
+  void clock(uint64_t cycle, const LsuInputs &in, const LsuOutputs &out) {
+    for (unsigned p = 0; p < LD_PIPES; p++)
+      if (out.wb_valid[p] && cycle >= 3 && issued_at_[p][(cycle - 3) % 8] == cycle - 3)
+        hits_.push_back({cycle, out.wb_data[p]});
+    for (unsigned p = 0; p < LD_PIPES; p++) {
+      if (!in.ld_issue_valid[p] || !out.ld_issue_ready[p]) continue;
+      issued_at_[p][cycle % 8] = cycle;
+      for (auto hit = hits_.rbegin(); hit != hits_.rend(); ++hit) {
+        if (hit->data != in.ld_issue_base[p]) continue;
+        sum_ += cycle - (hit->cycle - 3);
+        count_++;
+        break;
+      }
+    }
+    while (!hits_.empty() && hits_.front().cycle + 64 < cycle) hits_.pop_front();
+  }
+
+  double average() const { return count_ ? double(sum_) / double(count_) : 0; }
+  uint64_t count() const { return count_; }
+
+ private:
+  struct Hit {
+    uint64_t cycle;
+    uint64_t data;
+  };
+  std::deque<Hit> hits_;
+  uint64_t issued_at_[LD_PIPES][8] = {};
+  uint64_t sum_ = 0;
+  uint64_t count_ = 0;
+};
+
+// Register addresses that the end-of-run checks read
+enum RegAddr : uint16_t {
+  REG_CTRL = 0x000,
+  REG_ERR_STATUS = 0x008,
+  REG_ERR_ADDR = 0x010,
+  REG_ERR_INFO = 0x018,
+  REG_BUILD = 0x020,
+  REG_LOADS = 0x100,
+  REG_STORES = 0x108,
+  REG_HITS = 0x110,
+  REG_MISSES = 0x118,
+  REG_FILL_BYTES = 0x120
+};
+
+// Directed tests: each builds its op list and names the VA range it touches
+
+struct DirectedTest {
+  std::vector<DirectedOp> ops;
+  uint64_t va_begin = DIRECTED_BASE;
+  uint64_t va_end = DIRECTED_BASE;
+  std::vector<std::pair<uint64_t, uint64_t>> pointers;  // VA, value written before the run
+  std::vector<std::pair<uint64_t, uint64_t>> aliases;   // VA page mapped onto the PA of another VA page
+};
+
+DirectedOp load_op(uint64_t va, unsigned size, bool sign = false, int producer = -1) {
+  DirectedOp op;
+  op.access.kind = AccessKind::load;
+  op.access.addr = va;
+  op.access.size = size;
+  op.access.sign = sign;
+  op.producer = producer;
+  return op;
+}
+
+DirectedOp store_op(uint64_t va, unsigned size, uint64_t data) {
+  DirectedOp op;
+  op.access.kind = AccessKind::store;
+  op.access.addr = va;
+  op.access.size = size;
+  op.access.data = size == 8 ? data : data & ((uint64_t{1} << (8 * size)) - 1);
+  return op;
+}
+
+DirectedOp fence_op() {
+  DirectedOp op;
+  op.kind = DirectedOp::Kind::fence;
+  return op;
+}
+
+DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
+  DirectedTest test;
+  const std::string &name = options.directed;
+  uint64_t base = DIRECTED_BASE;
+  auto sizes = [&rng]() { return 1u << (rng() % 4); };
+
+  if (name == "smoke") {
+    test.ops.push_back(load_op(base, 8));
+    test.ops.push_back(store_op(base, 8, 0x1122334455667788ull));
+    test.ops.push_back(load_op(base, 8));
+    test.ops.push_back(store_op(base + 8, 4, 0x80000001));
+    test.ops.push_back(load_op(base + 8, 4, true));
+    test.ops.push_back(load_op(base + 8, 4, false));
+    test.ops.push_back(store_op(base + 17, 1, 0xa5));
+    test.ops.push_back(load_op(base + 16, 2, true));
+    test.ops.push_back(load_op(base + 17, 1, false));
+    test.ops.push_back(fence_op());
+    for (unsigned line = 0; line < 8; line++) test.ops.push_back(load_op(base + 64 * line + 8 * line, 8));
+    test.ops.push_back(load_op(base + 7, 2));  // crosses a doubleword: misaligned
+    test.ops.push_back(store_op(base + 62, 4, 0xdeadbeef));  // crosses a line: misaligned
+    test.ops.push_back(load_op(base + 2, 4, true));          // inside one doubleword: legal
+    test.ops.push_back(fence_op());
+    for (unsigned line = 0; line < 8; line++) test.ops.push_back(load_op(base + 64 * line, 8));
+    test.va_end = base + 64 * 16;
+  } else if (name == "random") {
+    // Lines spaced 4 KiB apart fall in four sets per colour; with more than four per set they evict
+    unsigned lines = std::max(2u, options.lines);
+    std::vector<uint64_t> line_va;
+    for (unsigned i = 0; i < lines; i++) line_va.push_back(base + (i % 8) * 64 + (i / 8) * 0x1000);
+    for (unsigned i = 0; i < options.ops; i++) {
+      uint64_t line = line_va[rng() % lines];
+      unsigned size = sizes();
+      uint64_t offset = (rng() % (64 / size)) * size;
+      unsigned roll = unsigned(rng() % 100);
+      if (roll < 2) offset = 8 * (rng() % 7) + 8 - (size > 1 ? size / 2 : 1);  // occasional crossing
+      if (roll < 2 && size == 1) size = 2;
+      if (roll >= 2 && roll < 3) {
+        test.ops.push_back(fence_op());
+        continue;
+      }
+      if (roll < 45) test.ops.push_back(store_op(line + offset, size, rng()));
+      else test.ops.push_back(load_op(line + offset, size, rng() % 2));
+    }
+    test.va_end = base + (lines / 8 + 1) * 0x1000;
+  } else if (name == "miss_stream") {
+    // One doubleword load per line, rotating through the line, over twice the cache size
+    unsigned lines = options.lines > 64 ? options.lines : 4096;
+    for (unsigned i = 0; i < lines; i++) test.ops.push_back(load_op(base + 64 * uint64_t(i) + 8 * (i % 8), 8));
+    test.va_end = base + 64 * uint64_t(lines);
+  } else if (name == "dual_miss") {
+    // Pairs of loads to one missing line, same cycle or neighbouring cycles
+    unsigned lines = options.lines > 64 ? options.lines : 512;
+    for (unsigned i = 0; i < lines; i++) {
+      uint64_t line = base + 64 * uint64_t(i);
+      test.ops.push_back(load_op(line + 8 * (rng() % 8), 8));
+      test.ops.push_back(load_op(line + 8 * (rng() % 8), 4, true));
+      if (rng() % 4 == 0) test.ops.push_back(load_op(line + 8 * (rng() % 8), 2));
+    }
+    test.va_end = base + 64 * uint64_t(lines);
+  } else if (name == "chain") {
+    // Pointer chase through lines that stay in the L1 after the first pass
+    unsigned nodes = 64;
+    for (unsigned i = 0; i < nodes; i++) {
+      uint64_t node = base + 64 * uint64_t(i) + 8 * (i % 8);
+      uint64_t next = base + 64 * uint64_t((i + 1) % nodes) + 8 * ((i + 1) % 8);
+      test.pointers.push_back({node, next});
+    }
+    for (unsigned i = 0; i < nodes; i++) test.ops.push_back(load_op(test.pointers[i].first, 8));
+    test.ops.push_back(fence_op());
+    int producer = -1;
+    for (unsigned round = 0; round < std::max(1u, options.ops / nodes); round++) {
+      for (unsigned i = 0; i < nodes; i++) {
+        test.ops.push_back(load_op(test.pointers[i].first, 8, false, producer));
+        test.ops.back().imm = 0;
+        producer = int(test.ops.size() - 1);
+      }
+    }
+    test.va_end = base + 64 * uint64_t(nodes);
+  } else if (name == "evict_dirty") {
+    // More lines of one set than it has ways (twelve unless --lines gives 32 or fewer): store
+    // misses evict, and later ones evict dirty lines
+    unsigned lines = options.lines <= 32 ? options.lines : 12;
+    for (unsigned round = 0; round < 4; round++) {
+      for (unsigned i = 0; i < lines; i++)
+        test.ops.push_back(store_op(base + 0x4000 * uint64_t(i) + 8 * round, 8, rng()));
+      for (unsigned i = 0; i < lines; i++) test.ops.push_back(load_op(base + 0x4000 * uint64_t(i) + 8 * round, 8));
+    }
+    test.va_end = base + 0x4000 * uint64_t(lines);
+  } else if (name == "store_stream") {
+    // Copy-like traffic: every line is written whole and later evicted dirty
+    unsigned lines = options.lines > 64 ? options.lines : 2048;
+    for (unsigned i = 0; i < lines; i++) {
+      uint64_t line = base + 64 * uint64_t(i);
+      test.ops.push_back(load_op(line + 0x10'0000, 8));
+      for (unsigned dw = 0; dw < 8; dw++) test.ops.push_back(store_op(line + 8 * dw, 8, rng()));
+    }
+    test.va_end = base + 0x10'0000 + 64 * uint64_t(lines);
+  } else if (name == "bank_stream") {
+    // Two loads and one store per group, each to its own bank, in lines that stay in the L1
+    unsigned groups = std::max(64u, options.ops / 3);
+    for (unsigned i = 0; i < 64; i++) test.ops.push_back(load_op(base + 64 * uint64_t(i), 8));
+    for (unsigned i = 0; i < 64; i++) test.ops.push_back(store_op(base + 0x1000 + 64 * uint64_t(i), 8, 0));
+    test.ops.push_back(fence_op());
+    for (unsigned g = 0; g < groups; g++) {
+      uint64_t line = base + 64 * uint64_t(g % 64);
+      unsigned bank = (g * 3) % 8;
+      test.ops.push_back(load_op(line + 8 * bank, 8));
+      test.ops.push_back(load_op(line + 8 * ((bank + 1) % 8), 8));
+      test.ops.push_back(store_op(base + 0x1000 + 64 * uint64_t(g % 64) + 8 * ((bank + 2) % 8), 8, rng()));
+    }
+    test.va_end = base + 0x2000;
+  } else if (name == "fill_error") {
+    // The harness puts errors on the first GrantData beats; the loads waiting on them fault and run again
+    for (unsigned i = 0; i < 32; i++) {
+      test.ops.push_back(load_op(base + 64 * uint64_t(i), 8));
+      test.ops.push_back(load_op(base + 64 * uint64_t(i) + 8, 8));
+    }
+    test.va_end = base + 64 * 32;
+  } else if (name == "pma_fault") {
+    // No PMA region behind these addresses in Bare mode: precise access faults
+    uint64_t hole = 0x80'0000'0000ull;
+    test.ops.push_back(load_op(base, 8));
+    test.ops.push_back(load_op(hole, 8));
+    test.ops.push_back(store_op(hole + 8, 8, 1));
+    test.ops.push_back(load_op(base + 8, 8));
+    test.va_end = base + 64;
+  } else if (name == "ownership_error") {
+    // One store per line, each drained on its own; the harness errors the first ownership grant
+    for (unsigned i = 0; i < 8; i++) {
+      test.ops.push_back(store_op(base + 0x440 * uint64_t(i), 8, rng()));
+      test.ops.push_back(fence_op());
+    }
+    for (unsigned i = 0; i < 8; i++) test.ops.push_back(load_op(base + 0x440 * uint64_t(i) + 0x1000 * 4, 8));
+    test.va_end = base + 0x6000;
+  } else if (name == "alias") {
+    // Each data page is also mapped one page higher in VA, so its lines appear under two colours
+    unsigned pages = 4;
+    uint64_t alias_base = base + 0x10'1000;
+    for (unsigned page = 0; page < pages; page++)
+      test.aliases.push_back({alias_base + 0x1000 * uint64_t(page), base + 0x1000 * uint64_t(page)});
+    for (unsigned i = 0; i < options.ops; i++) {
+      uint64_t page = rng() % pages;
+      uint64_t line = (rng() % 8) * 64;
+      unsigned size = sizes();
+      uint64_t offset = (rng() % (64 / size)) * size;
+      uint64_t va = ((rng() % 2) ? alias_base : base) + 0x1000 * page + line + offset;
+      if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
+      else test.ops.push_back(load_op(va, size, rng() % 2));
+    }
+    test.va_end = base + 0x1000 * pages;
+  } else if (name == "io") {
+    // Uncached accesses to the I/O region, in program order
+    uint64_t io = 0x40'0000'0000ull;
+    test.ops.push_back(store_op(io, 8, 0x0123456789abcdefull));
+    test.ops.push_back(load_op(io, 8));
+    test.ops.push_back(store_op(io + 12, 2, 0xbeef));
+    test.ops.push_back(load_op(io + 12, 2, true));
+    test.ops.push_back(load_op(io + 8, 8));
+    test.va_end = base + 64;
+  } else {
+    usage("unknown directed test " + name);
+  }
+  return test;
+}
+
+// Lines the second hart may take: read by the program and never written, or every line the
+// program touches when it writes all it reads or when allowed. The agent leaves data unchanged
+std::vector<uint64_t> agent_lines(const std::vector<MemAccess> &accesses, const RefModel &ref, bool written_too) {
+  std::set<uint64_t> read;
+  std::set<uint64_t> written;
+  for (const MemAccess &access : accesses) {
+    Translation translation = ref.translate(access.addr, false);
+    if (translation.cause != CAUSE_NONE || translation.region != Pma::Kind::memory) continue;
+    uint64_t first = line_of(translation.pa);
+    uint64_t last = line_of(translation.pa + access.size - 1);
+    for (uint64_t line = first; line <= last; line++) (access.writes() ? written : read).insert(line);
+  }
+  std::vector<uint64_t> lines;
+  for (uint64_t line : read)
+    if (!written.count(line)) lines.push_back(line);
+  written_too = written_too || lines.empty();
+  if (written_too)
+    for (uint64_t line : read)
+      if (written.count(line)) lines.push_back(line);
+  if (written_too)
+    for (uint64_t line : written)
+      if (!read.count(line)) lines.push_back(line);
+  return lines;
+}
+
+double figure(const std::string &name, double cycles, double loads, double fill_bw, double load_to_use, bool &known) {
+  known = true;
+  if (name == "lpc") return cycles ? loads / cycles : 0;
+  if (name == "fill_bw") return fill_bw;
+  if (name == "fill_bw_pct") return 100.0 * fill_bw / 32.0;
+  if (name == "load_to_use") return load_to_use;
+  known = false;
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Options options = parse(argc, argv);
+  FailureLog failures;
+  std::mt19937_64 rng(options.seed);
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->randReset(2);
+  context->randSeed(int(options.seed & 0x7fffffff));
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  context->errorLimit(1 << 30);
+  auto dut = std::make_unique<Vgl_lsu>(context.get(), "top");
+
+  Program program;
+  bool traced = !options.elf.empty();
+  DirectedTest directed;
+  std::vector<MemAccess> accesses;
+  try {
+    if (traced) {
+      program = load_program(options.elf, options.log);
+      for (const TraceRecord &record : program.trace)
+        if (record.is_memory()) accesses.push_back(access_of(record));
+    } else {
+      // Errors on every third GrantData unless the test list names others
+      if (options.directed == "fill_error" && options.errors.empty())
+        for (int nth = 0; nth < 6; nth++) {
+          DirectedError error;
+          error.op = RSP_GRANT_DATA;
+          error.nth = nth * 3;
+          options.errors.push_back(error);
+        }
+      if (options.directed == "ownership_error" && options.errors.empty()) {
+        DirectedError error;
+        error.op = RSP_GRANT_DATA;
+        error.nth = 0;
+        error.req_op = REQ_READ_UNIQUE;
+        options.errors.push_back(error);
+      }
+      directed = build_directed(options, rng);
+      for (const DirectedOp &op : directed.ops)
+        if (op.kind == DirectedOp::Kind::access) accesses.push_back(op.access);
+    }
+  } catch (const std::exception &error) {
+    std::printf("FAIL %s: setup: %s\n", options.name.c_str(), error.what());
+    return 1;
+  }
+  if (!directed.aliases.empty() && (options.satp == "bare" || options.page_level != 0))
+    usage("directed test " + options.directed + " needs --satp sv39 or sv48 with 4k pages");
+
+  // Memory, translation and the models
+  Pma pma;
+  L2Config l2_config;
+  l2_config.latency = options.latency;
+  l2_config.req_credits = options.req_credits;
+  l2_config.wb_credits = options.wb_credits;
+  l2_config.snp_data_credits = options.snp_data_credits;
+  l2_config.rsp_credit_use = options.rsp_credit_use;
+  l2_config.snp_credit_use = options.snp_credit_use;
+  l2_config.delay_rate = options.delay_rate;
+  l2_config.delay_max = options.delay_max;
+  l2_config.beat_gap = options.beat_gap;
+  l2_config.grant_exclusive = options.grant_exclusive;
+  l2_config.grant_modified = options.grant_modified;
+  l2_config.error_rate = options.error_rates;
+  l2_config.error_req_op = options.error_req_op;
+  l2_config.directed_errors = options.errors;
+  l2_config.seed = options.seed * 7919 + 1;
+  L2Model l2(l2_config, pma, failures);
+  PhysMemory &memory = l2.memory();
+
+  Privilege privilege;
+  std::unique_ptr<PageTableBuilder> builder;
+  if (options.satp != "bare") {
+    PageMapConfig map_config;
+    if (options.satp == "sv39") map_config.mode = SatpMode::sv39;
+    else if (options.satp == "sv48") map_config.mode = SatpMode::sv48;
+    else usage("satp mode is bare, sv39 or sv48");
+    map_config.leaf_level = options.page_level;
+    map_config.pa_offset = options.pa_offset;
+    map_config.user = options.priv != "s";
+    try {
+      builder = std::make_unique<PageTableBuilder>(memory, map_config);
+      if (traced) {
+        for (const Segment &segment : program.segments) builder->map_range(segment.vaddr, segment.vaddr + segment.memsz);
+      } else {
+        builder->map_range(directed.va_begin, directed.va_end);
+        for (auto &alias : directed.aliases)
+          builder->map_page(alias.first, alias.second + options.pa_offset, 0, PTE_R | PTE_W | PTE_X);
+      }
+    } catch (const std::exception &error) {
+      std::printf("FAIL %s: page tables: %s\n", options.name.c_str(), error.what());
+      return 1;
+    }
+    privilege.satp = builder->satp();
+    privilege.priv = options.priv == "s" ? 1 : 0;
+  } else {
+    privilege.priv = options.priv == "u" ? 0 : options.priv == "s" ? 1 : 3;
+  }
+
+  RefModel ref(pma, memory, memory);
+  ref.set_privilege(privilege);
+  try {
+    if (traced) {
+      load_segments(memory, program, ref);
+    } else {
+      // Random contents over the directed range, then the pointers of the chain test
+      for (uint64_t va = directed.va_begin; va < directed.va_end; va += 8) {
+        Translation translation = ref.translate(va, false);
+        if (translation.cause == CAUSE_NONE) memory.write(translation.pa, 8, rng());
+      }
+      for (auto &pointer : directed.pointers) memory.write(ref.translate(pointer.first, false).pa, 8, pointer.second);
+    }
+  } catch (const std::exception &error) {
+    std::printf("FAIL %s: memory image: %s\n", options.name.c_str(), error.what());
+    return 1;
+  }
+
+  // A and D are cleared only now, because the image is loaded through the mapping. Every access
+  // then faults until the core's handler sets them
+  if (builder && (!options.accessed || !options.dirty)) {
+    uint8_t bits = uint8_t((options.accessed ? 0 : PTE_A) | (options.dirty ? 0 : PTE_D));
+    std::vector<std::pair<uint64_t, uint64_t>> ranges;
+    if (traced)
+      for (const Segment &segment : program.segments) ranges.push_back({segment.vaddr, segment.vaddr + segment.memsz});
+    else
+      ranges.push_back({directed.va_begin, directed.va_end});
+    for (auto &alias : directed.aliases) ranges.push_back({alias.first, alias.first + builder->page_bytes()});
+    for (auto &range : ranges)
+      for (uint64_t va = range.first & ~(builder->page_bytes() - 1); va < range.second; va += builder->page_bytes())
+        if (builder->mapped(va)) builder->clear_bits(va, bits);
+  }
+
+  // Pages made invalid now fault at their first access; the core's handler maps them again
+  if (builder && options.invalid_pages) {
+    std::set<uint64_t> pages;
+    for (const MemAccess &access : accesses) pages.insert(access.addr & ~(builder->page_bytes() - 1));
+    std::vector<uint64_t> candidates(pages.begin(), pages.end());
+    for (unsigned i = 0; i < options.invalid_pages && !candidates.empty(); i++) {
+      size_t pick = rng() % candidates.size();
+      builder->clear_bits(candidates[pick], PTE_V);
+      candidates.erase(candidates.begin() + long(pick));
+    }
+  }
+  PhysMemory initial = memory;
+  ref.reset(initial);
+
+  if (options.agent) {
+    SnoopAgentConfig agent_config;
+    agent_config.period = options.agent_period;
+    agent_config.seed = options.seed * 31 + 5;
+    l2.set_agent(std::make_unique<SnoopAgent>(agent_config, agent_lines(accesses, ref, options.agent_written_lines)));
+  }
+
+  TlbConfig tlb_config;
+  tlb_config.latency_min = options.tlb_latency_min;
+  tlb_config.latency_max = options.tlb_latency_max;
+  tlb_config.ready_rate = options.tlb_ready_rate;
+  tlb_config.seed = options.seed * 131 + 3;
+  TlbModel tlb(tlb_config, memory, pma, failures);
+  tlb.set_satp(privilege.satp);
+
+  Scoreboard scoreboard(ref, l2, failures, traced ? &program : nullptr);
+  scoreboard.set_page_tables(builder.get());
+  scoreboard.set_fill_error_window(options.watchdog * 4);
+
+  std::unique_ptr<Driver> driver;
+  try {
+    if (traced) {
+#ifdef GL_HAVE_CORE_MODEL
+      CoreConfig core_config;
+      core_config.seed = options.seed;
+      core_config.branch_flush_rate = options.flush_rate;
+      core_config.decode_stall_rate = options.backpressure;
+      core_config.dispatch_stall_rate = options.backpressure;
+      core_config.load_issue_hold_rate = options.backpressure;
+      core_config.store_address_hold_rate = options.backpressure;
+      core_config.store_data_hold_rate = options.backpressure;
+      core_config.commit_stall_rate = options.backpressure;
+      core_config.watchdog_cycles = options.watchdog;
+      core_config.satp = privilege.satp;
+      core_config.priv = uint8_t(privilege.priv);
+      core_config.sum = privilege.sum;
+      core_config.mxr = privilege.mxr;
+      // gl_pkg amo_op_e
+      const std::pair<AmoOp, uint8_t> amo_codes[] = {
+          {AmoOp::swap, 0}, {AmoOp::add, 1}, {AmoOp::bit_xor, 2}, {AmoOp::bit_and, 3}, {AmoOp::bit_or, 4},
+          {AmoOp::min, 5},  {AmoOp::max, 6}, {AmoOp::minu, 7},    {AmoOp::maxu, 8}};
+      for (const auto &code : amo_codes) core_config.amo_codes[unsigned(code.first)] = code.second;
+      auto core = std::make_unique<CoreDriver>(program, core_config);
+      core->core().accept_load = [&scoreboard](size_t index, const TraceRecord &record, uint64_t value) {
+        return scoreboard.accept_load(index, record, value);
+      };
+      core->core().on_page_fault = [&scoreboard](uint64_t vaddr, bool store) { return scoreboard.page_fault(vaddr, store); };
+      core->core().on_sfence = [&scoreboard](uint64_t vaddr) { scoreboard.sfence(vaddr); };
+      core->core().on_access_fault = [&scoreboard](const TraceRecord &record, unsigned cause, uint64_t tval) {
+        return scoreboard.access_fault(record, cause, tval, 0);
+      };
+      driver = std::move(core);
+#else
+      throw std::runtime_error("trace runs need the core model, which this build lacks");
+#endif
+    } else {
+      DirectedConfig directed_config;
+      directed_config.window = options.window;
+      directed_config.flush_rate = options.flush_rate;
+      directed_config.hold_rate = options.backpressure;
+      directed_config.watchdog = options.watchdog;
+      directed_config.seed = options.seed;
+      directed_config.privilege = privilege;
+      directed_config.verbose = options.verbose;
+      driver = std::make_unique<DirectedCore>(directed.ops, directed_config, scoreboard, failures);
+    }
+  } catch (const std::exception &error) {
+    std::printf("FAIL %s: driver setup: %s\n", options.name.c_str(), error.what());
+    return 1;
+  }
+
+  // Cycle loop
+  enum class Phase { run, drain, flush, registers, done };
+  Phase phase = Phase::run;
+  uint64_t cycle = 0;
+  uint64_t reset_until = 8;  // power-on reset
+  uint64_t reset_begin = 0;
+  uint64_t last_reset_end = 0;
+  bool mid_reset_done = options.reset_at == 0;
+  uint64_t run_start = 0;
+  uint64_t run_end = 0;
+  uint64_t phase_start = 0;
+  uint64_t flush_lines = 0;
+  uint64_t loads_at_reset = 0;
+  uint64_t stores_at_reset = 0;
+  uint64_t fill_bytes_at_reset = 0;
+  uint64_t first_ready_cycle = 0;
+  uint64_t window_begin = 0;
+  uint64_t window_end = 0;
+  uint64_t window_stores_begin = 0;
+  uint64_t window_stores_end = 0;
+  int errors_seen = 0;
+  std::string abort_reason;
+  ChainObserver chain;
+
+  // Register port: a CTRL read offered across the end of every reset, then the end-of-run reads
+  std::deque<uint16_t> reads = {REG_CTRL};
+  bool probing = true;
+  bool read_taken = false;
+  uint16_t read_addr = 0;
+  std::map<uint16_t, uint64_t> values;
+
+  dut->i_clk = 1;
+  dut->i_rst_n = 0;
+  dut->eval();
+  l2.set_reset(true);
+  tlb.set_reset(true);
+
+  LsuOutputs now{};
+  LsuOutputs settled{};
+  while (phase != Phase::done) {
+    bool in_reset = cycle < reset_until;
+
+    // Mid-run reset: the LSU loses its lines, so the program starts over on a fresh memory image
+    if (!mid_reset_done && phase == Phase::run && cycle >= options.reset_at) {
+      mid_reset_done = true;
+      reset_begin = cycle;
+      reset_until = cycle + options.reset_cycles;
+      in_reset = true;
+      l2.set_reset(true);
+      tlb.set_reset(true);
+      memory = initial;
+      ref.reset(initial);
+      scoreboard.restart();
+      loads_at_reset = driver->loads_committed();
+      stores_at_reset = driver->stores_committed();
+      fill_bytes_at_reset = l2.stats().fill_bytes;
+      driver->reset();
+      reads = {REG_CTRL};
+      probing = true;
+      read_taken = false;
+      first_ready_cycle = 0;
+      std::printf("reset at cycle %" PRIu64 " for %u cycles\n", cycle, options.reset_cycles);
+    }
+    if (!in_reset && cycle == reset_until) {
+      l2.set_reset(false);
+      tlb.set_reset(false);
+      last_reset_end = cycle;
+      if (run_start == 0) run_start = cycle;
+    }
+
+    scoreboard.set_cycle(cycle);
+    read_core(*dut, now);
+    LsuInputs in{};
+    in.satp = privilege.satp;
+    in.priv = uint8_t(privilege.priv);
+    in.sum = privilege.sum;
+    in.mxr = privilege.mxr;
+    try {
+      if (!in_reset) driver->eval_inputs(now, in);
+    } catch (const std::exception &error) {
+      failures.fail(cycle, "core", error.what());
+      abort_reason = "core model stopped";
+    }
+    if (in_reset) {
+      // Transfers offered on the handshake ports during reset must not be taken
+      for (unsigned p = 0; p < LD_PIPES; p++) {
+        in.ld_issue_valid[p] = true;
+        in.ld_issue_ldq_idx[p] = uint8_t(rng() % 64);
+        in.ld_issue_base[p] = rng();
+        in.ld_issue_size[p] = uint8_t(rng() % 4);
+      }
+      in.st_issue_valid = true;
+      in.st_issue_stq_idx = uint8_t(rng() % 48);
+      in.st_issue_base = rng();
+      in.st_data_valid = true;
+      in.st_data_stq_idx = uint8_t(rng() % 48);
+      in.st_data = rng();
+    }
+    apply_core(*dut, in);
+    apply_link(*dut, l2.outputs(), tlb.outputs());
+    bool reading = !reads.empty() && (probing || phase == Phase::registers) && !read_taken;
+    dut->i_rst_n = !in_reset;
+    dut->i_reg_valid = reading;
+    dut->i_reg_write = 0;
+    dut->i_reg_addr = reading ? reads.front() : 0;
+    dut->i_reg_wdata = 0;
+    dut->i_clk = 0;
+    dut->eval();
+
+    read_core(*dut, settled);
+    LsuToL2 link{};
+    LsuToTlb walk_port{};
+    read_link(*dut, link, walk_port);
+
+    // Reset: every ready and valid is low from the second reset cycle on, and the CTRL read that
+    // is offered throughout is taken in the first cycle its ready is high
+    if (in_reset && cycle > reset_begin) {
+      std::string loud = reset_violation(*dut);
+      if (!loud.empty()) failures.fail(cycle, "reset", "high during reset: " + loud);
+    }
+    if (!in_reset) {
+      if (read_taken) {
+        read_taken = false;
+        if (!dut->o_reg_rvalid) {
+          failures.fail(cycle, "registers", "no read data in the cycle after the read of " + hex(read_addr));
+        } else {
+          values[read_addr] = dut->o_reg_rdata;
+          if (probing) {
+            probing = false;
+            if (dut->o_reg_rdata != 0x7)
+              failures.fail(cycle, "registers", "CTRL reads " + hex(dut->o_reg_rdata) + " after reset, expected 0x7");
+          }
+        }
+      } else if (dut->o_reg_rvalid) {
+        failures.fail(cycle, "registers", "o_reg_rvalid without a read in the cycle before");
+      }
+      if (reading && dut->o_reg_ready) {
+        read_taken = true;
+        read_addr = reads.front();
+        reads.pop_front();
+      } else if (probing && reading && cycle > reset_until + 64) {
+        failures.fail(cycle, "reset", "o_reg_ready still low 64 cycles after reset");
+        probing = false;
+        reads.clear();
+      }
+      if (first_ready_cycle == 0 && settled.disp_ld_ready) {
+        first_ready_cycle = cycle;
+        std::printf("o_disp_ld_ready first high %" PRIu64 " cycles after reset\n", cycle - reset_until);
+      }
+    }
+
+    try {
+      if (!in_reset) driver->sample_outputs(settled);
+    } catch (const std::exception &error) {
+      failures.fail(cycle, "core", error.what());
+      abort_reason = "core model stopped";
+    }
+    if (!in_reset) chain.clock(cycle, in, settled);
+
+    dut->i_clk = 1;
+    dut->eval();
+    if (context->errorCount() != errors_seen) {
+      errors_seen = context->errorCount();
+      failures.fail(cycle, "rtl", "assertion or $error in the RTL (see the message above)");
+    }
+    tlb.set_satp(in.satp);
+    l2.clock(link);
+    tlb.clock(walk_port);
+    cycle++;
+
+    uint64_t committed = driver->loads_committed();
+    if (options.window_to && !window_begin && committed >= options.window_from) {
+      window_begin = cycle;
+      window_stores_begin = driver->stores_committed();
+    }
+    if (options.window_to && !window_end && committed >= options.window_to) {
+      window_end = cycle;
+      window_stores_end = driver->stores_committed();
+    }
+
+    // Phases
+    switch (phase) {
+      case Phase::run:
+        if (!in_reset && driver->done()) {
+          phase = Phase::drain;
+          phase_start = cycle;
+          run_end = cycle;
+          l2.stop_agent();
+        }
+        break;
+      case Phase::drain:
+        if (settled.store_path_empty && l2.idle() && tlb.idle() && cycle > phase_start + 20) {
+          flush_lines = l2.l1_lines();
+          l2.start_final_flush();
+          phase = Phase::flush;
+          phase_start = cycle;
+        } else if (cycle > phase_start + options.watchdog) {
+          failures.fail(cycle, "end", std::string("store path not empty or link busy ") +
+                                          std::to_string(options.watchdog) + " cycles after the last commit");
+          abort_reason = "drain timeout";
+        }
+        break;
+      case Phase::flush:
+        if (l2.flush_done() && l2.idle()) {
+          phase = Phase::registers;
+          phase_start = cycle;
+          reads = {REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD, REG_LOADS, REG_STORES,
+                   REG_HITS,       REG_MISSES,   REG_FILL_BYTES};
+        } else if (cycle > phase_start + options.watchdog + 16 * flush_lines) {
+          failures.fail(cycle, "end", "final snoops not answered: " + std::to_string(l2.l1_lines()) + " of " +
+                                          std::to_string(flush_lines) + " lines still listed for the L1");
+          abort_reason = "flush timeout";
+        }
+        break;
+      case Phase::registers:
+        if (reads.empty() && !read_taken) phase = Phase::done;
+        else if (cycle > phase_start + 200) {
+          failures.fail(cycle, "registers", "register reads not answered");
+          abort_reason = "register timeout";
+        }
+        break;
+      case Phase::done:
+        break;
+    }
+    if (cycle >= options.max_cycles) {
+      failures.fail(cycle, "end", "cycle limit " + std::to_string(options.max_cycles) + " reached");
+      abort_reason = "cycle limit";
+    }
+    if (driver->hung() && abort_reason.empty()) abort_reason = "watchdog";
+    if (failures.count() > 50 && abort_reason.empty()) abort_reason = "too many failures";
+    if (!abort_reason.empty()) break;
+  }
+  bool err_irq = dut->o_err_irq;
+  dut->final();
+
+  // End-of-run checks: memory, I/O order, then the error log and counters
+  std::vector<uint64_t> lost_lines;
+  const ErrorEvent *logged = nullptr;
+  for (const ErrorEvent &event : l2.errors()) {
+    if (event.cycle < last_reset_end) continue;
+    bool ownership = (event.rsp_op == RSP_GRANT || event.rsp_op == RSP_GRANT_DATA) &&
+                     (event.req_op == REQ_READ_UNIQUE || event.req_op == REQ_UPGRADE);
+    bool imprecise = ownership || event.rsp_op == RSP_WB_ACK || event.rsp_op == RSP_NC_ACK;
+    if (ownership) lost_lines.push_back(event.line);
+    if (imprecise && !logged) logged = &event;
+  }
+  if (abort_reason.empty()) {
+    scoreboard.set_cycle(cycle);
+    scoreboard.finish_trace();
+    scoreboard.check_memory(lost_lines, &initial);
+    scoreboard.check_trace_image();
+    scoreboard.check_io();
+
+    uint64_t status = values[REG_ERR_STATUS];
+    if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
+    if (logged) {
+      unsigned info = logged->rsp_op == RSP_WB_ACK ? 2 : logged->rsp_op == RSP_NC_ACK ? 3 : 1;
+      if (!(status & 1)) failures.fail(cycle, "registers", "ERR_STATUS does not log the injected imprecise error");
+      if ((values[REG_ERR_ADDR] >> LINE_SHIFT) != logged->line)
+        failures.fail(cycle, "registers", "ERR_ADDR " + hex(values[REG_ERR_ADDR]) + ", first imprecise error was on " +
+                                              hex(logged->line << LINE_SHIFT));
+      if (values[REG_ERR_INFO] != info)
+        failures.fail(cycle, "registers", "ERR_INFO " + std::to_string(values[REG_ERR_INFO]) + ", expected " +
+                                              std::to_string(info));
+    } else if (status & 1) {
+      failures.fail(cycle, "registers", "ERR_STATUS logs an error that was never injected (ERR_ADDR " +
+                                            hex(values[REG_ERR_ADDR]) + ")");
+    }
+    if (err_irq != ((status & 3) != 0))
+      failures.fail(cycle, "registers", std::string("o_err_irq is ") + (err_irq ? "high" : "low") + " with ERR_STATUS " +
+                                            hex(status));
+    // Counters restart at a reset
+    uint64_t loads_expected = driver->loads_committed() - loads_at_reset;
+    uint64_t stores_expected = driver->stores_committed() - stores_at_reset;
+    if (values[REG_LOADS] != loads_expected)
+      failures.fail(cycle, "registers", "load counter " + std::to_string(values[REG_LOADS]) + ", committed " +
+                                            std::to_string(loads_expected));
+    if (values[REG_STORES] != stores_expected)
+      failures.fail(cycle, "registers", "store counter " + std::to_string(values[REG_STORES]) + ", committed " +
+                                            std::to_string(stores_expected));
+    bool fill_errors = false;
+    for (const ErrorEvent &event : l2.errors())
+      if (event.rsp_op == RSP_GRANT_DATA && event.cycle >= last_reset_end) fill_errors = true;
+    uint64_t fill_bytes = l2.stats().fill_bytes - fill_bytes_at_reset;
+    if (!fill_errors && values[REG_FILL_BYTES] != fill_bytes)
+      failures.fail(cycle, "registers", "fill byte counter " + std::to_string(values[REG_FILL_BYTES]) +
+                                            ", the L2 sent " + std::to_string(fill_bytes));
+  }
+  if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
+
+  // Figures
+  uint64_t cycles = (run_end > run_start ? run_end : cycle) - run_start;
+  uint64_t loads = driver->loads_committed();
+  double fill_bw = l2.stats().fill_bandwidth();
+  double load_to_use = chain.average();
+  double lpc_window = window_end > window_begin && options.window_to > options.window_from
+                          ? double(options.window_to - options.window_from) / double(window_end - window_begin)
+                          : 0;
+  double spc_window = lpc_window > 0 ? double(window_stores_end - window_stores_begin) / double(window_end - window_begin)
+                                     : 0;
+  for (const Target &target : options.targets) {
+    bool known = false;
+    double value = figure(target.figure, double(cycles), double(loads), fill_bw, load_to_use, known);
+    if (target.figure == "lpc_window" || target.figure == "spc_window") {
+      known = window_end != 0;
+      value = target.figure == "lpc_window" ? lpc_window : spc_window;
+    }
+    if (!known) {
+      failures.fail(cycle, "target", "figure " + target.figure + " was not measured");
+      continue;
+    }
+    bool met = target.at_least ? value >= target.value : value <= target.value;
+    if (!met)
+      failures.fail(cycle, "target", target.figure + " = " + std::to_string(value) + ", target " +
+                                        (target.at_least ? ">= " : "<= ") + std::to_string(target.value));
+  }
+
+  std::printf("%s\n", driver->summary().c_str());
+  std::printf("%s\n", l2.summary().c_str());
+  std::printf("tlb: %" PRIu64 " walks, %" PRIu64 " page faults, %" PRIu64 " out of order; scoreboard: %" PRIu64
+              " loads checked, %" PRIu64 " lines compared; registers: loads %" PRIu64 " stores %" PRIu64 " hits %" PRIu64
+              " misses %" PRIu64 " fill bytes %" PRIu64 " build %" PRIu64 "\n",
+              tlb.stats().walks, tlb.stats().page_faults, tlb.stats().out_of_order, scoreboard.stats().loads_checked,
+              scoreboard.stats().lines_compared, values[REG_LOADS], values[REG_STORES], values[REG_HITS],
+              values[REG_MISSES], values[REG_FILL_BYTES], values[REG_BUILD]);
+  char text[400];
+  std::string windows;
+  if (lpc_window > 0) {
+    std::snprintf(text, sizeof text, " lpc_window=%.3f spc_window=%.3f", lpc_window, spc_window);
+    windows = text;
+  }
+  std::string use = "n/a";
+  if (load_to_use > 0) {
+    std::snprintf(text, sizeof text, "%.3f", load_to_use);
+    use = text;
+  }
+  std::snprintf(text, sizeof text,
+                "cycles=%" PRIu64 " loads=%" PRIu64 " lpc=%.3f%s fill_bw=%.2fB/c (%.1f%% of 32) load_to_use=%s (%" PRIu64
+                " dependent loads)",
+                cycles, loads, cycles ? double(loads) / double(cycles) : 0.0, windows.c_str(), fill_bw,
+                100.0 * fill_bw / 32.0, use.c_str(), chain.count());
+  std::string figures = text;
+  if (failures.failed()) {
+    std::printf("FAIL %s %s: %" PRIu64 " failures, first: %s\n", options.name.c_str(), figures.c_str(), failures.count(),
+                failures.first().c_str());
+    return 1;
+  }
+  std::printf("PASS %s %s\n", options.name.c_str(), figures.c_str());
+  return 0;
+}

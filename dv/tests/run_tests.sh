@@ -1,0 +1,120 @@
+#!/bin/sh
+# Runs one bench's tests in parallel and sorts the results against the known-failures list
+#
+# usage: run_tests.sh BENCH RESULTS_DIR KNOWN_FAILURES JOBS TIMEOUT_SECONDS < LIST
+# LIST has one test a line: its name, then the command that runs it. Exit status 1 when a test
+# that is not listed as a known failure fails, 2 on a usage error.
+set -u
+
+if [ $# -lt 5 ] || { [ $# -ne 5 ] && [ "${RUN_TESTS_ONE:-}" != 1 ]; }; then
+  echo "usage: run_tests.sh BENCH RESULTS_DIR KNOWN_FAILURES JOBS TIMEOUT_SECONDS < LIST" >&2
+  exit 2
+fi
+bench=$1
+results=$2
+known=$3
+jobs=$4
+limit=$5
+shift 5
+
+# One test: its log, then a status file with the verdict, the wall time and the result line.
+# A zero exit without a PASS line, a crash and a time-out all count as failures, and the verdict
+# ABORT marks those so that a known failure cannot hide them. The command is split into words
+# without globbing or redirection, because options such as fill_bw_pct>=80 hold shell characters
+run_one() {
+  name=$1
+  command=$2
+  log=$results/$name.log
+  start=$(date +%s)
+  set -f
+  timeout "$limit" $command > "$log" 2>&1
+  rc=$?
+  set +f
+  seconds=$(( $(date +%s) - start ))
+  line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
+  if [ $rc -eq 124 ]; then
+    verdict=ABORT
+    line="FAIL $name: wall-clock time-out after $limit s"
+  elif [ -z "$line" ]; then
+    verdict=ABORT
+    line="FAIL $name: no result line, exit status $rc"
+  elif [ $rc -eq 0 ] && [ "${line%% *}" = PASS ]; then
+    verdict=PASS
+  elif [ $rc -eq 1 ] && [ "${line%% *}" = FAIL ]; then
+    verdict=FAIL
+  else
+    verdict=ABORT
+    line="FAIL $name: exit status $rc after the line: $line"
+  fi
+  printf '%s %s %s\n' "$verdict" "$seconds" "$line" > "$results/$name.status"
+  printf '%5ss %s\n' "$seconds" "$line"
+}
+
+if [ "${RUN_TESTS_ONE:-}" = 1 ]; then
+  run_one "$1" "$2"
+  exit 0
+fi
+
+if [ ! -f "$known" ]; then
+  echo "$bench: known-failures list $known is missing" >&2
+  exit 2
+fi
+mkdir -p "$results"
+list=$results/list.txt
+grep -v '^[[:space:]]*$' > "$list"
+if [ ! -s "$list" ]; then
+  echo "$bench: no tests to run" >&2
+  exit 2
+fi
+rm -f "$results"/*.status
+
+started=$(date +%s)
+while read -r name command; do
+  printf '%s\n%s\n' "$name" "$command"
+done < "$list" | tr '\n' '\0' |
+  RUN_TESTS_ONE=1 xargs -0 -n 2 -P "$jobs" sh "$0" "$bench" "$results" "$known" "$jobs" "$limit"
+
+# Sort against the known-failures list, in list order
+passed=0
+failed=0
+expected=0
+unexpected=0
+failed_names=""
+summary=$results/results.txt
+: > "$summary"
+while read -r name command; do
+  reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
+  listed=$(awk -v name="$name" '$1 == name { print "yes"; exit }' "$known")
+  if [ -f "$results/$name.status" ]; then
+    read -r verdict seconds line < "$results/$name.status"
+  else
+    verdict=FAIL
+    seconds=0
+    line="FAIL $name: the runner left no status"
+  fi
+  if [ "$verdict" = PASS ] && [ -n "$listed" ]; then
+    verdict=XPASS
+    unexpected=$((unexpected + 1))
+  elif [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+  elif [ "$verdict" = FAIL ] && [ -n "$listed" ]; then
+    verdict=XFAIL
+    expected=$((expected + 1))
+  else
+    verdict=FAIL
+    failed=$((failed + 1))
+    failed_names="$failed_names $name"
+  fi
+  printf '%s %s %s\n' "$verdict" "$name" "$line" >> "$summary"
+  case $verdict in
+    XFAIL) printf 'XFAIL %s, known: %s\n      seen: %s\n' "$name" "$reason" "$line" ;;
+    XPASS) printf 'XPASS %s passes but is listed in %s as a known failure: update the list\n' "$name" "$known" ;;
+    FAIL) printf 'FAIL  %s\n' "${line#FAIL }" ;;
+  esac
+done < "$list"
+
+elapsed=$(( $(date +%s) - started ))
+counts="$passed passed, $failed failed, $expected expected failures, $unexpected unexpected passes"
+printf '%s: %s in %s s%s\n' "$bench" "$counts" "$elapsed" "${failed_names:+ (failed:$failed_names)}"
+printf 'TOTAL %s %s %s %s %s\n' "$passed" "$failed" "$expected" "$unexpected" "$elapsed" >> "$summary"
+[ "$failed" -eq 0 ]

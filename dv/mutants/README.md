@@ -27,3 +27,7 @@ Each file has one test, chosen before the draw from the tests that pass on the u
 `make mutants` runs every row and `make mutants-dc` the rows of dc, mshr and l2if. Both print one summary line and fail when a row is not killed and not waived, when a row must be redrawn, or when more than two rows carry a waiver. A survivor needs a new test or a proof with eqy that the mutant is equivalent.
 
 With two compile jobs, run.sh took about 10 s to build a cache-cluster mutant and under a second to run its test, and 45 to 70 s to build a top-level mutant and up to 5 s to run its test. A top-level mutant that hangs the pipeline runs to the testbench's cycle limit, which took up to 170 s. The unmodified benches are built once per run.
+
+## Status
+
+The table was drawn and run several times while the RTL was still changing and before the repository had its first commit, so its first runs came before the table was committed, against the rule above. The status column holds the last full run, on a tree in which the top-level tests briefly failed on the unmodified RTL (their rows show base-fails). Of the cache-cluster rows, m21, m31 and m39 survived and m34 is equivalent (its signal is not used yet). `make mutants` and `make mutants-dc` are not part of CI yet, for these reasons and because no row has been run on the committed tree.

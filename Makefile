@@ -1,0 +1,53 @@
+# Gladiolus-LSU build and test entry points
+BUILD_DIR ?= build
+BUILDS := $(sort $(wildcard rtl/builds/gl_lsu_*.f))
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+JOBS ?= $(shell nproc)
+
+export TMPDIR := /tmp
+
+.PHONY: all ci lint elab test model synth pnr clean
+all: lint elab test
+
+# Verilator -Wall and slang on every build; waivers sit beside the code they cover
+lint:
+	@set -e; for f in $(BUILDS); do \
+	  echo "lint $$f"; \
+	  $(VERILATOR) --lint-only -Wall --top-module gl_lsu -f $$f; \
+	  out=$$($(SLANG) --top gl_lsu -f $$f 2>&1) || { echo "$$out"; exit 1; }; \
+	  if echo "$$out" | grep -q "warning:"; then echo "$$out"; exit 1; fi; \
+	done; echo "lint: $(words $(BUILDS)) builds clean"
+
+elab:
+	@mkdir -p $(BUILD_DIR)
+	$(YOSYS) -q -l $(BUILD_DIR)/elab.log syn/elab.ys
+	@echo "elab: clean"
+
+include dv/tests/programs.mk
+include dv/harness/harness.mk
+include dv/unit/dc/unit.mk
+include dv/mutants/mutants.mk
+
+# Self-checking unit and top-level tests, then the measured targets
+test: unit-dc tb-tests
+	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) test-summary
+
+# The CI entry point named in the README
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
+
+model:
+	model/run.sh $(BUILD_DIR)/model
+
+synth:
+	syn/run_synth.sh $(BUILD_DIR)/synth
+
+pnr:
+	syn/run_pnr.sh $(BUILD_DIR)/pnr
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,145 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work. Each reviewer worked concrete cases through the
+plan (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its
+budgets, and reported only faults that could be shown with a failing case. A second reading of the plan
+added the cases marked R2. The plan was fixed for every finding below. The last column names the test or
+run that covers the case; where that test has not landed yet, it says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Two loads to one missing line in the same or adjacent cycles each allocate an MSHR, because an LS2
+       match cannot see an LS3 allocation. The line is installed in two ways and a later drain updates
+       only one of them.
+     - high
+     - One LS3 allocator serves both pipes and compares each miss with every MSHR, the other pipe's miss
+       and the previous cycle's allocation.
+     - Unit bench ``dr1_same_cycle`` and ``dr1_back_to_back``, top-level ``dir_dual_miss``, and the
+       gl_dc assertions that a lookup and a fill hit at most one way.
+   * - DR-2
+     - The drain writes one doubleword of line X, a snoop takes X, and the next doubleword is written
+       into an invalid way or into a new line in that way. The committed store is lost.
+     - high
+     - The line is pinned from the drain lookup to its last write, each write re-checks the line state,
+       a byte is cleared only once written under M or E, and ownership is requested again if the line
+       left.
+     - Unit bench ``dr2_snoop_between_writes``. The second-hart agent of the top-level tests snoops but
+       does not write yet.
+   * - DR-3
+     - An AMO or SC writes counter C while the value table holds the old value of C, and the next
+       prediction returns data older than the last committed store.
+     - high
+     - AMO and successful SC writes update value-table entries and poison prefetches in flight, like
+       stores entering the store buffer.
+     - Not landed (atomics and predictor not built).
+   * - DR-4
+     - In ``a[i] += a[i-1]`` the load forwards from an uncommitted store that the value table has not
+       seen. Confidence recovers every seven instances and every used prediction is wrong.
+     - high
+     - A load that took any byte from the STQ sets its address-table confidence to 0 at commit.
+     - Not landed (predictor not built); kernel prefix_sum is in the program set.
+   * - DR-5
+     - With four banks on VA[4:3] a fill beat occupies every bank, so a line costs three bank cycles and
+       fill bandwidth stops at 67%.
+     - medium
+     - Eight banks on VA[5:3], one 256x64 macro per way. A beat takes half of the banks.
+     - ``perf_fill_bw_rotate`` and unit bench ``bw_stream_miss``, reported by ``make test``. The target is
+       not met yet (README known issues).
+   * - DR-6
+     - With every victim dirty, a GrantData finds the write-back buffer full, its beats wait in the
+       receive buffers, and the WriteBackAcks that would free the buffer cannot arrive.
+     - high
+     - The victim is chosen and evicted at MSHR allocation and its write-back entry is taken then.
+       Allocation waits instead, and every response is consumed on arrival.
+     - Unit bench ``dirty_victims_min_credit``, top-level ``prog_copy_dirty_credit1`` and the Rumur
+       protocol model's deadlock check (``make model``).
+   * - DR-7
+     - ``amoswap.aq`` then ``ld``: the load executes early, a snoop changes the data, and the load commits
+       a value from before the lock was taken, because the AMO is not a load.
+     - high
+     - Atomics take an LDQ entry too and count as loads not yet performed until they execute.
+     - Not landed (atomics not built).
+   * - DR-8
+     - A wrong-path walk is in flight across SFENCE.VMA and installs a stale PTE. The value table, which
+       has no ASID, predicts another process's data after a satp switch.
+     - high
+     - Walks in flight across SFENCE.VMA or a satp write are not installed. The value table is cleared
+       and prefetches are cancelled on a satp write, SFENCE.VMA and a privilege change. The core holds
+       SFENCE.VMA until the store path is empty.
+     - Walk-in-flight cases ran only in the gl_agu designer's own bench, not in the project's tests.
+       The value-table test needs the predictor.
+   * - DR-9
+     - A squashed load's MSHR waiter is keyed by LDQ slot. A new load reuses the slot, waits on another
+       MSHR, and takes the first line's fill error as a precise access fault.
+     - high
+     - Fills and errors are delivered by MSHR id and taken only by LDQ entries waiting on that id.
+     - Unit bench ``fill_error_by_id`` checks delivery by MSHR id. Slot reuse after a flush with an
+       error on the flushed line has no project test yet.
+   * - DR-10
+     - The predictor's P1 stage computes count + 1, a 16x7 multiply, a 48-bit add and the prefetch add
+       in series, about 3.7 ns against 2.35 ns.
+     - high
+     - A carry-save tree forms last + stride x count + stride with one final add. Stride x distance is
+       formed in parallel and the prefetch address is added in P2.
+     - Not landed (predictor not built).
+   * - DR-11
+     - A loop load that commits every cycle needs two address-table reads per cycle, so updates take the
+       read port and no lookup predicts.
+     - high
+     - A four-entry write-through buffer of recent updates serves update reads.
+     - Not landed (predictor not built).
+   * - DR-12
+     - The address table, value table and prefetch engine come to 10.5% of the LSU area once the table
+       logic and read ports are counted.
+     - high
+     - The value table keeps a 16-bit hashed virtual tag next to the exact physical address.
+     - Not landed: ``make synth`` area report per unit.
+   * - DR-13
+     - The prediction leaves no slack before dispatch if it is combinational in the dispatch cycle.
+     - medium
+     - P0 is the decode cycle and the prediction leaves a flop at the start of D+3.
+     - Not landed (predictor not built).
+   * - R2-1
+     - An AMO at the ROB head has written the L1D when an interrupt makes the core flush the head
+       instruction. The AMO runs again after the handler and adds twice. An I/O load loses a device
+       FIFO entry the same way.
+     - high
+     - The LSU asserts ``o_head_started`` before the first irreversible step of an access at the head.
+       From then until its completion the core must not flush it.
+     - Port in place. Not landed (atomics and I/O not built).
+   * - R2-2
+     - A load reads the tags one cycle before the last fill beat of its line writes them, misses, and
+       reaches LS3 when the MSHR is freed. It allocates a second MSHR and the line is installed twice,
+       or it merges after the waiters were woken and never wakes.
+     - high
+     - A load whose set had a tag write after its LS1 read replays from LS0 without merging or
+       allocating (``fill_race``).
+     - Unit bench ``fill_race`` and the Rumur load-pipe model (``make model``).
+   * - R2-3
+     - Polling loads in the bank of a committed store keep the bank busy, the store buffer stays below
+       its watermark, and the store never drains, so the other hart waits forever.
+     - high
+     - A store-buffer line that has waited 64 cycles takes its bank ahead of loads until it drains.
+     - Unit bench ``urgent_drain`` and the Rumur load-pipe model's progress check.
+   * - R2-4
+     - A spin loop on LR restarts the 64-cycle snoop hold-off before each snoop can be answered, so the
+       lock release from the other hart never gets ownership.
+     - high
+     - The hold-off is not started or restarted while a snoop to the reserved line waits.
+     - Not landed (LR/SC not built); Rumur pipeline model.
+   * - R2-5
+     - The L2 answers a store buffer's ReadUnique with an error. The line can never be written under M
+       or E, so the store buffer never empties and every FENCE waits forever.
+     - high
+     - On an ownership error the store buffer discards that line's bytes, releases its pin, invalidates
+       matching value-table entries and logs the error.
+     - Unit bench ``ownership_error`` and top-level ``dir_ownership_error``.

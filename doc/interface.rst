@@ -1,0 +1,624 @@
+Interface
+=========
+
+Gladiolus-LSU has one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. Every input
+is sampled at the rising edge of ``i_clk`` and every output changes only after it. A transfer on a
+valid/ready pair happens in a cycle in which both are high. Widths below use the names of ``gl_pkg``
+(``VA_WIDTH`` 48, ``PA_WIDTH`` 56, ``ROB_ID_WIDTH`` 8, ``PTAG_WIDTH`` 8, ``LDQ_IDX_WIDTH`` 6,
+``STQ_IDX_WIDTH`` 6, ``DEC_TAG_WIDTH`` 5). Per-lane and per-pipe signals are unpacked arrays indexed by
+lane or pipe. Access sizes are encoded 0 byte, 1 halfword, 2 word, 3 doubleword.
+
+Reset
+-----
+
+While ``i_rst_n`` is low, and until the LSU's internal state is clear after it rises, every ready output
+(``o_disp_ld_ready``, ``o_disp_st_ready``, ``o_ld_issue_ready``, ``o_st_issue_ready``,
+``o_st_data_ready``, ``o_commit_st_ready``, ``o_reg_ready``) is low, every valid output is low and no
+link credit is returned. ``o_disp_ld_ready`` stays low in the first cycle after reset as well. A transfer
+offered in that time is not taken. An access offered in the first cycle in which a ready output is high is
+taken normally.
+
+Reset invalidates every cache line (dirty data is lost), empties every queue and the store buffer, cancels
+walks and prefetches, and clears the predictor tables. The credits that the LSU holds on the L2 link are
+zero during reset. After reset the LSU returns 4 response credits and 2 snoop credits to the L2, one pulse
+per cycle on each from the first cycle after reset, and the L2 returns its request and data credits once it
+leaves its own reset. The LSU and its L2 link are one reset domain, so the L2 must be reset with the LSU.
+
+Decode lookup and prediction
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_dec_ld_valid``
+     - in
+     - 2
+     - Lookup for a decoded load in lane 0 or 1.
+   * - ``i_dec_ld_pc``
+     - in
+     - 48 x 2
+     - The load's PC.
+   * - ``i_dec_ld_size``, ``i_dec_ld_signed``
+     - in
+     - 2 x 2, 2
+     - Access size and sign extension of the load.
+   * - ``i_dec_ld_tag``
+     - in
+     - 5 x 2
+     - Decode tag chosen by the core, from one tag space shared with stores. It comes back with the
+       prediction and at dispatch.
+   * - ``i_dec_st_valid``, ``i_dec_st_pc``, ``i_dec_st_tag``
+     - in
+     - 1, 48, 5
+     - Lookup for a decoded store (store-set table).
+   * - ``o_pred_valid``
+     - out
+     - 2
+     - A prediction that the core may use for the lookup made in the same lane three cycles earlier.
+   * - ``o_pred_tag``
+     - out
+     - 5 x 2
+     - The decode tag of that lookup.
+   * - ``o_pred_value``
+     - out
+     - 64 x 2
+     - The predicted value, already sized and sign- or zero-extended.
+
+A lookup in cycle D is answered in cycle D+3 from a flop. ``o_pred_valid`` is high only for a confident
+prediction whose value-table entry hit, whose access fits in one doubleword and for which the store-set
+predictor names no store in flight. A load dispatched before its prediction arrives gets no prediction,
+and dispatch is never held for one. The predictor is not built yet, so ``o_pred_valid`` is always low.
+
+Dispatch
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_disp_ld_ready``
+     - out
+     - 1
+     - At least two LDQ entries are free after this cycle's dispatches, commits and flush.
+   * - ``o_disp_ldq_idx``
+     - out
+     - 6 x 2
+     - The LDQ slots that load lanes 0 and 1 take if dispatched this cycle.
+   * - ``i_disp_ld_valid``
+     - in
+     - 2
+     - A load in lane 0 or 1. Lane 1 is used only together with lane 0, and lane 0 is older.
+   * - ``i_disp_ld_rob_id``
+     - in
+     - 8 x 2
+     - ROB id.
+   * - ``i_disp_ld_has_dest``, ``i_disp_ld_ptag``
+     - in
+     - 2, 8 x 2
+     - The load writes a register, and its physical register tag.
+   * - ``i_disp_ld_size``, ``i_disp_ld_signed``
+     - in
+     - 2 x 2, 2
+     - Access size and sign extension.
+   * - ``i_disp_ld_atomic``, ``i_disp_ld_amo_op``, ``i_disp_ld_aq``, ``i_disp_ld_rl``
+     - in
+     - 2 x 2, 4 x 2, 2, 2
+     - Kind (0 plain load, 1 LR, 2 SC, 3 AMO), the AMO operation (0 SWAP, 1 ADD, 2 XOR, 3 AND, 4 OR,
+       5 MIN, 6 MAX, 7 MINU, 8 MAXU), and the acquire and release bits.
+   * - ``i_disp_ld_pc``, ``i_disp_ld_dec_tag``
+     - in
+     - 48 x 2, 5 x 2
+     - PC and decode tag.
+   * - ``i_disp_ld_pred_used``, ``i_disp_ld_pred_value``
+     - in
+     - 2, 64 x 2
+     - The core used the prediction, and the value it used.
+   * - ``o_disp_st_ready``
+     - out
+     - 1
+     - At least one STQ entry is free.
+   * - ``o_disp_stq_idx``
+     - out
+     - 6
+     - The STQ slot the store takes if dispatched this cycle.
+   * - ``i_disp_st_valid``
+     - in
+     - 1
+     - A store (or the store part of an atomic).
+   * - ``i_disp_st_older``
+     - in
+     - 2
+     - Bit k is set when the store is older in program order than load lane k.
+   * - ``i_disp_st_rob_id``, ``i_disp_st_size``, ``i_disp_st_atomic``, ``i_disp_st_amo_op``,
+       ``i_disp_st_aq``, ``i_disp_st_rl``, ``i_disp_st_pc``, ``i_disp_st_dec_tag``
+     - in
+     - 8, 2, 2, 4, 1, 1, 48, 5
+     - As for loads.
+
+Dispatch is in program order. The core dispatches loads only while ``o_disp_ld_ready`` is high and a store
+only while ``o_disp_st_ready`` is high. Both readies come from flops and count this cycle's dispatches and
+commits, so they are exact for the next cycle. A dispatch in the cycle of ``i_flush_valid`` is dropped,
+because it is younger than any flush point. A valid without its ready is a protocol error, caught by an
+assertion. The slots named by ``o_disp_ldq_idx`` and ``o_disp_stq_idx`` are recorded by the core and used at
+issue. An atomic (LR, SC or AMO) is dispatched as load lane k and the store lane in one group with one ROB
+id, with ``i_disp_st_older[k]`` low.
+
+Load and store issue
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_ld_issue_valid``, ``o_ld_issue_ready``
+     - in, out
+     - 2, 2
+     - Load issue handshake, one per load pipe.
+   * - ``i_ld_issue_ldq_idx``
+     - in
+     - 6 x 2
+     - LDQ slot of the load.
+   * - ``i_ld_issue_base``, ``i_ld_issue_imm``, ``i_ld_issue_size``
+     - in
+     - 64 x 2, 12 x 2, 2 x 2
+     - Base register value, signed immediate and access size.
+   * - ``i_st_issue_valid``, ``o_st_issue_ready``
+     - in, out
+     - 1, 1
+     - Store-address handshake.
+   * - ``i_st_issue_stq_idx``, ``i_st_issue_base``, ``i_st_issue_imm``, ``i_st_issue_size``
+     - in
+     - 6, 64, 12, 2
+     - STQ slot, base, immediate and size.
+   * - ``i_st_data_valid``, ``o_st_data_ready``
+     - in, out
+     - 1, 1
+     - Store-data handshake.
+   * - ``i_st_data_stq_idx``, ``i_st_data``
+     - in
+     - 6, 64
+     - STQ slot and data (the low bytes are used, per the store's size).
+
+The effective address is base plus the sign-extended immediate. In Bare mode and in M-mode the
+address is not translated, the physical address is VA[47:0] zero-extended, and an address with any of bits
+63:48 set takes an access fault. A load pipe drops
+``o_ld_issue_ready`` in a cycle in which the LSU replays a parked load through it. A store's address and
+data arrive on their own ports in either order. A load is issued once. If it cannot finish it parks in the
+LDQ and the LSU replays it by itself. An atomic is issued only on the store-address port and, for SC and
+AMO, the store-data port.
+
+Writeback
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_wakeup_valid``, ``o_wakeup_ptag``
+     - out
+     - 2, 8 x 2
+     - Speculative wakeup, two cycles before the data.
+   * - ``o_wb_valid``
+     - out
+     - 2
+     - Register writeback of a load.
+   * - ``o_wb_cancel``
+     - out
+     - 2
+     - The wakeup two cycles earlier on this pipe produced no data.
+   * - ``o_wb_ptag``, ``o_wb_rob_id``, ``o_wb_data``
+     - out
+     - 8 x 2, 8 x 2, 64 x 2
+     - Destination, ROB id and the sized, extended value.
+
+A load issued in cycle t raises ``o_wakeup_valid`` on its pipe in t+1 if it has a destination, also when the
+core used a prediction for it. An atomic raises no wakeup, and neither does the replay that completes a load
+with the access fault of a failed fill. In t+3 after a wakeup exactly one of ``o_wb_valid`` and
+``o_wb_cancel`` is high on that pipe, and ``o_wb_ptag`` names the load's destination in both cases. A
+cancelled load writes back later, on either pipe, when its replay completes. Its replay raises its own
+wakeup, and a writeback is valid also without a wakeup. A dependent of a load that writes back in t+3 can
+issue in t+4, which is the load-to-use latency of 4 cycles.
+
+Completion
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_ld_cmpl_valid``, ``o_ld_cmpl_rob_id``
+     - out
+     - 2, 8 x 2
+     - A load completed.
+   * - ``o_ld_cmpl_exc``, ``o_ld_cmpl_cause``, ``o_ld_cmpl_tval``
+     - out
+     - 2, 5 x 2, 64 x 2
+     - With an exception, its RISC-V cause code and the full 64-bit effective address.
+   * - ``o_ld_cmpl_flush_younger``
+     - out
+     - 2
+     - The load used a prediction whose 64-bit value differs from the value it wrote back, and the
+       core must flush every younger instruction. Only a completion with data raises it.
+   * - ``o_st_cmpl_valid``, ``o_st_cmpl_rob_id``, ``o_st_cmpl_exc``, ``o_st_cmpl_cause``,
+       ``o_st_cmpl_tval``
+     - out
+     - 1, 8, 1, 5, 64
+     - A store completed, when its address and data are in, or with its exception once it is
+       translated.
+   * - ``o_head_cmpl_valid``, ``o_head_cmpl_rob_id``, ``o_head_cmpl_exc``, ``o_head_cmpl_cause``,
+       ``o_head_cmpl_tval``
+     - out
+     - 1, 8, 1, 5, 64
+     - Completion of an access executed at the ROB head (atomic, I/O).
+   * - ``o_head_started``, ``o_head_started_rob_id``
+     - out
+     - 1, 8
+     - The access at the ROB head has taken its first irreversible step.
+
+Cause codes are 4 (load address misaligned), 5 (load access fault), 13 (load page fault), and 6, 7 and 15
+for stores and AMOs. An atomic reports the store and AMO causes, except LR, which reports the load causes.
+The exception value (tval) is the whole 64-bit effective address, including an address that is non-canonical
+or above the 48-bit range. Exceptions are precise. The core takes the trap when the instruction reaches the
+ROB head and flushes it with an inclusive flush. From ``o_head_started`` until the matching completion the
+core must not flush that instruction, because the access cannot be undone. A flush in the same cycle as
+``o_head_started`` or earlier cancels the access.
+
+Flush
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_flush_req_valid``, ``o_flush_req_rob_id``
+     - out
+     - 1, 8
+     - The LSU asks the core to flush from this load, inclusive, and to execute it again.
+   * - ``i_flush_valid``, ``i_flush_rob_id``, ``i_flush_inclusive``
+     - in
+     - 1, 8, 1
+     - The core flushes everything younger than the ROB id, and the id itself when inclusive.
+
+ROB ids are ordered by their distance from ``i_rob_head`` modulo 256. For a flush presented in cycle c the
+LSU squashes every LDQ and STQ entry and every pipe operation in the flushed range, so from cycle c+1 on no
+output refers to a squashed instruction. Outputs in cycle c itself come from flops and may still name one,
+and the core ignores them. The freed slots are dispatched again in order, from cycle c+1. Committed stores
+in the store buffer are never flushed. Walks, fills and prefetches in flight continue, and a fill for a
+squashed load is still installed. A flush request is answered by the core some cycles later, and the LSU may
+repeat it until the flush arrives. The request is a level that names the oldest load found so far. It is
+replaced only by an older load and drops when that load is squashed or committed. In a cycle in which it
+names a load, the core must not commit that load, and flushes it instead. A request that names an
+instruction no longer in the ROB (an older flush removed it) is ignored by the core.
+
+Commit and ROB head
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_commit_ld_valid``
+     - in
+     - 2
+     - One or two loads commit from the LDQ head (bit 1 only with bit 0).
+   * - ``i_commit_st_valid``, ``o_commit_st_ready``
+     - in, out
+     - 1, 1
+     - The STQ head store commits into the store buffer, allowed only while ready is high.
+   * - ``i_rob_head``
+     - in
+     - 8
+     - ROB id of the oldest instruction in the ROB.
+
+The core commits a load only after its completion without exception, and a store only after its
+completion without exception.
+
+Translation and control
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_satp``
+     - in
+     - 64
+     - RISC-V satp: MODE[63:60] (0 Bare, 8 Sv39, 9 Sv48), ASID[59:44], PPN[43:0].
+   * - ``i_priv``
+     - in
+     - 2
+     - Effective privilege of loads and stores (the core applies mstatus.MPRV): 0 U, 1 S, 3 M. M-mode
+       accesses are not translated.
+   * - ``i_sum``, ``i_mxr``
+     - in
+     - 1, 1
+     - mstatus.SUM and mstatus.MXR.
+   * - ``i_sfence_valid``, ``i_sfence_rs1_valid``, ``i_sfence_vaddr``, ``i_sfence_rs2_valid``,
+       ``i_sfence_asid``
+     - in
+     - 1, 1, 48, 1, 16
+     - SFENCE.VMA, by address when rs1 is given and by ASID when rs2 is given.
+   * - ``o_store_path_empty``
+     - out
+     - 1
+     - The STQ and the store buffer are empty.
+   * - ``o_err_irq``
+     - out
+     - 1
+     - Level. The error log holds an imprecise error or the sticky protocol error bit is set.
+
+The core holds FENCE and SFENCE.VMA until ``o_store_path_empty`` is high and dispatches nothing younger
+until they commit. It changes ``i_satp`` and ``i_priv`` only when the LSU holds no uncommitted access, as
+after such a fence. SFENCE.VMA and a change of ``i_satp`` make every walk in flight stale, so its result
+is not installed.
+
+L2 TLB port
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_ptw_req_valid``, ``i_ptw_req_ready``
+     - out, in
+     - 1, 1
+     - Walk request handshake.
+   * - ``o_ptw_req_id``, ``o_ptw_req_vpn``
+     - out
+     - 1, 36
+     - Walk slot (two walks may be outstanding) and VA[47:12].
+   * - ``i_ptw_rsp_valid``, ``i_ptw_rsp_id``
+     - in
+     - 1, 1
+     - Walk response for that slot, in any order and at any later cycle.
+   * - ``i_ptw_rsp_page_fault``, ``i_ptw_rsp_access_fault``
+     - in
+     - 1, 1
+     - The walk found no valid leaf, or a walk access failed.
+   * - ``i_ptw_rsp_ppn``, ``i_ptw_rsp_level``, ``i_ptw_rsp_perm``
+     - in
+     - 44, 2, 8
+     - Leaf PPN, leaf level (0 4 KiB, 1 2 MiB, 2 1 GiB, 3 512 GiB in Sv48) and the leaf PTE bits
+       [7:0] (V R W X U G A D).
+
+The walker uses the current ``i_satp``. The LSU does its own permission checks: read needs R (or X with
+MXR), write needs W and D, every access needs A, U-mode needs U, and S-mode reaches U pages only with SUM.
+A clear A or D bit is a page fault, because the LSU never sets them. A superpage's low PPN bits are ignored.
+
+Register access
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_reg_valid``, ``o_reg_ready``
+     - in, out
+     - 1, 1
+     - Register access handshake.
+   * - ``i_reg_write``, ``i_reg_addr``, ``i_reg_wdata``
+     - in
+     - 1, 12, 64
+     - Write, byte address (8-byte aligned), write data.
+   * - ``o_reg_rvalid``, ``o_reg_rdata``
+     - out
+     - 1, 64
+     - Read data, in the cycle after the read.
+
+The registers are listed in ``doc/registers.rst`` and in ``sw/gl_lsu_regs.h``.
+
+L2 link
+-------
+
+The link has four channels. Each is credited: the sender holds one credit per message buffer of the
+receiver, spends one per message (a GrantData, WriteBack or snoop-data beat is one message), and the
+receiver returns each credit as a one-cycle pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``o_l2_req_valid``
+     - out
+     - 1
+     - Request message.
+   * - ``o_l2_req_op``
+     - out
+     - 3
+     - 0 ReadShared, 1 ReadUnique, 2 Upgrade, 3 WriteBack, 4 ReadNC, 5 WriteNC, 6 GrantAck.
+   * - ``o_l2_req_id``
+     - out
+     - 5
+     - 0 to 15 an MSHR, 16 to 23 a write-back entry, 24 an uncached access.
+   * - ``o_l2_req_addr``
+     - out
+     - 56
+     - Line address (low 6 bits zero), or the byte address of a ReadNC or WriteNC. Zero for a
+       GrantAck.
+   * - ``o_l2_req_colour``
+     - out
+     - 2
+     - VA[13:12] of the access behind the request. Zero for a GrantAck, which names only its MSHR.
+   * - ``o_l2_req_size``, ``o_l2_req_wdata``, ``o_l2_req_wmask``
+     - out
+     - 2, 64, 8
+     - Size of an uncached access, and WriteNC data and byte mask, doubleword aligned.
+   * - ``i_l2_req_credit``
+     - in
+     - 1
+     - Returns one request credit.
+   * - ``i_l2_rsp_valid``
+     - in
+     - 1
+     - Response message.
+   * - ``i_l2_rsp_op``
+     - in
+     - 3
+     - 0 Grant, 1 GrantData, 2 WriteBackAck, 3 NcData, 4 NcAck.
+   * - ``i_l2_rsp_id``
+     - in
+     - 5
+     - The request's id.
+   * - ``i_l2_rsp_state``
+     - in
+     - 2
+     - State granted: 1 S, 2 E, 3 M.
+   * - ``i_l2_rsp_error``
+     - in
+     - 1
+     - The request failed.
+   * - ``i_l2_rsp_beat``, ``i_l2_rsp_data``
+     - in
+     - 1, 256
+     - GrantData beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63. NcData carries the
+       aligned doubleword in bits 63:0.
+   * - ``o_l2_rsp_credit``
+     - out
+     - 1
+     - Returns one response credit.
+   * - ``i_l2_snp_valid``, ``i_l2_snp_op``, ``i_l2_snp_id``
+     - in
+     - 1, 1, 4
+     - Snoop: 0 SnpShared, 1 SnpInvalid, and the snoop's id.
+   * - ``i_l2_snp_line``, ``i_l2_snp_colour``
+     - in
+     - 50, 2
+     - PA[55:6] and the colour under which the L2 believes the L1 holds the line.
+   * - ``o_l2_snp_credit``
+     - out
+     - 1
+     - Returns one snoop credit.
+   * - ``o_l2_dat_valid``, ``o_l2_dat_op``, ``o_l2_dat_id``
+     - out
+     - 1, 2, 5
+     - Data message: 0 WriteBack data (id of the write-back entry), 1 snoop response without data,
+       2 snoop response with data (id of the snoop).
+   * - ``o_l2_dat_state``, ``o_l2_dat_beat``, ``o_l2_dat_data``
+     - out
+     - 2, 1, 256
+     - State the snoop found (0 I, 1 S, 2 E, 3 M), beat number and data.
+   * - ``i_l2_dat_wb_credit``, ``i_l2_dat_snp_credit``
+     - in
+     - 1, 1
+     - Return one credit for WriteBack data and one for snoop responses. The two pools are separate,
+       so a snoop response never waits behind write-back data.
+
+Every response is taken in the cycle it arrives. A WriteBack request is followed by its two data beats
+on the data channel. A GrantAck follows the last beat of every GrantData and every Grant, also when it
+carries an error. Clean lines are evicted silently.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests
+     - Outcome
+   * - Load and older store to overlapping bytes
+     - Each byte comes from the youngest older store in the STQ that writes it, then from the store
+       buffer, then from the cache. If that store has no data yet, the load waits for it. A store whose
+       address arrives after a younger overlapping load completed with data, or while that load is in
+       LS3, makes the LSU request a flush from that load. A load in LS1 or LS2 at that time is not flushed.
+       It replays and sees the store.
+   * - Load and younger store
+     - Never forwarded. The load reads memory as if the store did not exist.
+   * - Load and fill of its line
+     - A load that missed waits for the fill by MSHR id and replays after the tags are written. A load
+       whose tag read came before the fill's tag write and which reaches LS3 around the fill's end
+       replays without allocating or merging.
+   * - Two loads to one missing line
+     - Both wait on one MSHR, whether in the same cycle on both pipes or in neighbouring cycles.
+   * - Misses and the store buffer's ownership request in one cycle
+     - At most one MSHR is allocated per cycle, for the store buffer first, then pipe 0, then pipe 1,
+       then a value prefetch. A load miss that loses replays.
+   * - Fill beat and loads
+     - A fill beat writes four banks of one way. Loads to the other four banks go ahead in that cycle,
+       except in the cycle of a last beat with data, in which no load is granted.
+   * - Two loads to one bank in one cycle
+     - If both read one row (same set and bank), one read serves both. Otherwise pipe 0 reads and
+       pipe 1 replays.
+   * - Load and store-buffer drain on one bank
+     - The load goes first unless the drain is urgent (store buffer at 12 lines, or a line waiting 64
+       cycles). A byte drained from the store buffer stays visible to loads whose bank read came before
+       the write.
+   * - Snoop and fill of one line
+     - The L2 sends no snoop for a line between its grant and the GrantAck. A snoop for a line whose
+       ReadShared or ReadUnique is still outstanding finds the line absent and is answered as a miss.
+       A snoop that finds an Upgrade outstanding invalidates the S copy, and the L2 answers the
+       Upgrade with GrantData.
+   * - Snoop and write-back
+     - A snoop that finds the line in the write-back buffer is answered with that data and state I. The
+       later WriteBack is acknowledged and dropped by the L2. A second snoop of that line is answered
+       from the cache. A miss to a line in the write-back buffer waits for the WriteBackAck. A
+       WriteBack that reaches the L2 while the L2's snoop of the line is out is kept by the L2.
+   * - Snoop and eviction of one line in one cycle
+     - The snoop is answered from the cache in M with data, and the WriteBack goes out as well. The L2
+       acknowledges it and drops its data.
+   * - Drain and snoop
+     - A drain write re-checks the line state in its own cycle and is performed only under E or M.
+       Bytes not written stay in the store buffer, which asks for ownership again.
+   * - Snoop or eviction and executed loads
+     - When a line leaves the cache, the LSU requests a flush from the oldest load that completed with
+       data from that line and is younger than the oldest load not yet performed. A load that reaches
+       LS3 in the cycle after the line-left event, having read that line, replays instead.
+   * - Store-load and load-load checks in one cycle
+     - The flush request names the oldest load that either check found, or keeps naming an older one
+       already requested.
+   * - Prefetch fill and store or snoop
+     - A value-table fill is dropped if a snoop, eviction, committed store, AMO or SC touched its
+       doubleword after the prefetch read it (predictor not built yet).
+   * - Two misses to one line under different colours
+     - They do not merge. The second waits for the first fill and then misses again, and the L2 snoops
+       out the first copy before it grants the second.
+   * - Two stores to one line in the store buffer
+     - They coalesce into one line. Their bytes keep program order, and lines drain in any order.
+   * - Flush and a load in the pipe
+     - A pipe operation of a squashed load never writes back or completes, also if its slot was
+       dispatched again.

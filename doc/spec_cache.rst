@@ -1,0 +1,337 @@
+Data cache and misses
+=====================
+
+The L1 data cache holds 64 KiB in 4 ways of 256 sets with 64-byte lines. It is indexed with virtual
+address bits and tagged with physical ones (VIPT). Data sits in eight banks, so two loads and one
+store-buffer write can use the cache in the same cycle whenever they fall in different banks. Misses are
+handled by 16 MSHRs, and dirty victims leave through an 8-entry write-back buffer.
+
+Geometry
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Set index, colour, tag
+     - VA[13:6], VA[13:12], PA[55:12] (44 bits)
+   * - Data banks
+     - 8, interleaved on VA[5:3]. Bank b holds doubleword b of every line.
+   * - Data macros
+     - One 256 x 64 one-port macro per way and bank, 32 in all. A row is one doubleword of one way and is
+       always written whole.
+   * - Tag copies
+     - 3, each 4 ways of 256 x 44 bits in one-port macros. Copy 0 serves load pipe 0, copy 1 load pipe 1
+       and copy 2 the write side (drain lookups, snoops).
+   * - Line state
+     - Valid, exclusive and dirty flops per line, giving I, S, E and M.
+   * - Replacement
+     - Tree PLRU, three flops per set.
+
+Because the state and PLRU bits are flops, snoops, E to M transitions and reset need no SRAM write and no
+sweep. Tags are written only by the last beat of a fill, which writes all three copies in one cycle.
+
+Bank arbitration
+----------------
+
+A data macro serves one access per cycle, and the arbiter grants in the cycle the requests are presented.
+A load reads its bank in all four ways, so it needs every macro of that bank, and it needs its own pipe's
+tag copy. In priority order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Order
+     - Requester
+     - Uses
+   * - 1
+     - Fill beat
+     - One way of four banks: beat 0 writes banks 0 to 3, beat 1 banks 4 to 7. A last beat with data also
+       takes every tag port, so no load is granted in that cycle.
+   * - 2
+     - Read engine (victim and snoop data)
+     - One way of all eight banks in one cycle. It shares a cycle with a fill beat to another way.
+   * - 3
+     - Store-buffer drain, when urgent
+     - One bank, read or write.
+   * - 4
+     - Loads
+     - The load's bank and its pipe's tag copy. Two loads to one bank and one set share a single read of
+       the row and are both served. For one bank and different sets pipe 0 wins.
+   * - 5
+     - Store-buffer drain
+     - One bank, read or write.
+   * - 6
+     - Value prefetch in a load pipe (not built)
+     - Its bank and its pipe's tag copy.
+
+The write-side tag copy has its own order: the last fill beat, then a snoop lookup, then a tag read of the
+read engine, then a drain lookup.
+
+A load that loses is not stalled. It continues down the pipe and reports in LS3 that it was not granted,
+and the LDQ replays it in the next cycle (WAIT_BANK). A fill beat occupies only half of the banks, so loads
+to the other half go ahead in the same cycle, except in the cycle of a last beat.
+
+Loads
+-----
+
+The tag macro of a load's pipe is read at the end of LS0, and the registered tags of the four ways are
+compared with the load's PA[55:12] in LS2. The hit of each way is its tag match ANDed with that way's valid
+flop in LS2, and only then is a way selected. An invalid way can still hold the tag of the line, for example
+after the line was snooped out and filled again into another way, so picking one matching way before the
+valid bits are applied would miss a line that is present. A hit selects the way's doubleword and reads the
+line state from the flops. The result registered into LS3 is valid, granted, hit, way, state, the doubleword
+and the fill race flag. A load that missed the DTLB or took an exception reports no hit, and a miss reports
+state I.
+
+Fill race
+~~~~~~~~~
+
+A granted load reports ``fill_race`` when the last beat of a fill writes the tags of its set in its LS1,
+LS2 or LS3 cycle. Its hit or miss is then out of date, and it replays without merging into or allocating
+an MSHR. Without this rule a load that read the tags just before the fill could reach the allocator after
+the MSHR was freed and either allocate a second copy of the line or merge into an MSHR whose waiters were
+already woken. A Grant without data writes no tags and raises no fill race.
+
+In the same way, a load whose line left the cache in the cycle before its LS3 replays, because its LS2 hit
+was read from state that had just changed.
+
+Replacement
+~~~~~~~~~~~
+
+The PLRU state of a set is touched by fills and by granted LS3 hits without a fill race (pipe 0 first when
+both pipes hit one set), and not by drains or snoops.
+
+The MSHR allocator asks for a victim in the set of a new miss. The lowest-numbered invalid way that is
+allowed is chosen first, else the tree-PLRU way with the ways that are pinned by the store buffer or
+reserved by an MSHR masked out. If every way is pinned or reserved there is no victim, and the miss is
+answered with MISS_FULL or MISS_RETRY as described under allocation.
+
+A way that a fill wrote in the last 16 cycles is not taken as a victim. When the chosen victim is such a
+way, nothing is allocated in that cycle. A load miss gets MISS_RETRY, because the wait ends with time
+and not with a wake, and the store buffer's request is held. The rule gives the loads that waited for a
+fill time to replay and hit before their line can be evicted again.
+
+Eviction
+~~~~~~~~
+
+The victim is evicted in the cycle c of the allocation. Its state flops are cleared at the end of c, so
+lookups from then on miss. A dirty victim has taken a write-back buffer entry, and allocation waits while
+no entry is free, so a grant never waits for buffer space. The read engine reads victims one line at a
+time, in allocation order, from c+1. The line-left event of the victim, and for a dirty victim its data
+and tag, come out in c+3, or in c+4 if a fill beat to the same way splits the read. In between, the line
+is already invalid in the cache while other units may still hold it (``specification.rst``, open
+points). The way stays reserved by its MSHR until the fill completes.
+
+Snoops
+------
+
+A snoop carries the colour under which the L2 believes the L1 holds the line, so it is looked up directly in
+set {colour, PA[11:6]} on the write-side tag copy. The cache takes a snoop only when no other snoop is in
+flight, no dirty eviction of the same set has yet to deliver its data and tag to the write-back buffer, and
+no last fill beat uses the tag ports in that cycle. If the snoop is taken in cycle s, its state is sampled
+in s and compared in s+1, and the state changes at the end of s+1:
+
+* SnpShared turns M or E into S,
+* SnpInvalid turns any state into I.
+
+Neither touches the store buffer. Its bytes for the line stay, and its drain asks for ownership again.
+
+The response reports the state found, at s+4 or later. It carries the line's two beats only if the line
+was in M, read by the read engine. A SnpInvalid that found the line raises its line-left event together
+with the response. A snoop to an absent line is answered as a miss with state I.
+
+A drain write to the snooped set is refused in the cycle the snoop is taken and in its compare cycle.
+
+A line can be evicted in the very cycle its snoop is taken. The snoop is then answered from the cache, in M
+with data, and the WriteBack goes out as well. The L2 acknowledges that WriteBack and drops its data.
+
+Line-left events
+----------------
+
+Every snoop invalidation and every eviction raises one line-left event, at most one per cycle, naming the
+line address, set and way. The event always comes at least two cycles after the last cycle in which the
+line was valid, so every load that hit the line has reached LS3 first. It is used by:
+
+* the LDQ, for the exposed-load check (``spec_ordering.rst``),
+* the value table, which invalidates every entry in the line, and the prefetch engine, which drops a
+  prefetch that read the line,
+* the store buffer, whose pinned line or S way may have gone,
+* the LR reservation, which a snoop or eviction of its line clears.
+
+MSHRs
+-----
+
+An MSHR holds one line address and colour, its request type (ReadShared, ReadUnique or Upgrade) and its
+reserved way. Up to 8 loads can merge into it. The store buffer's ownership wait and a prefetch also wait
+on it but do not count against that limit.
+
+Allocation
+~~~~~~~~~~
+
+In LS2 each pipe's line and colour are compared with every MSHR and every write-back entry, and the result
+is registered. In LS3 a single allocator decides for both pipes and the store buffer's ownership request,
+with at most one new MSHR per cycle. It also compares each miss with the other pipe's miss in the same
+cycle and with the allocation of the previous cycle, so two loads to one missing line always share one
+MSHR, whether they miss in the same cycle or in neighbouring ones. The allocation slot goes to the
+ownership request first, then to demand misses (pipe 0 before pipe 1), then to prefetches. Each miss is
+answered in the same cycle, and an MSHR id handed out always has its fill still to come:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Result
+     - When
+     - Load waits for
+   * - MISS_MERGE
+     - An MSHR holds the same line and colour and fewer than 8 merged loads. This includes a line that the
+       other pipe allocates in this cycle or that was allocated in the previous cycle.
+     - The fill of that MSHR id (WAIT_FILL).
+   * - MISS_ALLOC
+     - A new MSHR was allocated for the miss.
+     - The fill of that MSHR id (WAIT_FILL).
+   * - MISS_LINE_BUSY
+     - The line is held by an MSHR under another colour, or by one with 8 merged loads.
+     - The fill of that MSHR id (WAIT_LINE_BUSY).
+   * - MISS_FULL
+     - The line is in the write-back buffer, no MSHR is free, or the victim is dirty and no write-back
+       entry is free. It is given only while some MSHR or write-back entry is busy.
+     - A freed MSHR or write-back entry (WAIT_MSHR_FULL).
+   * - MISS_RETRY
+     - Any of the cases below.
+     - The next cycle (WAIT_REPLAY).
+
+A miss gets MISS_RETRY when:
+
+* it lost the allocation slot,
+* the victim chosen for it was filled in the last 16 cycles,
+* an eviction in its set happened in the previous cycle,
+* a snoop to its set is being resolved,
+* the MSHR it matched in LS2 finished its last beat before LS3 or is between its last beat and its fill,
+* a write-back entry in its set still waits for its tag,
+* no victim way is allowed because every way of the set is pinned or reserved and no MSHR or write-back
+  entry is busy.
+
+Because MISS_FULL is given only while an MSHR or write-back entry is busy, a later miss wake is certain and
+a load never waits for a wake that cannot come. A miss to a line in the write-back buffer waits in this way
+for the WriteBackAck. Two misses to one line under different colours never merge. The second waits for the
+first fill and then misses again, and the L2 snoops out the first copy before it grants the second.
+
+A prefetch miss never merges. It allocates only while fewer than four MSHRs are busy and only if it wins
+the allocation slot, and otherwise it is answered with MISS_FULL and dropped.
+
+The store buffer's request is accepted with an MSHR id (``o_own_ready``, ``o_own_mshr_id``). A ReadUnique
+takes a victim like a load miss. An Upgrade takes no victim and reserves the way that holds the line in S.
+If any MSHR already holds the same line, under any colour and for any request, the store buffer waits on
+that MSHR and no request is sent. A request for a line in the write-back buffer is held until the
+WriteBackAck, and a ReadUnique is also held in the cases in which a load miss would retry for its set (an
+eviction in the previous cycle, a snoop being resolved).
+
+The store buffer may have looked its line up long before it presents the request, so the lookup can be
+stale. The allocator keeps a history of the last 16 line events (tag writes, including the state change
+of a granted Upgrade, and lines lost to snoops) and of the last 16 (set, way) pairs taken as victims. An
+event pushed out of a full history sets a spill bit for its set instead, and the next request to that set
+counts as stale (for the victim history, the next Upgrade). A request that is presented but not yet
+accepted stays marked stale once an event has hit it. A request is stale when:
+
+* its line was installed or lost to a snoop since the lookup, or its MSHR is completing,
+* for an Upgrade, the S way it names was taken as a victim or is reserved by another MSHR.
+
+A stale request is accepted with MSHR id 0 without sending anything to the L2, and a fill of id 0
+without error follows, so the store buffer looks the line up again. Only one stale request is
+outstanding at a time. Loads and a prefetch waiting on MSHR 0 wake on that fill too. They replay, and a
+load whose line is still missing waits again.
+
+The load-pipe model checks a simpler form of this rule, that the drain's pin holds from the cycle of its
+lookup (``protocol_models.rst``, rule 22). The RTL meets the same case in two parts: a drain lookup hit
+also needs the line valid two cycles after the lookup (``spec_store.rst``), and the history above catches
+every later change. The model does not check the history.
+
+Requests
+~~~~~~~~
+
+A new MSHR sends its request on the request channel with the line address and colour: ReadShared for loads
+and prefetches, ReadUnique for the store buffer when the line is absent, and Upgrade when the line is
+present in S. An MSHR with a dirty victim sends its request only after the victim's data and tag have
+reached the write-back buffer.
+
+Fill sequencing
+~~~~~~~~~~~~~~~
+
+The two GrantData beats arrive one per message, possibly with gaps, beat 0 first. Each beat is presented
+to the cache from a register, one beat per cycle, at top bank priority, so a fill is never stalled. The
+last beat also writes the tag into all three copies, sets the state flops to the granted state (S, E or M)
+and updates the PLRU state. One cycle ahead of each beat the MSHRs announce it (``o_fill_next`` with its
+MSHR id, beat number, last flag and whether it carries data), so the bank arbiter reserves the beat's banks,
+and for a last beat with data the tag ports, from a flop. The load-pipe model relies on the same advance
+notice (``protocol_models.rst``, rule 18).
+
+A Grant answers an Upgrade without data. It is presented as a last beat that writes no bank and no tag,
+does not hold back loads, raises no fill race, and sets the state and PLRU of the reserved way. If a snoop
+took the S copy while the Upgrade was outstanding, the MSHR marks the Upgrade as lost, the L2 must answer
+with GrantData, and the line is filled into the reserved way like a ReadUnique. The MSHR takes GrantData
+for any Upgrade, also one it has not marked as lost, because a snoop that invalidates the S copy in the
+cycle the Upgrade's MSHR is allocated is not seen by that MSHR.
+
+The timeline of a beat that arrives on the link in cycle a:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Event
+   * - a
+     - The response arrives and is registered by gl_l2if.
+   * - a+1
+     - The MSHR takes the beat and announces it on ``o_fill_next``.
+   * - f = a+2
+     - The beat is written into its banks from a register. For the last beat the tags and state are
+       written at the end of f.
+   * - f+1
+     - After the last beat, ``fill_done`` with the MSHR id, and every waiter on that id wakes. The
+       GrantAck may go out. The MSHR is freed at the end of the cycle.
+   * - f+2
+     - The miss wake pulses. The MSHR can be allocated again.
+
+Fill errors
+~~~~~~~~~~~
+
+A beat with its error flag set is not written, and with an error on either beat no tag is written.
+``fill_done`` carries the error, the way's reservation is released (the evicted way stays invalid), and
+the GrantAck is still sent. Loads waiting on that id complete with a load access fault. A store-buffer
+request logs an imprecise error (``spec_store.rst``), and an Upgrade that fails leaves the line in S. A
+prefetch waiting on the MSHR is dropped.
+
+Write-back buffer
+-----------------
+
+The write-back buffer has 8 entries. An entry is taken when a dirty victim is chosen at allocation and
+filled from the victim read. It sends a WriteBack request and then its two data beats on the data channel,
+and it is freed by the WriteBackAck, which also pulses the miss wake.
+
+A snoop that finds its line in the write-back buffer is answered with the entry's data (two beats) and
+state I, because the line has left the cache. The entry stays until its WriteBackAck, which the L2 sends
+for the later WriteBack even when it drops the data. A miss to a line in the write-back buffer gets
+MISS_FULL and waits for that WriteBackAck, because MISS_LINE_BUSY always names an MSHR id.
+
+Once a snoop has taken an entry's data, the entry no longer counts as a copy of the line. A later snoop of
+that line goes to the cache lookup, because the L2 may have granted the line to the L1 again, for example
+under another colour, and only the cache can then give the current answer. Without this rule the entry would
+answer that snoop with its old data. The message model meets the same case by another rule, under which a
+dirty line is never taken as a victim while an MSHR for it is outstanding under another colour
+(``protocol_models.rst``, rule 14). The RTL follows the rule of this paragraph instead, which the model does
+not check.
+
+Snoop handling
+--------------
+
+Snoops are taken one at a time, in arrival order, from the snoop buffer of gl_l2if. Each is checked
+against the write-back buffer and otherwise looked up in the cache, and the answer goes out on the data
+channel ahead of any write-back beat. A snoop waits while a write-back entry in its set has no tag yet,
+and no victim is taken from the snooped set until the cache has answered. Snoops never wait behind
+requests. The one other delay is the LR hold-off (``spec_ordering.rst``), which is not built.

@@ -1,0 +1,125 @@
+# Gladiolus-LSU
+
+Gladiolus-LSU is the load-store unit of a 4-wide out-of-order RV64 core. It has two load pipes and one
+store-address pipe, a 64-entry load queue, a 48-entry store queue, a 16-line committed store buffer, a
+64 KiB 4-way VIPT L1 data cache with 16 MSHRs and an 8-entry write-back buffer, a credited link to a
+private L2, and a 32-entry DTLB. The design is SystemVerilog for one clock near 425 MHz in ASAP7.
+
+```
+             decode lookup      dispatch      load issue x2    store addr / data     commit
+                  |                |               |                 |                  |
+                  v                v               v                 v                  v
+   +---------------------------------------------------------------------------------------+
+   |  (gl_at, gl_vt, gl_vpf,   +---------+    +---------+        +---------+              |
+   |   gl_mdp: not built)      | gl_ldq  |<-->| gl_agu  |<------>| gl_stq  |              |
+   |                           | 64 ent. |    | LS0/LS1 |        | 48 ent. |              |
+   |                           +----+----+    | DTLB 32 |        +----+----+              |
+   |                                |  LS3    +----+----+             | commit            |
+   |                                |              | LS0 bank req     v                   |
+   |                           +----+--------------+----+       +-----------+            |
+   |                           |        gl_dc           |<----->|  gl_sbuf  |            |
+   |                           | 8 banks x 4 ways, tags |       |  16 lines |            |
+   |                           +-----------+------------+       +-----+-----+            |
+   |                                       |  fills, victims,          | ownership        |
+   |                                       |  snoops                   v                  |
+   |                           +-----------+-----------------------------+                |
+   |                           |  gl_mshr: 16 MSHRs, write-back buffer   |   gl_regs      |
+   |                           +-------------------+---------------------+                |
+   |                                               |                                      |
+   |                                       +-------+-------+                              |
+   |                                       |   gl_l2if     |                              |
+   +---------------------------------------+---------------+------------------------------+
+                                             req rsp snp dat  (credited, 256-bit data)
+                                                   L2
+```
+
+## Features
+
+Built and running at the top level:
+
+- Two load pipes (LS0 to LS3) with a 4-cycle load-to-use latency, a speculative wakeup two cycles
+  before the data and a cancel in the data cycle.
+- Address generation and a 32-entry fully associative DTLB for Sv39, Sv48 and Bare with 4 KiB, 2 MiB
+  and 1 GiB pages, ASID and global bits, permission and canonical checks, PMA regions from parameters,
+  two outstanding walks with merging, and SFENCE.VMA.
+- A 64-entry load queue with one wait reason per parked load, a replay scheduler, byte-merging of
+  forwarded data, prediction verification, and the store-load and load-load ordering checks that raise
+  flush requests.
+- A 48-entry store queue with byte-mask forwarding from several older stores and partial overlaps.
+- A 16-line store buffer that coalesces by physical line, forwards to loads, and drains doublewords into
+  the cache with read-merge-write, line pinning, ownership requests, a watermark and an age limit.
+- A 64 KiB, 4-way, 64-byte-line VIPT data cache with eight data banks of one-port macros, three tag
+  copies, MESI line state in flops, tree-PLRU, bank arbitration for two reads and one write per cycle,
+  and snoop lookup by colour.
+- 16 MSHRs with one allocator for both pipes and the store buffer, merging of up to 8 loads, victim
+  eviction at allocation, an 8-entry write-back buffer, and snoop resolution against both.
+- The L2 link with four credited channels and a 256-bit data path.
+- A register block with run-time enables, an imprecise-error log and event counters (`sw/gl_lsu_regs.h`).
+
+Not built yet (the top level drives their outputs idle, and `doc/` specifies them):
+
+- The load value predictor: address table, value table and value prefetch engine. `o_pred_valid` is
+  always low.
+- The store-set dependence predictor. Loads never wait on predicted store dependences.
+- Atomics (LR, SC, AMO) and I/O accesses, which execute at the ROB head. They are dispatched and park
+  in the queues, and never complete.
+
+The build options `VP_EN`, `VPF_EN` and `MDP_EN` select the predictors. Each combination has its own file
+list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
+
+## Building and testing
+
+The test command is `make ci`, which runs `make lint elab test`. `.ci/run` installs the packages it needs
+(Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `qemu-user`) and
+calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`.
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on each of the eight builds |
+| `make elab` | Yosys reads the design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make test` | Programs built and traced, the cache-cluster unit bench and the top-level test list |
+| `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
+
+Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
+Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
+the harness replays. The test programs are the project's own and live in `dv/tests/cases/`.
+
+## Results
+
+Figures measured by `make test` on the default build. Each is compared with the requirement it serves.
+
+| Figure | Requirement | Measured | Test |
+| --- | --- | --- | --- |
+| Load-to-use on dependent L1 hits | 4 cycles | 4 cycles | `perf_load_to_use`, `dir_chain` |
+| Loads per cycle on a bank-conflict-free stream | 2 | 1.875 | `perf_bank_stream` |
+| Stores per cycle on the same stream | 1 | 0.938 | `perf_bank_stream` |
+| Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 53% (17.0 B/cycle) | `perf_fill_bw_rotate` |
+| Fill bandwidth, streaming misses, cache-cluster bench | at least 80% of 32 B/cycle | 52% (16.6 B/cycle) | `unit-dc bw_stream_miss` |
+| Fill bandwidth, unit-stride stream | none, for comparison | 8.5 B/cycle | `perf_fill_bw_unit` |
+
+`make test` ran 84 tests with no unexpected failure and 6 expected failures, listed in
+`dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
+loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
+
+Timing and area have not been measured with `make synth` yet.
+
+## Known issues
+
+See `dv/tests/known_failures.txt` for every test that fails today with its reason. In short:
+
+- The fill bandwidth on the streaming-miss stream is 53% of 32 B/cycle against the 80% target
+  (`perf_fill_bw_rotate`, `dir_miss_stream`, `unit-dc bw_stream_miss`). Loads lose their bank or tag
+  port to fill beats and replay many times. Changes on the MSHR side (earlier wake, other retry rules)
+  gave no gain.
+- Two loads and one store per cycle reach 1.875 loads per cycle (`perf_bank_stream`).
+- Atomics, I/O accesses, the value predictor, the value prefetch engine and the store-set predictor are
+  not built (`prog_atomics`, `dir_io`).
+- Until the ordering checks are verified at the top level, the core model issues a load only after every
+  older store's address is known. This is a testbench policy, not a mode of the design.
+- Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant
+  table has three survivors (m21, m31, m39) that need new tests, and the table was first run before it
+  was committed (`dv/mutants/README.md`).
+- Only the default build runs the tests. The other seven builds are linted, and they differ only in
+  units that are not built yet.
+- `make synth` and `make pnr` have not been run on the whole design, so no timing or area figure is
+  claimed.

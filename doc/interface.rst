@@ -125,7 +125,7 @@ Dispatch
    * - ``o_disp_st_ready``
      - out
      - 1
-     - At least one STQ entry is free.
+     - At least one STQ entry is free. Low in the two cycles after a flush.
    * - ``o_disp_stq_idx``
      - out
      - 6
@@ -192,13 +192,15 @@ Load and store issue
      - 6, 64
      - STQ slot and data (the low bytes are used, per the store's size).
 
-The effective address is base plus the sign-extended immediate. In Bare mode and in M-mode the
-address is not translated, the physical address is VA[47:0] zero-extended, and an address with any of bits
-63:48 set takes an access fault. A load pipe drops
-``o_ld_issue_ready`` in a cycle in which the LSU replays a parked load through it. A store's address and
-data arrive on their own ports in either order. A load is issued once. If it cannot finish it parks in the
-LDQ and the LSU replays it by itself. An atomic is issued only on the store-address port and, for SC and
-AMO, the store-data port.
+The effective address is base plus the sign-extended immediate. In Bare mode and in M-mode the address is
+not translated, the physical address is VA[47:0] zero-extended, and an address with any of bits 63:48 set
+takes an access fault. A load pipe drops ``o_ld_issue_ready`` in a cycle in which the LSU replays a parked
+load through it. Both load pipes drop it in a cycle in which the last beat of a fill with data is written
+into the cache, because no load can get a tag port in that cycle. A store's address and data arrive on their
+own ports in either order. After the cycle of a flush the core must not issue the address or the data of a
+store that the flush squashed, and the LSU ignores an address or data for an STQ slot that holds no store. A
+load is issued once. If it cannot finish it parks in the LDQ and the LSU replays it by itself. An atomic is
+issued only on the store-address port and, for SC and AMO, the store-data port.
 
 Writeback
 ---------
@@ -264,8 +266,7 @@ Completion
        ``o_st_cmpl_tval``
      - out
      - 1, 8, 1, 5, 64
-     - A store completed, when its address and data are in, or with its exception once it is
-       translated.
+     - A store completed. Without an exception the cause and tval are zero.
    * - ``o_head_cmpl_valid``, ``o_head_cmpl_rob_id``, ``o_head_cmpl_exc``, ``o_head_cmpl_cause``,
        ``o_head_cmpl_tval``
      - out
@@ -275,6 +276,12 @@ Completion
      - out
      - 1, 8
      - The access at the ROB head has taken its first irreversible step.
+
+A store completes three cycles after the later of its address arriving in the STQ and its data being taken
+on the store-data port. The address arrives two cycles after ``i_st_issue_valid`` is taken, or two cycles
+after the store's replay following a DTLB miss enters the pipe. A store that faults completes three cycles
+after its address arrives, without waiting for data. Completions come one per cycle, in any order, so a
+store completes later when others are ready in the same cycle.
 
 Cause codes are 4 (load address misaligned), 5 (load access fault), 13 (load page fault), and 6, 7 and 15
 for stores and AMOs. An atomic reports the store and AMO causes, except LR, which reports the load causes.
@@ -307,13 +314,16 @@ Flush
 ROB ids are ordered by their distance from ``i_rob_head`` modulo 256. For a flush presented in cycle c the
 LSU squashes every LDQ and STQ entry and every pipe operation in the flushed range, so from cycle c+1 on no
 output refers to a squashed instruction. Outputs in cycle c itself come from flops and may still name one,
-and the core ignores them. The freed slots are dispatched again in order, from cycle c+1. Committed stores
-in the store buffer are never flushed. Walks, fills and prefetches in flight continue, and a fill for a
-squashed load is still installed. A flush request is answered by the core some cycles later, and the LSU may
-repeat it until the flush arrives. The request is a level that names the oldest load found so far. It is
-replaced only by an older load and drops when that load is squashed or committed. In a cycle in which it
-names a load, the core must not commit that load, and flushes it instead. A request that names an
-instruction no longer in the ROB (an older flush removed it) is ignored by the core.
+and the core ignores them. The freed slots are dispatched again in order once the ready outputs allow it.
+That is from c+1 for the LDQ and from c+3 for the STQ. A store address issued in cycle c reaches the STQ two
+cycles later, and ``o_disp_st_ready`` stays low until then, so that the result of a squashed store is
+dropped before its slot is given to a new store. Committed stores in the store buffer are never flushed.
+Walks, fills and prefetches in flight continue, and a fill for a squashed load is still installed. A flush
+request is answered by the core some cycles later, and the LSU may repeat it until the flush arrives. The
+request is a level that names the oldest load found so far. It is replaced only by an older load and drops
+when that load is squashed or committed. In a cycle in which it names a load, the core must not commit that
+load, and flushes it instead. A request that names an instruction no longer in the ROB (an older flush
+removed it) is ignored by the core.
 
 Commit and ROB head
 -------------------
@@ -563,16 +573,18 @@ Where requests meet
      - Outcome
    * - Load and older store to overlapping bytes
      - Each byte comes from the youngest older store in the STQ that writes it, then from the store
-       buffer, then from the cache. If that store has no data yet, the load waits for it. A store whose
-       address arrives after a younger overlapping load completed with data, or while that load is in
-       LS3, makes the LSU request a flush from that load. A load in LS1 or LS2 at that time is not flushed.
-       It replays and sees the store.
+       buffer, then from the cache. If that store has no data yet, the load waits for it. A store takes
+       part only if its address reached the STQ before the load's LS1 cycle. If the address reaches the
+       STQ while a younger overlapping load is in LS2, in the cycle that load completes with data, or
+       later, the LSU requests a flush from that load. A load in LS2 that then parks may get a needless
+       flush. A load in LS1 at that time is not flushed. It replays and sees the store.
    * - Load and younger store
      - Never forwarded. The load reads memory as if the store did not exist.
    * - Load and fill of its line
-     - A load that missed waits for the fill by MSHR id and replays after the tags are written. A load
-       whose tag read came before the fill's tag write and which reaches LS3 around the fill's end
-       replays without allocating or merging.
+     - A load that missed waits for the fill by MSHR id. It either takes its doubleword from the fill
+       beat that carries it, or replays after the tags are written. A load whose tag read came before
+       the fill's tag write and which reaches LS3 around the fill's end replays without allocating or
+       merging.
    * - Two loads to one missing line
      - Both wait on one MSHR, whether in the same cycle on both pipes or in neighbouring cycles.
    * - Misses and the store buffer's ownership request in one cycle
@@ -580,14 +592,18 @@ Where requests meet
        then a value prefetch. A load miss that loses replays.
    * - Fill beat and loads
      - A fill beat writes four banks of one way. Loads to the other four banks go ahead in that cycle,
-       except in the cycle of a last beat with data, in which no load is granted.
+       except in the cycle of a last beat with data, in which no load is granted. A load to the beat's
+       banks replays if its tags hit, and goes on as a miss if they miss.
    * - Two loads to one bank in one cycle
-     - If both read one row (same set and bank), one read serves both. Otherwise pipe 0 reads and
-       pipe 1 replays.
+     - If both read one row (same set and bank), one read serves both. Otherwise pipe 0 reads. Pipe 1
+       replays if its tags hit, and goes on as a miss if they miss.
    * - Load and store-buffer drain on one bank
-     - The load goes first unless the drain is urgent (store buffer at 12 lines, or a line waiting 64
-       cycles). A byte drained from the store buffer stays visible to loads whose bank read came before
-       the write.
+     - The load goes first unless the drain is urgent. The drain is urgent from the cycle after 12 or
+       more store-buffer lines are valid, or after a line has gone more than 64 cycles since it was
+       allocated or last written, until that no longer holds. A byte drained from the store buffer
+       stays visible to loads whose bank read came before the write.
+   * - Load and a store being committed into the store buffer
+     - The STQ forwards a committing store until the store buffer does, with no cycle in between.
    * - Snoop and fill of one line
      - The L2 sends no snoop for a line between its grant and the GrantAck. A snoop for a line whose
        ReadShared or ReadUnique is still outstanding finds the line absent and is answered as a miss.

@@ -37,8 +37,8 @@ Bank arbitration
 ----------------
 
 A data macro serves one access per cycle, and the arbiter grants in the cycle the requests are presented.
-A load reads its bank in all four ways, so it needs every macro of that bank, and it needs its own pipe's
-tag copy. In priority order:
+A load reads its bank in all four ways, so it asks for every macro of that bank, and it asks for its own
+pipe's tag copy. In priority order:
 
 .. list-table::
    :header-rows: 1
@@ -71,9 +71,19 @@ tag copy. In priority order:
 The write-side tag copy has its own order: the last fill beat, then a snoop lookup, then a tag read of the
 read engine, then a drain lookup.
 
-A load that loses is not stalled. It continues down the pipe and reports in LS3 that it was not granted,
-and the LDQ replays it in the next cycle (WAIT_BANK). A fill beat occupies only half of the banks, so loads
-to the other half go ahead in the same cycle, except in the cycle of a last beat.
+A load that loses is not stalled. It continues down the pipe, and what it reports in LS3 depends on what
+it lost:
+
+* A load without its tag port (in the cycle of a last beat with data) reports that it was not granted,
+  and the LDQ replays it in the next cycle (WAIT_BANK).
+* A load that has its tag port but lost its bank (to a fill beat, the read engine, the other pipe's read
+  of another row or an urgent drain) still compares its tags. If they hit it reports that it was not
+  granted and replays (WAIT_BANK). If they miss it reports granted with a miss, so it can merge into or
+  allocate an MSHR like any miss. Such a tag-only miss is subject to the fill-race rule and does not
+  count as a bank conflict.
+
+A fill beat occupies only half of the banks, so loads to the other half go ahead in the same cycle, except
+in the cycle of a last beat with data.
 
 Loads
 -----
@@ -98,6 +108,27 @@ already woken. A Grant without data writes no tags and raises no fill race.
 
 In the same way, a load whose line left the cache in the cycle before its LS3 replays, because its LS2 hit
 was read from state that had just changed.
+
+Loads completed from a fill beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load waiting for a fill need not wait for the tag write and replay against the cache. The LDQ sends up
+to two loads waiting on the announced beat's MSHR into LS0 in the cycle that beat is written, with the
+from-fill flag (``spec_pipeline.rst``). Such a load asks for no bank and no tag port. In its LS0 cycle the
+cache takes the load's doubleword (VA[5:3]) from the beat, provided the beat is for set VA[13:6] and its
+beat number equals VA[5]. In LS3 the load reports granted and hit, with the fill's way, state S and no fill
+race, when its LS2 physical tag PA[55:12] equals the fill's tag and it had no DTLB miss or exception.
+Otherwise it reports that it was not granted and replays normally. A load served from the beat is merged
+with STQ and store-buffer bytes, recorded for the ordering checks and counted like any hit. It does not
+touch the PLRU state.
+
+This is legal because of three rules that hold elsewhere:
+
+* the L2 sets the same error flag on both beats of a GrantData, and a beat with an error is never
+  presented, so a load never takes data from a fill that fails,
+* the L2 sends no snoop for a line between its grant and the GrantAck, so the line cannot be taken away
+  while its beats are written,
+* stores committed to the line are in the store buffer and are forwarded in LS2 like any other load's.
 
 Replacement
 ~~~~~~~~~~~
@@ -262,13 +293,14 @@ reached the write-back buffer.
 Fill sequencing
 ~~~~~~~~~~~~~~~
 
-The two GrantData beats arrive one per message, possibly with gaps, beat 0 first. Each beat is presented
-to the cache from a register, one beat per cycle, at top bank priority, so a fill is never stalled. The
-last beat also writes the tag into all three copies, sets the state flops to the granted state (S, E or M)
-and updates the PLRU state. One cycle ahead of each beat the MSHRs announce it (``o_fill_next`` with its
-MSHR id, beat number, last flag and whether it carries data), so the bank arbiter reserves the beat's banks,
-and for a last beat with data the tag ports, from a flop. The load-pipe model relies on the same advance
-notice (``protocol_models.rst``, rule 18).
+The two GrantData beats arrive one per message, possibly with gaps, beat 0 first. Each beat is presented to
+the cache from a register, one beat per cycle, at top bank priority, so a fill is never stalled. The last
+beat also writes the tag into all three copies, sets the state flops to the granted state (S, E or M) and
+updates the PLRU state. One cycle ahead of each beat the MSHRs announce it (``o_fill_next`` with its MSHR
+id, beat number, last flag and whether it carries data). From this notice the bank arbiter reserves the
+beat's banks, and for a last beat with data the tag ports, from a flop, the load pipes close core issue in
+the cycle of a last beat with data, and the LDQ sends the loads waiting for the beat to meet it. The
+load-pipe model relies on the same advance notice (``protocol_models.rst``, rule 18).
 
 A Grant answers an Upgrade without data. It is presented as a last beat that writes no bank and no tag,
 does not hold back loads, raises no fill race, and sets the state and PLRU of the reserved way. If a snoop

@@ -59,7 +59,7 @@ Messages
      - The state the snoop found, by snoop id, without data, or with two beats when the cache held the
        line in M or the write-back buffer held it.
 
-Every response carries an error flag. The flag of a GrantData is the same on both beats. The beats of one
+Every response carries an error flag. The beats of one
 GrantData come in order, beat 0 first, with gaps allowed. Beats of a WriteBack and of snoop responses may
 interleave on the data channel.
 
@@ -145,6 +145,8 @@ Rules of the L2
 * A WriteBack that arrives while the L2's snoop of that line is out is kept, because the directory still
   shows the L1 as owner. Dropping it would lose the line if the WriteBackAck overtook the snoop and the
   snoop then found nothing.
+* It sets the same error flag on both beats of a GrantData. The L1 relies on this without checking it,
+  because loads complete from the first beat before the second arrives (``spec_cache.rst``).
 * An error on a ReadShared leaves the directory unchanged.
 * It has no more snoops out than it has snoop-response buffers, and it does not share those buffers with
   write-back beats.

@@ -30,15 +30,17 @@ head. A load that is parked, still in a pipe or not yet issued is not performed.
 Store-load check
 ----------------
 
-When a store's physical address is written into the STQ in cycle s, the STQ searches the LDQ with the
-store's position, doubleword address and byte mask. A load is younger than the store when the store lies
-before the load's STQ boundary. In s the search is compared with every younger load that has completed
-with data, and with the operation in LS3 in s. A younger one whose doubleword matches and whose byte mask
-overlaps the store's is flagged. The operation in LS3 is flagged whether it completes or parks, to keep
-its outcome off this path, and a parked load flagged in this way gets a needless flush.
+When a store's physical address arrives in the STQ in cycle a, the STQ searches the LDQ in the next cycle
+(s = a+1) with the store's position (including its wrap bit), doubleword address and byte mask. A load is
+younger than the store when the store lies before the load's STQ boundary. In s the search is compared with
+every younger load that has completed with data, and with the operation in LS3 in s. A younger one whose
+doubleword matches and whose byte mask overlaps the store's is flagged. The operation in LS3 is flagged
+whether it completes or parks, to keep its outcome off this path, and a parked load flagged in this way gets
+a needless flush.
 
-An operation in LS2 in s, or in LS2 in s+1, made its forwarding match before the store's address was
-written. It is not flagged. It is marked stale and replays from LS3 (WAIT_REPLAY), and its replay sees the
+A load sees a store in its forwarding match only if the store's address arrived before the load's LS1
+cycle (``spec_store.rst``). An operation in LS2 in s, or in LS2 in s+1, may have made its match without the
+store. It is not flagged. It is marked stale and replays from LS3 (WAIT_REPLAY), and its replay sees the
 store. Together these cases leave no younger overlapping load unchecked, whether it has completed or is
 still in a pipe.
 

@@ -23,6 +23,7 @@ valid in the next cycle and is registered at the end of that cycle.
      - t
      - Pick the operation for the pipe: a replay, else a core issue, else a value prefetch (at most one
        prefetch per cycle, into a pipe that neither a replay nor an issue wants). Add base and immediate.
+       A replay with the from-fill flag requests no bank and no tag port.
        The low 14 bits of the address are ready early and drive the bank request (set VA[13:6], bank
        VA[5:3]) and the pipe's own tag copy. The cache arbitrates in the same cycle. Check that the access
        fits in its doubleword.
@@ -89,7 +90,9 @@ The pipes see a few results before they reach the arrays:
 * a byte that the store buffer wrote into a bank in the previous cycle is still forwarded from the store
   buffer, because the load may have read the bank before the write (``spec_store.rst``),
 * the MSHR allocator compares each miss with the other pipe's miss and with the previous cycle's
-  allocation as well as with the MSHRs (``spec_cache.rst``).
+  allocation as well as with the MSHRs (``spec_cache.rst``),
+* a load waiting for a fill can take its doubleword from the fill beat in its LS0 cycle, before the beat
+  is readable from the bank (``spec_cache.rst``).
 
 Store-address pipe
 ------------------
@@ -160,8 +163,8 @@ an STQ index. When its event arrives it becomes ready for replay.
      - The access is to an I/O region, or the load is an atomic.
      - The load being at the ROB head with the store path empty (``spec_ordering.rst``).
    * - WAIT_REPLAY
-     - A fill race, a line that left the cache in the cycle before LS3, an overlapping older store
-       address that arrived while the load was in LS1 or LS2, or MISS_RETRY.
+     - A fill race, a line that left the cache in the cycle before LS3, the search of an overlapping
+       older store while the load was in LS1 or LS2, or MISS_RETRY.
      - The next cycle.
    * - WAIT_ST_ADDR
      - The store-set predictor names an older store whose address is not known (not built, because
@@ -171,11 +174,11 @@ an STQ index. When its event arrives it becomes ready for replay.
      - The youngest older store that writes one of the load's bytes has no data yet.
      - Data arriving for that STQ index.
    * - WAIT_BANK
-     - The load lost its bank or tag port in LS0.
+     - The load lost its tag port in LS0, or lost its bank while its tags hit (``spec_cache.rst``).
      - The next cycle.
    * - WAIT_FILL
      - The miss merged into an MSHR or allocated one (MISS_MERGE, MISS_ALLOC).
-     - The fill of that MSHR id.
+     - The fill of that MSHR id, or the notice of the fill beat that carries its doubleword.
    * - WAIT_LINE_BUSY
      - The line is held by an MSHR under another colour or with 8 merged loads (MISS_LINE_BUSY).
      - The fill of the named MSHR id, or any MSHR or write-back entry being freed.
@@ -204,11 +207,23 @@ squashed load never takes another line's error.
 Replay scheduler
 ~~~~~~~~~~~~~~~~
 
-Each cycle the scheduler picks the two oldest ready entries, counted from the head, and presents them
-from flops on the replay ports, the older one on pipe 0. A replay takes its pipe ahead of a core issue, so
-``o_ld_issue_ready`` of that pipe is low in that cycle. An entry presented in this cycle sits out the next
-pick. A load that parks in cycle c, ready at once, enters LS0 again in c+2 at the earliest. A replay that
-parks again waits for a new event.
+Each cycle t the scheduler picks up to two entries and presents them from flops on the replay ports in
+t+1, where they enter LS0. A replay takes its pipe ahead of a core issue, so ``o_ld_issue_ready`` of that
+pipe is low in that cycle. An entry presented in t+1 sits out the pick made in t+1. A load that parks in
+cycle c, ready at once, enters LS0 again in c+2 at the earliest. A replay that parks again waits for a new
+event.
+
+The pick uses the fill notice (``o_fill_next``, ``spec_cache.rst``), which tells in t which beat is written
+in t+1, the cycle the picked entries spend in LS0:
+
+#. Loads waiting on WAIT_FILL for the announced beat's MSHR, not yet woken, whose doubleword lies in that
+   beat (VA[5] equal to the beat number), come first. The two oldest of them are replayed with a
+   from-fill flag and take their data from the beat (``spec_cache.rst``), the older one on pipe 0.
+#. The remaining ports take the two oldest ready entries, counted from the head, the older one on pipe 0.
+   If the beat in t+1 is a last beat with data, no ready entry is picked, because no load gets a tag port
+   in that cycle. If the beat carries data and is not the last, an entry whose VA[5] equals the beat
+   number is skipped, because it would lose its bank. Entries parked with WAIT_MSHR_FULL or WAIT_REPLAY
+   are not skipped for this reason, because they expect a miss, and a miss needs only the tag port.
 
 LS3 outcome
 ~~~~~~~~~~~
@@ -238,8 +253,8 @@ In LS3 the first matching row decides what happens to the load.
      - I/O region, or an atomic.
      - Park WAIT_HEAD.
    * - 6
-     - An overlapping older store whose address arrived while the load was in LS1 or LS2, a line that
-       left the cache in the previous cycle, or a fill race.
+     - The store-load search of an overlapping older store came while the load was in LS1 or LS2
+       (``spec_ordering.rst``), its line left the cache in the previous cycle, or a fill race.
      - Park WAIT_REPLAY.
    * - 7
      - Store-set wait (``spec_ordering.rst``, not built).
@@ -248,7 +263,7 @@ In LS3 the first matching row decides what happens to the load.
      - STQ data pending.
      - Park WAIT_ST_DATA.
    * - 9
-     - Bank or tag port not granted.
+     - Not granted (tag port lost, or bank lost with a tag hit, or a from-fill load that found no match).
      - Park WAIT_BANK.
    * - 10
      - Every byte forwarded, or cache hit.

@@ -10,16 +10,28 @@ Store queue
 
 The STQ holds 48 stores in program order between a head and a tail pointer, each with a wrap bit. One
 store enters per cycle, in the slot named by ``o_disp_stq_idx``. An entry holds the ROB id, size, atomic
-kind and operation, PC, virtual and physical address, the byte mask within the doubleword, the data placed
-at PA[2:0], and flags for address known, data known, exception and I/O region.
+kind and operation, one address field (the virtual address until the store is translated, the physical
+address after), the colour, the byte mask within the doubleword, the data placed at PA[2:0], bits 63:48 of
+the effective address for the exception value, and flags for address known, data known, exception and
+I/O region. It holds no PC.
 
 The address comes from the store-address pipe in LS2 and the data from the store-data port, which is ready
-whenever the LSU is out of reset. A store completes (``o_st_cmpl_valid``) once both are in and it has no
-exception, or with its exception as soon as its address is translated.
+whenever the LSU is out of reset. Data that arrives before the address is shifted into place when the
+address arrives. The cycle after an address arrives the STQ pulses an address wake for loads waiting on
+the store (only when the store was translated or faulted, not on a DTLB miss) and starts the search for
+younger loads (``spec_ordering.rst``). The cycle after data arrives it pulses a data wake with the
+store's index. When both are in, or the store has faulted, the store completes with the timing given in
+``interface.rst``, picking the lowest-numbered ready slot when several are ready.
 
-At commit the head store moves into the store buffer, one per cycle, while ``o_commit_st_ready`` is high.
-Committed stores are never flushed. A flush squashes STQ entries in the flushed range like LDQ entries and
-moves the tail back.
+A store that misses the DTLB waits in its entry for a walk response. A miss that reaches the STQ in the
+same cycle as ``o_tlb_wake`` counts as woken. Woken stores are replayed through the store-address pipe
+from a register, lowest-numbered slot first. A replay is held on its port until the pipe takes it and is
+withdrawn in the cycle after its store is squashed.
+
+At commit the head store moves into the store buffer, one per cycle, while ``o_commit_st_ready`` is high,
+which is the store buffer's own ready. Committed stores are never flushed. A flush squashes STQ entries in
+the flushed range like LDQ entries and moves the tail back, and store dispatch stays closed for two cycles
+after it (``interface.rst``).
 
 Forwarding
 ----------
@@ -41,21 +53,30 @@ three stages:
      - Compare PA[55:3] of those candidates. For each byte, select the youngest older store that writes
        it.
    * - LS3
-     - Deliver the byte mask and the bytes, whether any byte came from the STQ, and, if a selected store
-       has no data yet, that the data is pending and the store's index.
+     - Deliver the byte mask and the bytes, and, if a selected store has no data yet, that the data is
+       pending and the store's index. The mask covers only the load's bytes and includes bytes whose store
+       has no data. A load counts as having taken a byte from the STQ when this mask is not zero.
 
-A store whose address is not known yet is not matched, and the load goes ahead. If that store turns out to
+Data is taken if it was written into the entry by the end of the load's LS2 cycle. Data that arrives in
+the load's LS3 cycle is reported as pending, and its data wake, one cycle later, wakes the load that has
+just parked on it (``spec_pipeline.rst``). For a load that is not valid in LS3 or missed the DTLB every
+output is zero.
+
+A store takes part in a load's forwarding if its address arrived before the load's LS1 cycle. A store
+whose address is not known by then is not matched, and the load goes ahead. If that store turns out to
 overlap, the ordering check flushes the load (``spec_ordering.rst``), unless the store-set predictor made
 the load wait for the address in the first place. A store with an exception takes no part in forwarding.
 
 If the youngest older writer of any of the load's bytes has no data, the load parks with WAIT_ST_DATA on
-that store's index and checks again on its replay. Only the selected writer matters: an older store whose
-bytes are all overwritten by a younger store with data does not hold the load.
+a store's index and checks again on its replay. When several selected stores lack data, the index is the
+lowest-numbered of them, so the load may wait again after its replay. Only the selected writers matter. An
+older store whose bytes are all overwritten by a younger store with data does not hold the load.
 
 The bytes read in LS3 are those of the selected store, also when that store commits while the load is in
-LS2 or LS3. Its data stays in the STQ array until a later store's data overwrites the slot. From commit on,
-a store is forwarded in every cycle either from the STQ or from the store buffer, with no gap between the
-two.
+LS2 or LS3. Its data stays in the STQ array until a later store's data overwrites the slot. A store
+committed in cycle c enters the store buffer's lines at the end of c+1, and a load sees it there from an
+LS2 in c+2. Until then the STQ forwards it, so from commit on a store is forwarded in every cycle either
+from the STQ or from the store buffer, with no gap between the two.
 
 The examples use memory that holds ``00`` in every byte and stores in program order, oldest first.
 
@@ -84,18 +105,21 @@ Store buffer
 ------------
 
 The store buffer holds 16 lines of 64 bytes with a byte mask each. A line also holds its physical line
-address, the colour of its first store, its drain state and the time it has waited.
+address, the colour of its first store, its drain state and the number of cycles since it was allocated
+or last written.
 
 Coalescing
 ~~~~~~~~~~
 
-A committed store joins the valid line with the same physical line address, or takes a free line. Its
-bytes overwrite older bytes of that line, so program order is kept within a line. A later store to the same
-physical line under another colour joins the line too, because the colour only selects the set for the
-lookup and goes with the ownership request. The store buffer accepts a committed store while at least one
-line is free, whether or not the store would coalesce, and store commit stalls when every line is in use.
+A committed store is held for one cycle in an input stage and then joins the valid line with the same
+physical line address, or takes a free line. Its bytes overwrite older bytes of that line, so program order
+is kept within a line. A later store to the same physical line under another colour joins the line too,
+because the colour only selects the set for the lookup and goes with the ownership request. The store
+buffer accepts a committed store while at least one line is free, or two while its input stage holds a
+store, whether or not the store would coalesce. Store commit stalls otherwise.
 
-Every store updates the value table as it enters the store buffer (``spec_predictor.rst``).
+Every store updates the value table as it enters the lines, in the cycle after its commit
+(``spec_predictor.rst``).
 
 Forwarding from the store buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -105,66 +129,94 @@ doubleword are registered into LS3. STQ bytes win over store-buffer bytes, which
 
 A byte that the drain writes into a bank at the end of cycle w stays forwardable through cycle w+1. A load
 whose LS1 is cycle w read that bank in cycle w-1, before the write, and compares with the store buffer in
-its LS2, cycle w+1. The store buffer therefore keeps a mask of the bytes written in the previous cycle and
-frees a line one cycle after its last byte is written.
+its LS2, cycle w+1. The store buffer therefore forwards every valid byte of the doubleword together with
+the bytes it wrote to the cache in the previous cycle. A line is freed at the end of the first cycle in
+which its mask reads zero, which is the cycle after its last byte was written, unless a store joins it in
+that cycle.
 
 Drain
 ~~~~~
 
-Lines drain in any order, because RVWMO lets stores to different addresses become visible in any order.
-The store buffer takes the oldest line that is ready. A line is written only while the cache holds it in E
-or M.
+Lines drain in any order, because RVWMO lets stores to different addresses become visible in any order. A
+line is written only while the cache holds it in E or M. Lookups, ownership requests and bank operations
+each serve the oldest line that is eligible for them, and within a line the full doublewords go first, in
+index order.
 
-#. The line is looked up on the write-side tag copy in cycle c. The lookup is granted when no fill, snoop
-   or read engine uses that copy. The tags are compared in c+1, and the answer (hit, way and current
-   state) comes in c+2. A hit also needs the line to be valid in c+2.
-#. On a hit in E or M the line is pinned to its set and way, so no victim choice takes it.
-#. On a hit in S the store buffer asks the MSHRs for an Upgrade for that way. On a miss it asks for a
-   ReadUnique. If an MSHR already holds the line, the store buffer waits on that MSHR instead. In every
-   case it waits for the fill of the MSHR id it was given and then looks up again.
-#. Each doubleword with bytes is written to its own bank in any cycle that bank is granted. A doubleword
-   with all eight bytes is written directly. A partial doubleword is read, merged with the line's bytes and
-   written (read-merge-write).
-#. The line is freed one cycle after its last byte is written.
+#. The line is looked up on the write-side tag copy in cycle c. The request is registered and held until
+   it is granted, which happens when no fill, snoop or read engine uses that copy. The tags are compared
+   in c+1, and the answer (hit, way and current state) comes in c+2. A hit also needs the line to be
+   valid in c+2. The answer is discarded, and the line looked up again, if the line gets a line-left event
+   or a tag write from the grant through the answer cycle.
+#. On a hit in E or M the line is pinned to its set and way, so no victim choice takes it, and its
+   doublewords are written.
+#. On a hit in S the line is pinned too, and the store buffer asks the MSHRs for an Upgrade of that way.
+   On a miss it asks for a ReadUnique. The request is registered and held until the allocator takes it.
+   It is withdrawn, and the line looked up again, if the pinned S way gets a line-left event, or if a fill
+   installs the line while a ReadUnique waits. If the allocator takes the request in that same cycle, the
+   acceptance stands. If an MSHR already holds the line, the store buffer waits on that MSHR instead. In
+   every case it waits for the fill of the MSHR id it was given and then looks up again.
+#. The drain makes one bank operation per cycle, chosen in the cycle before and held until its bank is
+   granted. A doubleword with all eight bytes is written directly. A partial doubleword is read, its data
+   comes one cycle after the read is granted, and the merged doubleword is written two or more cycles
+   after the read. There is one merge buffer.
+#. The line is freed as described above, one cycle after its last byte is written.
+
+A pin is released in the cycle after the line's Upgrade is accepted, because the MSHR's reservation of the
+way takes over, and after a line-left event for the pinned set and way, after a refused write, and when
+the line is freed.
 
 Every write re-checks the line state in its own cycle. It is performed only if the state flops show E or M
 for that set and way in that cycle and no snoop to that set is taken in that cycle or is in its compare
-cycle (``spec_cache.rst``).
-The first write turns E into M. A byte is cleared only when a write that holds it is performed. Bytes of a
-refused write stay in the line, and if the line has left the cache the store buffer asks for ownership
-again. Bytes that join a doubleword between its read and its write are merged at write time, and only the
-bytes written are cleared.
+cycle (``spec_cache.rst``). The first write turns E into M. When a write is granted and performed, the
+bytes cleared are those that the line's mask holds for that doubleword in the write cycle. A store that
+joins the doubleword in the same cycle keeps its bytes, and bytes that joined between the read and the
+write of a partial doubleword are merged into the write. Any refused write leaves its bytes in the line
+and sends the line back to lookup, so the store buffer asks for ownership again if the line has left the
+cache.
 
-A lookup can go stale before its ownership request is taken. If the pinned or S way leaves the cache, the
-line is unpinned and looked up again. If the MSHR allocator finds the request stale, it accepts it without
-sending anything to the L2 and answers with a fill of MSHR id 0 (``spec_cache.rst``), so the store buffer
-looks up again.
+A lookup can go stale before its ownership request is taken. Apart from the withdrawals above, the MSHR
+allocator checks every request, and if it finds the request stale it accepts it without sending anything
+to the L2 and answers with a fill of MSHR id 0 (``spec_cache.rst``), so the store buffer looks up again.
 
 The load-pipe model states this as one rule, that the pin holds from the cycle of the lookup, so a victim
 chosen in that cycle cannot be the way the lookup hits (``protocol_models.rst``, rule 22). The RTL
 splits it. A victim taken in c or c+1 is no longer valid in c+2, so the lookup misses. A change after
-that is kept off by the pin of an E or M line, and for a line that needs ownership it makes the allocator
-answer the request as stale.
+that is kept off by the pin of an E or M line, and for a line that needs ownership it makes the request
+withdrawn or stale.
 
 Drain priority
 ~~~~~~~~~~~~~~
 
 The drain normally uses a bank only when no load wants it. It becomes urgent, and goes ahead of loads,
-while 12 or more lines are in use or while a line has waited 64 cycles. The age limit keeps polling loads
-on the bank of a committed store from starving the drain, which would hold the store back from another hart
-forever.
+when the store buffer is nearly full or a line has gone too long without a write. The thresholds are
+given in ``interface.rst``, and the urgent flag is registered, so it follows the condition by one cycle.
+The age limit keeps polling loads on the bank of a committed store from starving the drain, which would
+hold the store back from another hart forever.
 
 Ownership errors
 ~~~~~~~~~~~~~~~~
 
 If the fill for a line's ownership request comes back with its error flag, the line can never be written
-under ownership. The store buffer discards that line's bytes, releases its pin, invalidates matching
-value-table entries, logs the line address as an imprecise error and frees the line. A failed Upgrade
-leaves the cache's copy in S. Without this rule
-the store buffer would never empty and every FENCE would wait forever.
+under ownership. In the cycle of that fill the store buffer discards every byte of the line except those
+of a store joining it in that cycle, releases its pin and invalidates matching value-table entries. The
+line is freed in the next cycle unless a store joined it, and the line address is logged as an imprecise
+error one cycle after the fill. A failed Upgrade leaves the cache's copy in S. Without this rule the store
+buffer would never empty and every FENCE would wait forever.
+
+Two weaknesses of this rule are known. Loads may already have forwarded the discarded bytes from the store
+buffer, so they can commit a value that memory never held, and only the imprecise error reports it. A
+store-buffer line that waits on an MSHR that a load miss allocated for the same line takes an error on that
+fill as its own ownership error, although no ownership request was sent for it.
 
 Store path status
 ~~~~~~~~~~~~~~~~~
 
 ``o_store_path_empty`` is high when the STQ and the store buffer, including a store accepted at commit and
 not yet merged into a line, hold nothing.
+
+Atomics and I/O stores
+~~~~~~~~~~~~~~~~~~~~~~
+
+The drain path for atomics and I/O stores (``spec_ordering.rst``) is not built. Until it is, an atomic's
+store part and an I/O store commit like plain stores, coalesce and drain through the cache as cacheable
+lines.

@@ -110,12 +110,12 @@ full here but are not built yet:
 * accesses to I/O regions.
 
 Until they are built, ``o_pred_valid``, ``o_head_started`` and ``o_head_cmpl_valid`` stay low, and the
-counters of the missing units read zero. Atomics and I/O accesses do not behave as specified, so their
-tests (``prog_atomics``, ``dir_io``) are listed as known failures. The store-load violation and
-exposed-load flush counters read zero as well, because gl_ldq does not yet tell the register block which
-check raised a flush request. ``o_st_cmpl_tval`` gives bits 63:48 as the sign extension of bit 47
-rather than the effective address's own bits, which differ only for a store that faults on a
-non-canonical or untranslated high address.
+counters of the missing units read zero. Atomics and I/O accesses do not behave as specified. An atomic's
+store part and an I/O store commit, coalesce and drain like cacheable stores, and their tests
+(``prog_atomics``, ``dir_io``) are listed as known failures. The store-load violation and exposed-load
+flush counters read zero as well, because gl_ldq does not yet tell the register block which check raised
+a flush request. The store buffer has two known weaknesses on ownership errors, described in
+``spec_store.rst``.
 
 The top-level testbench issues a load only after the address of every older store is known. This is a
 policy of the testbench, not a mode of the design. It means the store-load check is not exercised at the
@@ -167,19 +167,20 @@ Performance targets
 The README gives the measured results with the run that produced them.
 
 The bandwidth stream loads one doubleword per line and rotates that doubleword through the line, so the
-banks share the load traffic. We budget it as follows. An MSHR is busy for about 35 cycles with a 30-cycle
-L2 (allocate, request, latency, two beats, free), so 16 MSHRs carry 16 x 64 / 35, about 29 bytes per
-cycle, which is 91% of the fill path. A line costs each bank one fill write, and the miss pass and the
-replay of its load cost one bank a read each, so a bank sees 1.25 accesses per line and half a line per
-cycle fits. A unit-stride stream is capped at 16 bytes per cycle by the two 8-byte load pipes and is
-reported without a target. A stream whose loads all fall in one bank is bank-bound at three accesses per
-line in that bank (67% of the fill path). Completing waiting loads straight from the fill beat would lift
-that limit and is not done.
+banks share the load traffic. We budget it as follows. With a 30-cycle L2 an MSHR is busy for about 37
+cycles: about 2 from allocation to the request, 32 to beat 0, one more beat and 2 to ``fill_done``. Counting
+the cycle before it is allocated again, 16 MSHRs carry at most 16 x 64 / 38, about 26.9 bytes per cycle,
+which is 84% of the fill path. A line costs each bank one fill write, and the miss pass of its load costs
+one bank a read. The loads waiting for the line take their data straight from the fill beat
+(``spec_cache.rst``) and need no second read, and a miss pass that loses its bank still allocates from its
+tags alone. A bank therefore sees about 1.1 accesses per line on this stream, and at most two per line on a
+stream whose loads all fall in one bank, which leaves the MSHRs as the limit in both. A unit-stride stream
+is capped at 16 bytes per cycle by the two 8-byte load pipes and is reported without a target.
 
-The budget assumes that a freed MSHR is allocated again at once. On the streaming-miss streams it is not,
-because a freed MSHR waits some cycles for the next miss, and both streams fall short of the target
-(``make test``, ``perf_fill_bw_rotate``, and ``make unit-dc``, ``bw_stream_miss``). Both tests are in the
-known-issues list.
+The cache-cluster bench (``make unit-dc``, ``bw_stream_miss``) drives the cache with a C++ stand-in for the
+load queue that neither uses the fill notice nor completes loads from the fill, so its figure does not
+measure the design's load queue, and that test is in the known-issues list. The top-level stream
+(``make test``, ``perf_fill_bw_rotate``) runs the real load queue.
 
 Errors
 ------
@@ -331,6 +332,8 @@ here so that they are settled before that RTL is written.
   entries get another source.
 * The depth of the address-table update queue and the occupancy watermark at which updates take the read
   port from lookups are not fixed yet.
+* Store-set training on a violation needs the store's PC or its SSIT index, and the STQ entry holds
+  neither yet.
 * The value-table set index (address bits 6:3), round-robin replacement within a value-table set and the
   rotating counter that hands out new store-set ids are choices of this specification, to be confirmed
   by that work.

@@ -94,6 +94,11 @@ Cache and MSHRs
      - ``dr1_same_cycle``, ``dr1_back_to_back``, ``dir_dual_miss``
    * - A fill race (tag read before the fill's tag write)
      - ``fill_race``
+   * - Loads completed from a fill beat, on both pipes, and one that finds no match and replays
+     - Stimulated by ``dir_miss_stream`` and ``perf_fill_bw_rotate``. No counter confirms it, and the
+       cache-cluster bench does not use the rule.
+   * - A load that loses its bank with a tag miss and allocates from its tags alone
+     - Stimulated by ``dir_miss_stream`` and ``perf_fill_bw_rotate``. No counter confirms it.
    * - Secondary misses merged into one MSHR
      - ``dir_dual_miss``, ``perf_fill_bw_unit``, ``bw_unit_stride``
    * - Every MSHR busy (MISS_FULL), and a miss that must retry

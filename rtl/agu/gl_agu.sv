@@ -29,17 +29,24 @@ module gl_agu
     input logic [LDQ_IDX_WIDTH-1:0] i_replay_ldq_idx[LD_PIPES],
     input vaddr_t i_replay_va[LD_PIPES],
     input mem_size_e i_replay_size[LD_PIPES],
+    input logic [LD_PIPES-1:0] i_replay_from_fill,
 
     // Value prefetch, into an idle load-pipe slot
     input  logic   i_pf_valid,
     output logic   o_pf_ready,
     input  vaddr_t i_pf_va,
 
+    // Fill beat of the next cycle, from the MSHRs
+    input logic i_fill_next_valid,
+    input logic i_fill_next_last,
+    input logic i_fill_next_no_data,
+
     // LS0 bank request and pipe contents
     output dc_ls0_req_t o_ls0_dc_req[LD_PIPES],
     output logic [LD_PIPES-1:0] o_ls0_valid,
     output logic [LD_PIPES-1:0] o_ls0_prefetch,
     output logic [LDQ_IDX_WIDTH-1:0] o_ls0_ldq_idx[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_ls0_from_fill,
 
     // LS1 virtual address (page-offset forwarding match)
     output logic [LD_PIPES-1:0] o_ls1_valid,
@@ -172,6 +179,18 @@ module gl_agu
     end
   end
 
+  // A last fill beat with data takes every tag port, so a load issued into it
+  // would only lose and replay; new issue is held off for that cycle instead
+  logic fill_deny_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_deny_r <= 1'b0;
+    end else begin
+      fill_deny_r <= i_fill_next_valid && i_fill_next_last && !i_fill_next_no_data;
+    end
+  end
+
   // LS0 load pipe selection
   logic [LD_PIPES-1:0] take_replay;
   logic [LD_PIPES-1:0] take_issue;
@@ -183,14 +202,14 @@ module gl_agu
     placed = 1'b0;
     for (int p = 0; p < LD_PIPES; p++) begin
       take_replay[p] = active_r && i_replay_valid[p];
-      take_issue[p] = active_r && !i_replay_valid[p] && i_ld_issue_valid[p];
+      take_issue[p] = active_r && !i_replay_valid[p] && !fill_deny_r && i_ld_issue_valid[p];
       pipe_idle[p] = active_r && !i_replay_valid[p] && !i_ld_issue_valid[p];
       take_prefetch[p] = i_pf_valid && pipe_idle[p] && !placed;
       placed = placed || pipe_idle[p];
     end
   end
 
-  assign o_ld_issue_ready = {LD_PIPES{active_r}} & ~i_replay_valid;
+  assign o_ld_issue_ready = {LD_PIPES{active_r && !fill_deny_r}} & ~i_replay_valid;
   assign o_replay_ready = {LD_PIPES{active_r}};
   assign o_pf_ready = |pipe_idle;
 
@@ -225,6 +244,7 @@ module gl_agu
 
       o_ls0_valid[p] = take_replay[p] || take_issue[p] || take_prefetch[p];
       o_ls0_prefetch[p] = take_prefetch[p];
+      o_ls0_from_fill[p] = take_replay[p] && i_replay_from_fill[p];
       o_ls0_ldq_idx[p] = take_replay[p] ? i_replay_ldq_idx[p] : i_ld_issue_ldq_idx[p];
       o_ls0_dc_req[p].valid = o_ls0_valid[p];
       o_ls0_dc_req[p].set = ls0_va[p][LINE_OFFSET_WIDTH+:DC_SET_WIDTH];

@@ -10,8 +10,10 @@ module gl_dc
     input logic i_clk,
     input logic i_rst_n,
 
-    // Load pipes: LS0 bank request, LS2 physical address, LS3 result
+    // Load pipes: LS0 bank request, LS2 physical address, LS3 result. A load
+    // from the fill takes no bank; the port defaults low where nothing sends one
     input dc_ls0_req_t i_ls0_req[LD_PIPES],
+    input logic [LD_PIPES-1:0] i_ls0_from_fill = '0,
     input ls2_t i_ls2[LD_PIPES],
     output dc_ls3_t o_ls3[LD_PIPES],
 
@@ -93,8 +95,19 @@ module gl_dc
   assign fill_state.set = i_fill.set;
   assign fill_state.way = i_fill.way;
 
+  // Loads that use the arrays
+  dc_ls0_req_t array_req[LD_PIPES];
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      array_req[p] = i_ls0_req[p];
+      array_req[p].valid = i_ls0_req[p].valid && !i_ls0_from_fill[p];
+    end
+  end
+
   // Arbitration
   logic [LD_PIPES-1:0] load_grant;
+  logic [LD_PIPES-1:0] load_tag_grant;
   logic op_valid;
   dc_set_t op_set;
   dc_way_t op_way;
@@ -108,8 +121,9 @@ module gl_dc
   gl_dc_arb u_arb (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_ls0_req(i_ls0_req),
+      .i_ls0_req(array_req),
       .o_load_grant(load_grant),
+      .o_load_tag_grant(load_tag_grant),
       .i_fill_data(fill_data),
       .i_fill_beat(i_fill.beat),
       .i_fill_way(i_fill.way),
@@ -190,7 +204,7 @@ module gl_dc
       .i_op_set(op_set),
       .i_op_way(op_way),
       .i_load_grant(load_grant),
-      .i_load_req(i_ls0_req),
+      .i_load_req(array_req),
       .i_drain_read(drain_read),
       .i_drain_write(drain_write),
       .i_drain_set(i_drain_bank_set),
@@ -206,8 +220,8 @@ module gl_dc
       .i_fill_set(i_fill.set),
       .i_fill_way(i_fill.way),
       .i_fill_tag(i_fill.tag),
-      .i_load_grant(load_grant),
-      .i_load_req(i_ls0_req),
+      .i_load_grant(load_tag_grant),
+      .i_load_req(array_req),
       .i_op_tag_grant(op_tag_grant),
       .i_op_set(op_set),
       .i_op_way(op_way),
@@ -228,6 +242,14 @@ module gl_dc
         .i_set(i_ls0_req[p].set),
         .i_bank(i_ls0_req[p].bank),
         .i_grant(load_grant[p]),
+        .i_tag_grant(load_tag_grant[p]),
+        .i_from_fill(i_ls0_req[p].valid && i_ls0_from_fill[p]),
+        .i_fill_valid(fill_data),
+        .i_fill_set(i_fill.set),
+        .i_fill_beat(i_fill.beat),
+        .i_fill_way(i_fill.way),
+        .i_fill_tag(i_fill.tag),
+        .i_fill_data(i_fill.data),
         .i_tag_rdata(tag_rdata[p]),
         .i_data_rdata(data_rdata),
         .i_ls2(i_ls2[p]),

@@ -1,9 +1,10 @@
 // Bank and tag-port arbitration of the data cache, decided combinationally in the
 // cycle the macros are addressed. A fill beat takes its half of the banks and the
 // last beat every tag port; the line engine reads one way of either half where
-// the fill leaves that way free; loads take free banks, pipe 0 first; the drain
-// gets what is left, or goes ahead of loads when urgent. On the write-side tag
-// copy a snoop lookup goes before the engine's tag read and the drain lookup.
+// the fill leaves that way free; loads take free banks, pipe 0 first, and keep
+// their own tag copy even without a bank; the drain gets what is left, or goes
+// ahead of loads when urgent. On the write-side tag copy a snoop lookup goes
+// before the engine's tag read and the drain lookup.
 module gl_dc_arb
   import gl_pkg::*;
   import gl_dc_pkg::*;
@@ -14,6 +15,7 @@ module gl_dc_arb
     // Load pipes in LS0
     input dc_ls0_req_t i_ls0_req[LD_PIPES],
     output logic [LD_PIPES-1:0] o_load_grant,
+    output logic [LD_PIPES-1:0] o_load_tag_grant,
 
     // Fill beat
     input logic i_fill_data,
@@ -80,6 +82,14 @@ module gl_dc_arb
     end
   end
 
+  // Each pipe has its own tag copy, so only a tag write takes it away. A load
+  // that keeps its tag port without its bank still finds out whether it misses.
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      o_load_tag_grant[p] = i_rst_n && i_ls0_req[p].valid && !i_tag_write;
+    end
+  end
+
   // Pipe 1 shares pipe 0's read when both want the same set and bank
   assign o_load_grant[0] = load_free[0];
   assign o_load_grant[1] = load_free[1] && !(o_load_grant[0] &&
@@ -122,6 +132,8 @@ module gl_dc_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !engine_fill_clash);
   a_load_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load_grant & ~load_req) == '0);
+  a_load_grant_has_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load_grant & ~o_load_tag_grant) == '0);
   a_load_tag_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag_write |-> o_load_grant == '0);
   a_drain_grant_requested :

@@ -36,6 +36,14 @@ module gl_ldq
     output logic [LDQ_IDX_WIDTH-1:0] o_replay_ldq_idx[LD_PIPES],
     output vaddr_t o_replay_va[LD_PIPES],
     output mem_size_e o_replay_size[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_replay_from_fill,
+
+    // Fill beat of the next cycle, from the MSHRs
+    input logic i_fill_next_valid,
+    input mshr_id_t i_fill_next_mshr_id,
+    input logic i_fill_next_beat,
+    input logic i_fill_next_last,
+    input logic i_fill_next_no_data,
 
     // Wake events
     input fill_done_t i_fill_done,
@@ -389,6 +397,11 @@ module gl_ldq
       .i_park_id(ls3_park_id),
       .i_leave(leave),
       .i_squash(squash),
+      .i_fill_next_valid(i_fill_next_valid),
+      .i_fill_next_mshr_id(i_fill_next_mshr_id),
+      .i_fill_next_beat(i_fill_next_beat),
+      .i_fill_next_last(i_fill_next_last),
+      .i_fill_next_no_data(i_fill_next_no_data),
       .i_fill_done(i_fill_done),
       .i_miss_wake(i_miss_wake),
       .i_tlb_wake(i_tlb_wake),
@@ -403,7 +416,8 @@ module gl_ldq
       .i_replay_ready(i_replay_ready),
       .o_replay_idx(o_replay_ldq_idx),
       .o_replay_va(o_replay_va),
-      .o_replay_size(o_replay_size)
+      .o_replay_size(o_replay_size),
+      .o_replay_from_fill(o_replay_from_fill)
   );
 
   gl_ldq_order u_order (

@@ -1,7 +1,9 @@
 // Wait, wake and replay of parked loads. A parked entry holds one wait reason
 // and the id it waits on (MSHR id or STQ index), and the matching event marks
 // it ready. Each cycle we pick the two oldest ready entries and present them
-// from flops on the replay ports, the older one on pipe 0.
+// from flops on the replay ports, the older one on pipe 0. Loads waiting on a
+// fill go first when the MSHRs announce the beat that carries their data, and
+// they meet that beat in LS0.
 module gl_ldq_replay
   import gl_pkg::*;
   import gl_ldq_pkg::*;
@@ -16,6 +18,13 @@ module gl_ldq_replay
     input wait_id_t i_park_id[LD_PIPES],
     input logic [LDQ_DEPTH-1:0] i_leave,
     input logic [LDQ_DEPTH-1:0] i_squash,
+
+    // Fill beat of the next cycle
+    input logic i_fill_next_valid,
+    input mshr_id_t i_fill_next_mshr_id,
+    input logic i_fill_next_beat,
+    input logic i_fill_next_last,
+    input logic i_fill_next_no_data,
 
     // Wake events
     input fill_done_t i_fill_done,
@@ -36,11 +45,15 @@ module gl_ldq_replay
     input logic [LD_PIPES-1:0] i_replay_ready,
     output ldq_idx_t o_replay_idx[LD_PIPES],
     output vaddr_t o_replay_va[LD_PIPES],
-    output mem_size_e o_replay_size[LD_PIPES]
+    output mem_size_e o_replay_size[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_replay_from_fill
 );
 
   // Cycles of wake history seen by a load that parks
   localparam int WAKE_HISTORY = 2;
+
+  // VA bit that selects the half of the banks, and so the fill beat
+  localparam int BEAT_BIT = DW_OFFSET_WIDTH + DC_BANK_WIDTH - 1;
 
   wait_reason_e reason_r[LDQ_DEPTH];
   wait_id_t id_r[LDQ_DEPTH];
@@ -67,6 +80,7 @@ module gl_ldq_replay
   logic [LDQ_DEPTH-1:0] pick_onehot[LD_PIPES];
   ldq_idx_t pick_idx[LD_PIPES];
   logic [LD_PIPES-1:0] replay_valid_r;
+  logic [LD_PIPES-1:0] replay_from_fill_r;
   ldq_idx_t replay_idx_r[LD_PIPES];
   vaddr_t replay_va_r[LD_PIPES];
   mem_size_e replay_size_r[LD_PIPES];
@@ -184,6 +198,32 @@ module gl_ldq_replay
   assign o_reason = reason_r;
   assign o_fault  = fault_r;
 
+  // A replay offered now reaches LS0 with the next fill beat. A beat with data
+  // takes its half of the banks, and the last one every tag port, so an entry
+  // that would only lose there sits out this pick. Entries refused an MSHR or
+  // told to retry expect a miss, which the tag port alone can report, so they
+  // may still go into the half of the banks that a first beat takes.
+  logic beat_data;
+  logic [LDQ_DEPTH-1:0] beat_loses;
+
+  assign beat_data = i_fill_next_valid && !i_fill_next_no_data;
+
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      logic expect_miss;
+      expect_miss = (reason_r[i] == WAIT_MSHR_FULL) || (reason_r[i] == WAIT_REPLAY);
+      beat_loses[i] = beat_data && (i_fill_next_last ||
+                                    ((i_va[i][BEAT_BIT] == i_fill_next_beat) && !expect_miss));
+    end
+  end
+
+  // Entries waiting on the announced beat's MSHR whose doubleword it carries.
+  // The two oldest are sent to meet the beat in LS0 and take their data from it.
+  logic [LDQ_DEPTH-1:0] fill_waiters;
+  ldq_pick_two_t fill_picks;
+  logic [LD_PIPES-1:0] fill_found;
+
+
   // Replay pick, oldest first; entries on the ports this cycle sit out one pick
   always_comb begin
     presented = '0;
@@ -192,18 +232,40 @@ module gl_ldq_replay
         presented[replay_idx_r[p]] = 1'b1;
       end
     end
-    candidates = ready_r & ~presented;
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      fill_waiters[i] = beat_data && (reason_r[i] == WAIT_FILL) && !ready_r[i] &&
+          (id_r[i] == wait_id_t'(i_fill_next_mshr_id)) && (i_va[i][BEAT_BIT] == i_fill_next_beat);
+    end
+    fill_waiters = fill_waiters & ~presented;
+    fill_picks = pick_two_oldest(fill_waiters, i_head);
+    fill_found[0] = |fill_picks.first;
+    fill_found[1] = |fill_picks.second;
+    candidates = ready_r & ~presented & ~beat_loses;
     picks = pick_two_oldest(candidates, i_head);
-    pick_onehot[0] = picks.first;
-    pick_onehot[1] = picks.second;
+
+    // Fill waiters first, then ready entries in the pipes left
+    if (fill_found[1]) begin
+      pick_onehot[0] = fill_picks.first;
+      pick_onehot[1] = fill_picks.second;
+    end else if (fill_found[0]) begin
+      pick_onehot[0] = fill_picks.first;
+      pick_onehot[1] = picks.first;
+    end else begin
+      pick_onehot[0] = picks.first;
+      pick_onehot[1] = picks.second;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       replay_valid_r <= '0;
+      replay_from_fill_r <= '0;
     end else begin
       for (int p = 0; p < LD_PIPES; p++) begin
         replay_valid_r[p] <= |pick_onehot[p] && !(|(pick_onehot[p] & i_squash));
+      end
+      for (int p = 0; p < LD_PIPES; p++) begin
+        replay_from_fill_r[p] <= fill_found[p] && !(|(pick_onehot[p] & i_squash));
       end
     end
   end
@@ -226,6 +288,7 @@ module gl_ldq_replay
   assign o_replay_idx = replay_idx_r;
   assign o_replay_va = replay_va_r;
   assign o_replay_size = replay_size_r;
+  assign o_replay_from_fill = replay_from_fill_r;
 
 `ifndef SYNTHESIS
   for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry_checks
@@ -246,12 +309,17 @@ module gl_ldq_replay
       i_park_valid[p] |-> (i_park_reason[p] != WAIT_NONE));
     a_replay_is_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_replay_valid[p] |-> ready_r[o_replay_idx[p]]);
+      o_replay_valid[p] && !o_replay_from_fill[p] |-> ready_r[o_replay_idx[p]]);
+    a_from_fill_waits_on_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay_from_fill[p] |-> (reason_r[o_replay_idx[p]] == WAIT_FILL));
     a_replay_ready_after_reset :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_replay_valid[p] |-> i_replay_ready[p]);
   end
 
+  a_from_fill_is_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_replay_from_fill & ~o_replay_valid) == '0);
   a_two_pipes_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &o_replay_valid |-> (o_replay_idx[0] != o_replay_idx[1]));

@@ -246,6 +246,8 @@ module gl_lsu
   logic [LDQ_IDX_WIDTH-1:0] replay_ldq_idx[LD_PIPES];
   vaddr_t replay_va[LD_PIPES];
   mem_size_e replay_size[LD_PIPES];
+  logic [LD_PIPES-1:0] replay_from_fill;
+  logic [LD_PIPES-1:0] ls0_from_fill;
   dc_ls0_req_t ls0_dc_req[LD_PIPES];
   logic [LD_PIPES-1:0] ls0_valid;
   logic [LD_PIPES-1:0] ls0_prefetch;
@@ -425,13 +427,18 @@ module gl_lsu
       .i_replay_ldq_idx(replay_ldq_idx),
       .i_replay_va(replay_va),
       .i_replay_size(replay_size),
+      .i_replay_from_fill(replay_from_fill),
       .i_pf_valid(1'b0),
       .o_pf_ready(pf_ready),
       .i_pf_va('0),
+      .i_fill_next_valid(fill_next_valid),
+      .i_fill_next_last(fill_next_last),
+      .i_fill_next_no_data(fill_next_no_data),
       .o_ls0_dc_req(ls0_dc_req),
       .o_ls0_valid(ls0_valid),
       .o_ls0_prefetch(ls0_prefetch),
       .o_ls0_ldq_idx(ls0_ldq_idx),
+      .o_ls0_from_fill(ls0_from_fill),
       .o_ls1_valid(ls1_valid),
       .o_ls1_va(ls1_va),
       .o_ls1_size(ls1_size),
@@ -498,6 +505,12 @@ module gl_lsu
       .o_replay_ldq_idx(replay_ldq_idx),
       .o_replay_va(replay_va),
       .o_replay_size(replay_size),
+      .o_replay_from_fill(replay_from_fill),
+      .i_fill_next_valid(fill_next_valid),
+      .i_fill_next_mshr_id(fill_next_mshr_id),
+      .i_fill_next_beat(fill_next_beat),
+      .i_fill_next_last(fill_next_last),
+      .i_fill_next_no_data(fill_next_no_data),
       .i_fill_done(fill_done),
       .i_miss_wake(miss_wake),
       .i_tlb_wake(tlb_wake),
@@ -638,6 +651,7 @@ module gl_lsu
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ls0_req(ls0_dc_req),
+      .i_ls0_from_fill(ls0_from_fill),
       .i_ls2(ls2),
       .o_ls3(dc_ls3),
       .i_drain_lookup_valid(drain_lookup_valid),
@@ -911,7 +925,7 @@ module gl_lsu
   logic unused_inputs;
   assign unused_inputs = ^{i_dec_ld_valid, i_dec_ld_signed, i_dec_st_valid, i_dec_st_pc,
                            i_dec_st_tag, i_disp_st_dec_tag, vt_update, mshr_busy_count,
-                           vp_enable, vpf_enable, mdp_enable, ldq_empty, pf_ready, nc_ready, nc_rsp_valid, nc_rsp_error, nc_rsp_data, fill_next_valid, fill_next_mshr_id, fill_next_beat, fill_next_last, fill_next_no_data};
+                           vp_enable, vpf_enable, mdp_enable, ldq_empty, pf_ready, nc_ready, nc_rsp_valid, nc_rsp_error, nc_rsp_data};
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
     logic unused_lane;
     assign unused_lane = ^{i_dec_ld_pc[lane], i_dec_ld_size[lane], i_dec_ld_tag[lane]};

@@ -93,11 +93,11 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Load-to-use on dependent L1 hits | 4 cycles | 4 cycles | `perf_load_to_use`, `dir_chain` |
 | Loads per cycle on a bank-conflict-free stream | 2 | 1.875 | `perf_bank_stream` |
 | Stores per cycle on the same stream | 1 | 0.938 | `perf_bank_stream` |
-| Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 53% (17.0 B/cycle) | `perf_fill_bw_rotate` |
-| Fill bandwidth, streaming misses, cache-cluster bench | at least 80% of 32 B/cycle | 52% (16.6 B/cycle) | `unit-dc bw_stream_miss` |
-| Fill bandwidth, unit-stride stream | none, for comparison | 8.5 B/cycle | `perf_fill_bw_unit` |
+| Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 84.2% (26.9 B/cycle) | `perf_fill_bw_rotate` |
+| Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
+| Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 84 tests with no unexpected failure and 6 expected failures, listed in
+`make test` ran 90 tests: 86 passed, none failed unexpectedly, and 4 are expected failures listed in
 `dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
 loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
@@ -107,11 +107,14 @@ Timing and area have not been measured with `make synth` yet.
 
 See `dv/tests/known_failures.txt` for every test that fails today with its reason. In short:
 
-- The fill bandwidth on the streaming-miss stream is 53% of 32 B/cycle against the 80% target
-  (`perf_fill_bw_rotate`, `dir_miss_stream`, `unit-dc bw_stream_miss`). Loads lose their bank or tag
-  port to fill beats and replay many times. Changes on the MSHR side (earlier wake, other retry rules)
-  gave no gain.
-- Two loads and one store per cycle reach 1.875 loads per cycle (`perf_bank_stream`).
+- The cache-cluster unit bench measures 21.5 B/cycle (67%) on the streaming-miss stream
+  (`unit-dc bw_stream_miss`), because its C++ stand-in for the load queue does not use the fill-beat
+  notice or complete loads from the fill beat. The top level, with the real load queue, reaches 84.2%.
+  The margin over 80% is small: the stream is bound by the MSHR busy time of about 37 cycles.
+- Two loads and one store per cycle reach 1.874 loads and 0.937 stores per cycle
+  (`perf_bank_stream`). No change has been tried for this yet.
+- The violation and exposed-load counters read zero, because the load queue does not report those
+  events to the register block yet.
 - Atomics, I/O accesses, the value predictor, the value prefetch engine and the store-set predictor are
   not built (`prog_atomics`, `dir_io`).
 - Until the ordering checks are verified at the top level, the core model issues a load only after every

@@ -52,8 +52,9 @@ run that covers the case; where that test has not landed yet, it says so.
        fill bandwidth stops at 67%.
      - medium
      - Eight banks on VA[5:3], one 256x64 macro per way. A beat takes half of the banks.
-     - ``perf_fill_bw_rotate`` and unit bench ``bw_stream_miss``, reported by ``make test``. The target is
-       not met yet (README known issues).
+     - ``perf_fill_bw_rotate`` and ``dir_miss_stream``, reported by ``make test``. Eight banks alone gave
+       53%. The target was met (84.2%) only after loads waiting on a fill were completed from its beat
+       and a load that loses its bank but misses in its tags was allowed to allocate.
    * - DR-6
      - With every victim dirty, a GrantData finds the write-back buffer full, its beats wait in the
        receive buffers, and the WriteBackAcks that would free the buffer cannot arrive.
@@ -135,7 +136,8 @@ run that covers the case; where that test has not landed yet, it says so.
        lock release from the other hart never gets ownership.
      - high
      - The hold-off is not started or restarted while a snoop to the reserved line waits.
-     - Not landed (LR/SC not built); Rumur pipeline model.
+     - The Rumur load-pipe model (configuration pipe_lr, ``make model``). No RTL test: LR/SC is not
+       built.
    * - R2-5
      - The L2 answers a store buffer's ReadUnique with an error. The line can never be written under M
        or E, so the store buffer never empties and every FENCE waits forever.

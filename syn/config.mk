@@ -1,0 +1,63 @@
+# OpenROAD flow configuration for the full-size default build on ASAP7
+GL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = gl_lsu
+export DESIGN_NICKNAME = gl_lsu
+
+# File list
+# The RTL lists are read here rather than copied. A "-f" line is followed into
+# the named list, "+define+" lines become slang defines, and any other line
+# that is not a source file stops the flow.
+gl_list_words = $(shell sed -e 's|//.*||' -e 's|^[[:space:]]*-f[[:space:]]*|-f:|' $(1))
+gl_expand = $(foreach word,$(call gl_list_words,$(1)),$(if $(filter -f:%,$(word)),$(call gl_expand,$(GL_ROOT)/$(patsubst -f:%,%,$(word))),$(word)))
+
+GL_FILE_LIST ?= $(GL_ROOT)/rtl/gl_lsu.f
+GL_LIST := $(call gl_expand,$(GL_FILE_LIST))
+GL_SOURCES := $(filter %.sv %.v,$(GL_LIST))
+GL_DEFINES := $(patsubst +define+%,%,$(filter +define+%,$(GL_LIST)))
+GL_UNKNOWN := $(filter-out %.sv %.v +define+%,$(GL_LIST))
+ifneq ($(GL_UNKNOWN),)
+  $(error unhandled file list entries: $(GL_UNKNOWN))
+endif
+ifeq ($(GL_SOURCES),)
+  $(error no sources read from $(GL_FILE_LIST))
+endif
+
+export VERILOG_FILES = $(addprefix $(GL_ROOT)/,$(GL_SOURCES))
+export VERILOG_DEFINES = -D SYNTHESIS -D GL_ASAP7_MACROS $(foreach define,$(GL_DEFINES),-D $(define))
+export SDC_FILE = $(GL_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# Units keep their own hierarchy so that the area report can split them. A
+# unit not in this build (a predictor left out) is dropped from the list.
+GL_UNITS = gl_agu gl_ldq gl_stq gl_sbuf gl_dc gl_mshr gl_l2if gl_regs gl_mdp gl_at gl_vt gl_vpf
+export GL_UNITS_PRESENT = $(foreach unit,$(GL_UNITS),$(if $(filter %/$(unit).sv,$(GL_SOURCES)),$(unit)))
+export SYNTH_CANONICALIZE_TCL = $(GL_ROOT)/syn/keep_units.tcl
+export ADDER_MAP_FILE :=
+
+# The load queue keeps 64 entries of 87 bits in flops (5,568 bits), and Yosys
+# lists that array as a memory because it is indexed. It has about a hundred
+# read ports, one per entry and more, so it cannot be a macro. The flow's
+# inferred-memory limit is raised just past it, so any larger array still
+# stops the flow.
+export SYNTH_MEMORY_MAX_BITS = 6144
+
+# SRAM macros
+GL_MACROS = fakeram_256x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(GL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(GL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export MACRO_PLACE_HALO = 2 2

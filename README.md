@@ -101,7 +101,12 @@ Figures measured by `make test` on the default build. Each is compared with the 
 `dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
 loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
-Timing and area have not been measured with `make synth` yet.
+`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives
+95,894 um2 in all, of which 30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 40,109,
+gl_ldq 17,089, gl_sbuf 12,965, gl_stq 10,851, gl_mshr 8,364, gl_agu 4,808, gl_regs 1,189 and gl_l2if
+484 um2. Setup at 425 MHz is not met: the worst slack is -730 ps on 5,752 endpoints. Hold passes
+(+14.5 ps). The target exits non-zero because the predictor's area share cannot be measured while the
+predictor is not built.
 
 ## Known issues
 
@@ -124,5 +129,12 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
   was committed (`dv/mutants/README.md`).
 - Only the default build runs the tests. The other seven builds are linted, and they differ only in
   units that are not built yet.
-- `make synth` and `make pnr` have not been run on the whole design, so no timing or area figure is
-  claimed.
+- Timing at 425 MHz is not met after synthesis (`make synth`, worst setup slack -730 ps). Almost every
+  failing path is the LS3 miss allocation, which runs from the load queue through the MSHR allocator,
+  the cache's victim choice and back to the load queue's replay state in one cycle. The victim choice
+  must move a cycle earlier. Three paths from `i_flush_rob_id` to the writeback outputs fail by up to
+  141 ps with the chosen port budgets.
+- `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
+  entry payload is a flop array with many read ports. This eases a flow limit and awaits approval, or
+  the payload must be split.
+- `make pnr` has not been run. At about 524,000 cells the layout will have to go unit by unit.

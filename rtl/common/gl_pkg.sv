@@ -475,6 +475,15 @@ package gl_pkg;
     xlen_t data;
   } vt_update_t;
 
+  // Value-table allocation: a prefetch return, or a demand load's doubleword in builds without
+  // the prefetch engine
+  typedef struct packed {
+    logic valid;
+    vaddr_t va;
+    dw_addr_t dw;
+    xlen_t data;
+  } vt_fill_t;
+
   // STQ address search of younger executed loads
   typedef struct packed {
     logic valid;

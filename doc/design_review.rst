@@ -68,7 +68,7 @@ run that covers the case; where that test has not landed yet, it says so.
        a value from before the lock was taken, because the AMO is not a load.
      - high
      - Atomics take an LDQ entry too and count as loads not yet performed until they execute.
-     - Not landed (atomics not built).
+     - ``prog_acquire_litmus``, a known failure until atomics are built.
    * - DR-8
      - A wrong-path walk is in flight across SFENCE.VMA and installs a stale PTE. The value table, which
        has no ASID, predicts another process's data after a satp switch.

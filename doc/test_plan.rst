@@ -46,6 +46,72 @@ address, once the store path is empty, before it executes the instruction again.
 of a walk until an SFENCE.VMA, as the RISC-V privileged specification allows without Svvptc. A page that
 faults again after its SFENCE.VMA fails the test.
 
+Atomics, I/O accesses and the ROB head
+--------------------------------------
+
+The core model dispatches an atomic as a load lane and the store lane in one group, sends its address and
+(for SC and AMO) its data on the store ports, and waits for ``o_head_started`` and ``o_head_cmpl_valid``. It
+never flushes an access from its ``o_head_started`` until it commits, so an access runs once. With
+``--interrupt-sweep N`` the n-th atomic or I/O load to reach the ROB head gets an interrupt (n mod N) cycles
+after it got there. Before or in the cycle of ``o_head_started`` the interrupt flushes the access, which runs
+again, and after it the interrupt waits until the access commits. The run fails unless the sweep hit all three
+cases, because a sweep that never reaches the start checks nothing.
+
+Each committed value is checked against the trace, which QEMU cannot give for everything these tests do. The
+core model then follows the program's own loop instead of failing:
+
+* An LR or AMO that returns a value the release agent has since replaced runs again, as the program's spin
+  loop would. An AMO runs again only when its write leaves memory unchanged (``amoswap`` of 1 onto 1, ``amoor``
+  with 0), so a second execution is harmless.
+* An SC that fails where QEMU's succeeded sends the loop back to its LR, but only if the L2 answered a snoop or
+  took a WriteBack of the line since the LR. Otherwise the run fails, and so it does after 16 failures in a row.
+* An atomic to the I/O region faults, and the handler skips it. The programs give such atomics operands that
+  leave memory as it was, so the trace stays right.
+
+The L2 model has a device at the base of the I/O region (``dv/harness/io_device.h``). Its doubleword at
+0x40_0000_0100 is a FIFO, and every ReadNC of it pops one entry, whatever the size. A ReadNC answered with an
+error pops nothing. The reference model numbers the entries by the FIFO reads committed before, so an I/O load
+that runs twice, or a ReadNC that a flush should have cancelled, shows up as a wrong value, and at the end of
+the run the device's reads must equal the committed ones. The rest of the region reads and writes as memory.
+Every ReadNC must also follow an ``o_head_started`` of an I/O load by at least one cycle, one ReadNC per start.
+An AMO that ran twice shows up in the old value of the next AMO to its doubleword and in the final memory
+compare.
+
+Two second-hart agents serve these tests. The snoop agent of the other tests takes lines and gives them back
+unchanged, and ``--agent-symbols`` limits it to the lines of the named symbols. The release agent
+(``--release-agent OLD``, ``dv/harness/release_agent.h``) works through rounds named by the symbols
+``agent_flag_N`` and, optionally, ``agent_data_N``. Memory starts with OLD in each flag and zero in each data
+doubleword. Once the L1 has owned a flag's line for 10 to 90 cycles, the agent writes the data and then the
+flag, each under unique ownership, with the values the program saw under QEMU.
+
+The checks and their bounds are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Rule
+   * - Snoop latency (``--check-holdoff``)
+     - Every snoop is answered within 96 cycles of being sent: the 64-cycle hold-off and 32 cycles for the
+       snoop ahead of it and the answer.
+   * - LR hold-off (``--check-holdoff``)
+     - A snoop sent 4 or more cycles after an LR's ``o_head_started``, when no other snoop of the line was
+       waiting, is not answered before 60 cycles after that start or the next SC to the line, whichever is
+       first.
+   * - Spin release
+     - The agent gets a flag line within 200 cycles of asking, and no atomic returns the old value more than
+       200 cycles after the agent's write.
+   * - Store path
+     - When a FENCE commits, and when an atomic starts, every doubleword written before it is owned by the L1
+       (E or M in the L2's directory) or holds the reference value in the L2.
+
+The store-path check cannot see a store that waits in the store buffer while its line is already owned, so
+it catches only a store path that reports empty before it has asked for ownership. Acquire ordering is
+checked by value in ``prog_acquire_litmus``, whose loads must not return data from before the agent's write.
+Whether the racing interleaving happens in a run is not counted, and the full check of outcomes against the
+RVWMO-legal set is not part of these tests.
+
 Cover points
 ------------
 
@@ -211,8 +277,12 @@ Errors
      - ``dir_ownership_error``, ``ownership_error``
    * - Imprecise error on a WriteBackAck
      - ``dir_random_wb_error``, ``prog_stride_scale_hu72_wberr``
-   * - Imprecise error on a WriteNC, and AMO causes
-     - Not covered: I/O accesses and atomics are not built.
+   * - Imprecise error on a WriteNC, logged with its address
+     - ``prog_io_writenc_error`` (known failure: I/O accesses are not built)
+   * - Precise load access fault on a ReadNC error, with the load run again
+     - ``prog_io_readnc_error`` (known failure)
+   * - Access fault of an atomic to the I/O region (causes 5 and 7)
+     - ``prog_amo_io`` (known failure)
 
 Reset
 ~~~~~
@@ -243,8 +313,9 @@ Ordering
 
    * - Cover point
      - Tests
-   * - FENCE waits for an empty store path
-     - ``dir_smoke``, ``dir_random``, ``dir_bank_stream``, ``dir_ownership_error``
+   * - FENCE waits for an empty store path, and every older store is in the cache under ownership
+     - ``prog_fence_drain_agent`` (store-path check at every FENCE), ``dir_smoke``, ``dir_random``,
+       ``dir_bank_stream``, ``dir_ownership_error``
    * - Stores to different lines drain in any order, bytes of one line in program order
      - Every run with stores (final memory compare)
    * - Store-load violation flushes the load, and a load in LS2 replays instead
@@ -254,8 +325,11 @@ Ordering
      - Not covered. The LSU already raises flush requests in ``prog_spill_reload_agent`` and
        ``prog_page_cross_sv48``, and the core model carries them out, but no test checks that a required
        flush happens.
-   * - Second-hart litmus outcomes against the RVWMO-legal set (DR-7)
-     - Not covered: the agent gives lines back unchanged, so only the snoop traffic is tested.
+   * - Acquire LR and AMO followed by a load of data another hart wrote before the flag (DR-7)
+     - ``prog_acquire_litmus`` (known failure: atomics are not built)
+   * - Second-hart litmus outcomes against the RVWMO-legal set
+     - Not covered: the snoop agent gives lines back unchanged, and the release agent checks only the
+       acquire pattern above.
 
 Predictor and store sets
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -278,12 +352,25 @@ Atomics and I/O
 
    * - Cover point
      - Tests
-   * - AMO of every operation, LR and SC, at the ROB head
-     - ``prog_atomics`` (known failure: atomics are not built)
-   * - AMO and SC updating the value table (DR-3), acquire ordering (DR-7)
-     - Not covered: atomics and the predictor are not built.
-   * - I/O loads and stores in program order, uncached
-     - ``dir_io`` (known failure: I/O accesses are not built)
+   * - Every AMO operation, word and doubleword, with each of aq and rl, at the ROB head
+     - ``prog_amo_ops``, ``prog_atomics``
+   * - The same with the agent taking the line between AMOs
+     - ``prog_amo_ops_agent``, ``prog_atomics_agent``
+   * - LR/SC loops that succeed under snoop traffic, with the hold-off checked
+     - ``prog_lrsc_snoop``
+   * - SC without a reservation: after an SC, to another line than the LR's, after a second LR
+     - ``prog_lrsc``
+   * - Spin on LR and on ``amoswap`` against the agent's release, within the bounds above
+     - ``prog_lr_spin``
+   * - Interrupt before, in and after the cycle of ``o_head_started``, for AMOs, LR/SC and I/O loads
+     - ``prog_amo_interrupt``, ``prog_lrsc_interrupt``, ``prog_io_interrupt``
+   * - AMO and SC updating the value table (DR-3)
+     - Not covered: the predictor is not built.
+   * - I/O loads and stores in program order, uncached, FIFO reads never repeated
+     - ``prog_io_fifo``, ``prog_io_interrupt``, ``dir_io``
+
+Every test in this table fails today and is listed in ``dv/tests/known_failures.txt``, because the LSU does
+not execute atomics or I/O accesses yet. None of them has run against RTL that does.
 
 Build options
 ~~~~~~~~~~~~~

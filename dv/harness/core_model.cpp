@@ -81,6 +81,11 @@ void CoreModel::reset() {
   fault_counts_.clear();
   sfence_pending_ = false;
   sfence_cycle_ = UINT64_MAX;
+  head_seq_ = 0;
+  interrupt_armed_ = false;
+  interrupt_waiting_ = false;
+  have_lr_ = false;
+  sc_failures_ = 0;
   next_rob_id_ = 0;
   done_ = false;
   last_commit_cycle_ = cycle_;
@@ -107,6 +112,12 @@ bool CoreModel::chance(double rate) {
 bool CoreModel::is_atomic(const Uop &uop) const {
   return uop.rec.cls == InstClass::amo || uop.rec.cls == InstClass::lr ||
          uop.rec.cls == InstClass::sc;
+}
+
+// Atomics and I/O loads execute at the ROB head and complete on the head port
+bool CoreModel::is_head_access(const Uop &uop) const {
+  if (is_atomic(uop)) return true;
+  return uop.rec.cls == InstClass::load && is_io && is_io(uop.rec.addr);
 }
 
 bool CoreModel::is_load_like(const Uop &uop) const {
@@ -307,7 +318,12 @@ void CoreModel::choose_flush(LsuInputs &in) {
   };
   std::vector<Choice> choices;
 
-  if (handle_head_exception()) choices.push_back({0, true, FlushCause::exception});
+  if (handle_head_exception())
+    choices.push_back({0, true, FlushCause::exception});
+  else if (retry_head())
+    choices.push_back({0, true, FlushCause::retry});
+  else if (interrupt_head())
+    choices.push_back({0, true, FlushCause::interrupt});
 
   for (const PendingFlush &pending : pending_flushes_) {
     if (pending.due > cycle_) continue;
@@ -333,7 +349,14 @@ void CoreModel::choose_flush(LsuInputs &in) {
   in.flush_valid = true;
   in.flush_rob_id = rob_[best->index].rob_id;
   in.flush_inclusive = best->inclusive;
+  Position after = position_after(rob_[best->index]);
   apply_flush(rob_[best->index].seq, best->inclusive, best->cause);
+
+  // The trap handler skips a faulting instruction, and a failed SC sends its loop back to the LR
+  if (best->cause == FlushCause::exception && skip_head_) fetch_ = after;
+  if (best->cause == FlushCause::retry && retry_from_lr_) fetch_ = last_lr_position_;
+  skip_head_ = false;
+  retry_from_lr_ = false;
 }
 
 void CoreModel::apply_flush(uint64_t seq, bool inclusive, FlushCause cause) {
@@ -377,6 +400,8 @@ void CoreModel::apply_flush(uint64_t seq, bool inclusive, FlushCause cause) {
     case FlushCause::lsu_request: stats_.flushes_lsu_request++; break;
     case FlushCause::wrong_prediction: stats_.flushes_wrong_prediction++; break;
     case FlushCause::exception: stats_.flushes_exception++; break;
+    case FlushCause::interrupt: stats_.flushes_interrupt++; break;
+    case FlushCause::retry: break;
   }
 }
 
@@ -400,6 +425,12 @@ bool CoreModel::handle_head_exception() {
     fail("instruction at " + hex(rec.pc) + " faults again after " +
          std::to_string(FAULT_RETRIES) + " handled exceptions");
 
+  if ((uop.cause == access || (uop.cause == misaligned && is_atomic(uop))) && uop.kind == Kind::trace &&
+      expected_fault && expected_fault(uop.position.trace, rec, uop.cause, uop.tval)) {
+    stats_.skipped_faults++;
+    skip_head_ = true;
+    return true;
+  }
   if (uop.cause == misaligned) {
     if (!crosses_doubleword(rec.addr, rec.size))
       fail("address-misaligned on an access that fits in a doubleword, addr " + hex(rec.addr));
@@ -425,6 +456,74 @@ bool CoreModel::handle_head_exception() {
     return true;
   }
   fail("exception cause " + std::to_string(uop.cause) + " does not fit a " + class_name(rec.cls));
+}
+
+// A completed atomic at the head whose value differs from the trace may be a legal outcome that the
+// program's loop would repeat: a spin that read a value another hart has since replaced, or an SC
+// that lost its reservation
+bool CoreModel::retry_head() {
+  retry_from_lr_ = false;
+  if (rob_.empty()) return false;
+  Uop &uop = rob_[0];
+  if (!is_atomic(uop) || uop.kind != Kind::trace || !uop.completed || uop.exc || !uop.wb_seen ||
+      !uop.expected_known || uop.wb_value == uop.expected)
+    return false;
+  const TraceRecord &rec = uop.rec;
+
+  if (rec.cls == InstClass::sc) {
+    if (uop.wb_value != 1 || uop.expected != 0 || !have_lr_ || !reservation_lost) return false;
+    if (!reservation_lost(rec, last_lr_cycle_)) return false;
+    if (++sc_failures_ > config_.sc_retry_limit)
+      fail("SC at pc " + hex(rec.pc) + " failed " + std::to_string(sc_failures_) + " times in a row");
+    stats_.sc_retries++;
+    retry_from_lr_ = true;
+    return true;
+  }
+  if (!older_value || !older_value(uop.position.trace, rec, uop.wb_value, uop.dispatch_cycle)) return false;
+  stats_.older_value_retries++;
+  return true;
+}
+
+// An interrupt is taken at the head. Before o_head_started it cancels the access, which runs again
+// afterwards. Once the access has started it waits until the access commits
+bool CoreModel::interrupt_head() {
+  if (config_.interrupt_period == 0 || rob_.empty()) return false;
+  Uop &head = rob_[0];
+  if (interrupt_waiting_) {
+    if (find_seq(interrupt_seq_) != nullptr) return false;
+    interrupt_waiting_ = false;
+    head_seq_ = head.seq;
+    return !head.head_started;
+  }
+
+  if (head.seq != head_seq_) {
+    head_seq_ = head.seq;
+    interrupt_armed_ = is_head_access(head);
+    if (interrupt_armed_) {
+      interrupt_seq_ = head.seq;
+      interrupt_due_ = cycle_ + head_arrivals_++ % config_.interrupt_period;
+    }
+  }
+  if (!interrupt_armed_ || cycle_ < interrupt_due_) return false;
+  interrupt_armed_ = false;
+  if (head.head_started) {
+    stats_.interrupts_after_start++;
+    interrupt_waiting_ = true;
+    return false;
+  }
+  stats_.interrupts_before_start++;
+  interrupt_cycle_ = cycle_;
+  interrupt_rob_ = head.rob_id;
+  return true;
+}
+
+std::string CoreModel::interrupt_coverage_gap() const {
+  if (config_.interrupt_period == 0) return {};
+  std::string gap;
+  if (stats_.interrupts_before_start == 0) gap += " before";
+  if (stats_.interrupts_at_start == 0) gap += " in the cycle of";
+  if (stats_.interrupts_after_start == 0) gap += " after";
+  return gap.empty() ? gap : "no interrupt" + gap + " o_head_started";
 }
 
 // The page-fault handler ends with SFENCE.VMA for the faulting address, because the LSU may keep
@@ -868,6 +967,13 @@ void CoreModel::sample_outputs(const LsuOutputs &out) {
   for (unsigned i = 0; i < decided_.commits; i++) {
     Uop &uop = rob_.front();
     check_commit(uop);
+    if (uop.rec.cls == InstClass::fence && uop.kind == Kind::trace && on_fence) on_fence(uop.position.trace);
+    if (uop.rec.cls == InstClass::lr) {
+      have_lr_ = true;
+      last_lr_position_ = uop.position;
+      last_lr_cycle_ = uop.dispatch_cycle;
+    }
+    if (uop.rec.cls == InstClass::sc && uop.wb_value == 0) sc_failures_ = 0;
     if (uop.rec.cls == InstClass::ecall) done_ = true;
     release_ptag(uop.ptag);
     committed_.emplace_back(uop.rob_id, cycle_);
@@ -1020,8 +1126,14 @@ void CoreModel::sample_completion(const LsuOutputs &out) {
 
   if (out.head_cmpl_valid) {
     if (Uop *uop = locate(out.head_cmpl_rob_id, "head completion")) {
-      if (!is_atomic(*uop)) fail("head completion for a non-atomic, ROB id " + std::to_string(uop->rob_id));
+      if (!is_head_access(*uop))
+        fail("head completion for an instruction that is neither atomic nor I/O, ROB id " + std::to_string(uop->rob_id));
       if (uop != &rob_.front()) fail("head completion for an instruction not at the head");
+      // An ownership error faults an atomic before it starts
+      if (!uop->head_started && !out.head_cmpl_exc)
+        fail("head completion without o_head_started, ROB id " + std::to_string(uop->rob_id));
+      if (uop->completed && !is_atomic(*uop)) fail("I/O load completed twice, ROB id " + std::to_string(uop->rob_id));
+      stats_.head_completions++;
       uop->completed = true;
       record_exception(*uop, out.head_cmpl_exc, out.head_cmpl_cause, out.head_cmpl_tval);
     }
@@ -1030,7 +1142,13 @@ void CoreModel::sample_completion(const LsuOutputs &out) {
   if (out.head_started) {
     if (Uop *uop = locate(out.head_started_rob_id, "head started")) {
       if (uop != &rob_.front()) fail("head started for an instruction not at the head");
+      if (!is_head_access(*uop)) fail("head started for an instruction that is neither atomic nor I/O");
+      if (uop->head_started) fail("head started twice, ROB id " + std::to_string(uop->rob_id));
       uop->head_started = true;
+      if (uop->kind == Kind::trace && on_head_started) on_head_started(uop->position.trace, uop->rec);
+    } else if (cycle_ == interrupt_cycle_ && out.head_started_rob_id == interrupt_rob_) {
+      stats_.interrupts_before_start--;
+      stats_.interrupts_at_start++;
     }
   }
 
@@ -1067,6 +1185,10 @@ std::string CoreModel::summary() const {
        << ", misaligned emulated " << s.misaligned_emulated << ", page faults " << s.page_faults << " ("
        << s.store_page_faults << " store), sfences " << s.sfences << ", access faults " << s.access_faults
        << ", cancels " << s.wb_cancels << ", late flush requests " << s.late_flush_requests << "\n";
+  text << "head completions " << s.head_completions << ", interrupts before o_head_started " << s.interrupts_before_start
+       << " in its cycle " << s.interrupts_at_start << " after it " << s.interrupts_after_start
+       << ", atomics run again on an older value " << s.older_value_retries << ", LR/SC loops run again "
+       << s.sc_retries << ", faults skipped " << s.skipped_faults << "\n";
   return text.str();
 }
 

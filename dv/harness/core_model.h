@@ -195,6 +195,11 @@ struct CoreConfig {
 
   // PC of the byte accesses that emulate a misaligned access
   uint64_t handler_pc = 0x7ff000;
+
+  // Interrupts at the ROB head: the n-th atomic or I/O load to reach the head is interrupted
+  // (n mod interrupt_period) cycles after it got there. Zero turns them off
+  unsigned interrupt_period = 0;
+  unsigned sc_retry_limit = 16;
 };
 
 struct CoreStats {
@@ -221,6 +226,14 @@ struct CoreStats {
   uint64_t loads_issued = 0;
   uint64_t wb_cancels = 0;
   uint64_t late_flush_requests = 0;
+  uint64_t head_completions = 0;
+  uint64_t interrupts_before_start = 0;
+  uint64_t interrupts_at_start = 0;
+  uint64_t interrupts_after_start = 0;
+  uint64_t flushes_interrupt = 0;
+  uint64_t older_value_retries = 0;
+  uint64_t sc_retries = 0;
+  uint64_t skipped_faults = 0;
 };
 
 class CoreModel {
@@ -254,9 +267,26 @@ class CoreModel {
   // Committed load value; the default compares with the trace
   std::function<bool(size_t trace_index, const TraceRecord &record, uint64_t value)> accept_load;
 
+  // The access at vaddr goes to an I/O region, so a load completes on the head port
+  std::function<bool(uint64_t vaddr)> is_io;
+  // An atomic returned a value other than the trace's: true if another hart has replaced that value
+  // since `since`, and the atomic then runs again, as the program's spin loop would
+  std::function<bool(size_t trace_index, const TraceRecord &record, uint64_t value, uint64_t since)> older_value;
+  // An SC failed where the trace's succeeded: true if the reservation may have been lost since
+  // `since`, and the loop then runs again from its LR
+  std::function<bool(const TraceRecord &record, uint64_t since)> reservation_lost;
+  // A fault the reference model raises too (atomic to I/O): the handler skips the instruction
+  std::function<bool(size_t trace_index, const TraceRecord &record, unsigned cause, uint64_t tval)> expected_fault;
+  // o_head_started for an instruction that stays in the ROB, and a FENCE that commits
+  std::function<void(size_t trace_index, const TraceRecord &record)> on_head_started;
+  std::function<void(size_t trace_index)> on_fence;
+
+  // Empty when the interrupt sweep reached the head accesses before, in and after their start
+  std::string interrupt_coverage_gap() const;
+
  private:
   enum class Kind : uint8_t { trace, byte_load, byte_store, merge };
-  enum class FlushCause : uint8_t { branch, lsu_request, wrong_prediction, exception };
+  enum class FlushCause : uint8_t { branch, lsu_request, wrong_prediction, exception, interrupt, retry };
 
   struct Position {
     size_t trace = 0;
@@ -343,6 +373,7 @@ class CoreModel {
   bool is_load_like(const Uop &uop) const;
   bool is_store_like(const Uop &uop) const;
   bool is_atomic(const Uop &uop) const;
+  bool is_head_access(const Uop &uop) const;
   bool is_memory(const Uop &uop) const { return is_load_like(uop) || is_store_like(uop); }
   bool has_dest(const Uop &uop) const;
 
@@ -364,6 +395,8 @@ class CoreModel {
   void choose_flush(LsuInputs &in);
   void apply_flush(uint64_t seq, bool inclusive, FlushCause cause);
   bool handle_head_exception();
+  bool retry_head();
+  bool interrupt_head();
   void choose_sfence(const LsuOutputs &now, LsuInputs &in);
   void inject_misaligned(const Uop &uop);
   void choose_commit(const LsuOutputs &now, LsuInputs &in);
@@ -390,6 +423,22 @@ class CoreModel {
   std::optional<Uop> fetched_;
   std::map<size_t, std::vector<TraceRecord>> substitutions_;
   std::map<Position, unsigned> fault_counts_;
+
+  // Head accesses: interrupt sweep, spin and LR/SC retries, skipped faults
+  uint64_t head_seq_ = 0;
+  uint64_t head_arrivals_ = 0;
+  bool interrupt_armed_ = false;
+  bool interrupt_waiting_ = false;
+  uint64_t interrupt_seq_ = 0;
+  uint64_t interrupt_due_ = 0;
+  uint64_t interrupt_cycle_ = UINT64_MAX;
+  uint8_t interrupt_rob_ = 0;
+  bool skip_head_ = false;
+  bool retry_from_lr_ = false;
+  bool have_lr_ = false;
+  Position last_lr_position_;
+  uint64_t last_lr_cycle_ = 0;
+  unsigned sc_failures_ = 0;
 
   // SFENCE.VMA owed by the page-fault handler; dispatch waits for it
   bool sfence_pending_ = false;

@@ -26,7 +26,7 @@ endif
 TB_PROGRAMS := $(shell awk '!/^\#/ && NF >= 3 && $$2 != "-" { print $$2 }' $(TB_LIST) 2>/dev/null | sort -u)
 
 TB_SOURCES := $(addprefix $(HARNESS_DIR)/,tb_top.cpp l2_model.cpp tlb_model.cpp ref_model.cpp scoreboard.cpp trace.cpp \
-  core_model.cpp)
+  core_model.cpp release_agent.cpp holdoff_monitor.cpp)
 TB_HEADERS := $(wildcard $(HARNESS_DIR)/*.h)
 TB_RTL := $(shell cd $(HARNESS_ROOT) && find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 

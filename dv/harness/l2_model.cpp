@@ -6,6 +6,8 @@
 #include <cstdio>
 #include <sstream>
 
+#include "io_device.h"
+
 namespace gl {
 
 namespace {
@@ -403,6 +405,8 @@ void L2Model::take_request(const LsuToL2 &in) {
       job.nc = true;
       RspMessage message;
       message.id = id;
+      message.error = pick_error(op == REQ_WRITE_NC ? RSP_NC_ACK : RSP_NC_DATA, op, line_addr);
+      access.error = message.error;
       if (op == REQ_WRITE_NC) {
         uint8_t expected_mask = size_mask(size, offset);
         if (in.req_wmask != expected_mask)
@@ -414,10 +418,9 @@ void L2Model::take_request(const LsuToL2 &in) {
         message.op = RSP_NC_ACK;
       } else {
         message.op = RSP_NC_DATA;
-        message.data[0] = memory_.read(dw, 8);
+        message.data[0] = device_ && is_fifo(dw) ? device_->read(message.error) : memory_.read(dw, 8);
         access.data = message.data[0];
       }
-      message.error = pick_error(message.op, op, line_addr);
       nc_log_.push_back(access);
       job.messages.push_back(message);
       job.ready = cycle_ + config_.io_latency;
@@ -496,6 +499,7 @@ void L2Model::finish_writeback(uint8_t id) {
   WriteBack &writeback = writebacks_[id];
   if (writeback.done) return;
   writeback.done = true;
+  line_events_.push_back({writeback.line, cycle_, cycle_, true});
   DirEntry &entry = dir(writeback.line);
   std::string what = "WriteBack id " + std::to_string(id) + " of " + line_text(writeback.line);
 
@@ -570,6 +574,7 @@ void L2Model::send_snoop() {
 void L2Model::finish_snoop(uint8_t id) {
   Snoop snoop = snoops_[id];
   snoops_.erase(id);
+  line_events_.push_back({snoop.line, snoop.sent_cycle, cycle_, false});
   DirEntry &entry = dir(snoop.line);
   LineState found = LineState(snoop.state);
   LineState before = entry.state;

@@ -175,7 +175,18 @@ struct NcAccess {
   unsigned size = 0;
   uint64_t data = 0;  // read: doubleword returned; write: wdata
   uint8_t mask = 0;
+  bool error = false;
 };
+
+// A snoop answered, or a WriteBack taken, for one line
+struct LineEvent {
+  uint64_t line = 0;
+  uint64_t sent = 0;
+  uint64_t answered = 0;
+  bool writeback = false;
+};
+
+class IoDevice;
 
 struct L2Stats {
   uint64_t cycles = 0;
@@ -265,6 +276,8 @@ class L2Model {
   const L2Stats &stats() const { return stats_; }
   const std::vector<ErrorEvent> &errors() const { return error_log_; }
   const std::vector<NcAccess> &nc_log() const { return nc_log_; }
+  const std::vector<LineEvent> &line_events() const { return line_events_; }
+  void set_device(IoDevice *device) { device_ = device; }
 
   // True when nothing is in flight on the link
   bool idle() const;
@@ -437,6 +450,8 @@ class L2Model {
   std::array<uint64_t, RSP_OPS> rsp_count_{};
   std::vector<ErrorEvent> error_log_;
   std::vector<NcAccess> nc_log_;
+  std::vector<LineEvent> line_events_;
+  IoDevice *device_ = nullptr;
   bool final_flush_ = false;
   std::array<std::deque<uint64_t>, L1_SETS> flush_queue_;  // lines still to snoop, by L1 set
   std::array<unsigned, L1_SETS> flush_present_{};

@@ -5,6 +5,8 @@
 #include <cstdio>
 #include <stdexcept>
 
+#include "io_device.h"
+
 namespace gl {
 
 namespace {
@@ -49,6 +51,13 @@ void RefModel::reset(const PhysMemory &initial) {
   memory_ = initial;
   io_.clear();
   committed_ = 0;
+  fifo_pops_ = 0;
+}
+
+bool RefModel::reads_fifo(const MemAccess &access) const {
+  if (access.kind != AccessKind::load || (access.addr % 8) + access.size > 8) return false;
+  Translation translation = translate(access.addr, false);
+  return translation.cause == CAUSE_NONE && translation.region == Pma::Kind::io && is_fifo(translation.pa);
 }
 
 Translation RefModel::translate(uint64_t addr, bool write, bool permissions) const {
@@ -133,6 +142,8 @@ Expectation RefModel::expect(const MemAccess &access) const {
   }
 
   uint64_t raw = memory_.read(result.pa, access.size);
+  if (access.kind == AccessKind::load && result.io && is_fifo(result.pa))
+    raw = extend(fifo_entry(fifo_pops_) >> (8 * (result.pa % 8)), access.size, false);
   switch (access.kind) {
     case AccessKind::load:
       result.value = extend(raw, access.size, access.sign);
@@ -159,6 +170,7 @@ Expectation RefModel::commit(const MemAccess &access) {
   if (result.exception) return result;
   committed_++;
 
+  if (result.io && access.kind == AccessKind::load && is_fifo(result.pa)) fifo_pops_++;
   if (result.io) {
     NcAccess io;
     io.write = access.writes();
@@ -179,6 +191,10 @@ Expectation RefModel::commit(const MemAccess &access) {
 }
 
 uint64_t RefModel::read_value(const MemAccess &access) const {
+  if (reads_fifo(access)) {
+    uint64_t offset = translate(access.addr, false).pa % 8;
+    return extend(fifo_entry(fifo_pops_) >> (8 * offset), access.size, access.sign);
+  }
   uint64_t raw = 0;
   for (unsigned i = 0; i < access.size; i++) {
     Translation translation = translate(access.addr + i, false);
@@ -194,6 +210,7 @@ uint64_t RefModel::read_value(const MemAccess &access) const {
 uint64_t RefModel::apply(const MemAccess &access) {
   uint64_t value = access.kind == AccessKind::store ? 0 : read_value(access);
   committed_++;
+  if (reads_fifo(access)) fifo_pops_++;
   bool crosses = (access.addr % 8) + access.size > 8;
   if (!crosses) {
     Translation translation = translate(access.addr, access.writes());
@@ -238,8 +255,8 @@ void load_segments(PhysMemory &memory, const Program &program, const RefModel &m
       if ((va >> PAGE_SHIFT) != page_va) {
         page_va = va >> PAGE_SHIFT;
         Translation translation = mapping.translate(va, false);
-        if (translation.cause != CAUSE_NONE || translation.region != Pma::Kind::memory)
-          throw std::invalid_argument("segment byte " + hex(va) + " has no memory mapping");
+        if (translation.cause != CAUSE_NONE || translation.region == Pma::Kind::none)
+          throw std::invalid_argument("segment byte " + hex(va) + " has no memory or I/O mapping");
         page_pa = translation.pa - (va & 0xfff);
       }
       memory.set_byte(page_pa + (va & 0xfff), segment.bytes[i]);

@@ -92,6 +92,9 @@ class RefModel {
   void write_physical(uint64_t pa, unsigned size, uint64_t value) { memory_.write(pa, size, value); }
   const std::vector<NcAccess> &io_accesses() const { return io_; }
   uint64_t committed() const { return committed_; }
+  // Reads of the device FIFO committed so far, each of which pops one entry
+  uint64_t fifo_pops() const { return fifo_pops_; }
+  bool reads_fifo(const MemAccess &access) const;
 
  private:
   Pma pma_;
@@ -100,6 +103,7 @@ class RefModel {
   Privilege privilege_;
   std::vector<NcAccess> io_;
   uint64_t committed_ = 0;
+  uint64_t fifo_pops_ = 0;
 };
 
 // Writes the program's segments through the page mapping: PA = translate(VA)

@@ -83,7 +83,7 @@ void Scoreboard::sync(size_t index) {
   if (index < applied_) return;
   while (applied_ < index && applied_ < program_->trace.size()) {
     const TraceRecord &record = program_->trace[applied_++];
-    if (!record.is_memory()) continue;
+    if (!record.is_memory() || skipped_.count(applied_ - 1)) continue;
     try {
       ref_.apply(access_of(record));
     } catch (const std::exception &error) {
@@ -103,7 +103,9 @@ bool Scoreboard::accept_load(size_t index, const TraceRecord &record, uint64_t v
     return false;
   }
   stats_.loads_checked++;
-  if (record.rd_value_known && expected != record.rd_value)
+  // QEMU reads the FIFO register as memory, so the trace cannot know its value
+  bool fifo = ref_.reads_fifo(access_of(record));
+  if (record.rd_value_known && expected != record.rd_value && !fifo)
     fail(where + ": reference model gives " + hex(expected) + " but the trace has " + hex(record.rd_value) +
          " (harness fault)");
   if (value != expected) {
@@ -160,8 +162,51 @@ bool Scoreboard::access_fault(const TraceRecord &record, unsigned cause, uint64_
     stats_.fill_error_faults++;
     return true;
   }
+  if (cause == CAUSE_LD_ACCESS && access.kind == AccessKind::load && expected.io && !expected.exception) {
+    for (const ErrorEvent &event : l2_.errors())
+      if (event.rsp_op == RSP_NC_DATA && event.line == line_of(expected.pa) && event.cycle >= since) {
+        stats_.nc_error_faults++;
+        return true;
+      }
+    fail(where + ": no NcData error to explain it");
+    return false;
+  }
   fail(where + ": no fill error on the line to explain it");
   return false;
+}
+
+bool Scoreboard::expected_fault(size_t index, const TraceRecord &record, unsigned cause, uint64_t tval) {
+  sync(index);
+  Expectation expected = ref_.expect(access_of(record));
+  if (!expected.exception || expected.cause != cause || tval != expected.tval) return false;
+  skipped_.insert(index);
+  stats_.skipped_faults++;
+  return true;
+}
+
+void Scoreboard::check_store_path(size_t index, const std::string &what) {
+  if (!program_) return;
+  sync(index);
+  std::set<uint64_t> doublewords;
+  for (size_t i = store_path_checked_; i < index && i < program_->trace.size(); i++) {
+    const TraceRecord &record = program_->trace[i];
+    if (!record.writes_memory() || skipped_.count(i) || (record.addr % 8) + record.size > 8) continue;
+    Translation translation = ref_.translate(record.addr, true);
+    if (translation.cause != CAUSE_NONE || translation.region != Pma::Kind::memory) continue;
+    doublewords.insert(translation.pa & ~uint64_t{7});
+  }
+  store_path_checked_ = std::max(store_path_checked_, index);
+  stats_.store_path_checks++;
+  for (uint64_t dw : doublewords) {
+    LineState state = l2_.l1_state(line_of(dw));
+    if (state == LineState::E || state == LineState::M) continue;
+    uint64_t held = l2_.memory().read(dw, 8);
+    uint64_t expected = ref_.memory().read(dw, 8);
+    if (held == expected) continue;
+    fail(what + ": a committed store to " + hex(dw) + " is neither in the L1 under ownership (" +
+         state_name(state) + ") nor in the L2, which holds " + hex(held) + " for " + hex(expected));
+    return;
+  }
 }
 
 // End of run
@@ -222,8 +267,11 @@ void Scoreboard::check_trace_image() {
 }
 
 void Scoreboard::check_io() {
+  // A read answered with an error faulted and ran again, so only the device's good reads count
   const std::vector<NcAccess> &expected = ref_.io_accesses();
-  const std::vector<NcAccess> &seen = l2_.nc_log();
+  std::vector<NcAccess> seen;
+  for (const NcAccess &access : l2_.nc_log())
+    if (!(access.error && !access.write)) seen.push_back(access);
   stats_.io_accesses = seen.size();
   size_t count = std::min(expected.size(), seen.size());
   for (size_t i = 0; i < count; i++) {

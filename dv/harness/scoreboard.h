@@ -52,6 +52,9 @@ struct ScoreboardStats {
   uint64_t fill_error_faults = 0;
   uint64_t lines_compared = 0;
   uint64_t io_accesses = 0;
+  uint64_t nc_error_faults = 0;
+  uint64_t skipped_faults = 0;
+  uint64_t store_path_checks = 0;
 };
 
 // Checks results against the reference model and, for trace runs, against the commit trace
@@ -65,6 +68,8 @@ class Scoreboard {
   // After a reset in mid-run the reference model is reloaded by the caller and the trace starts over
   void restart() {
     applied_ = 0;
+    store_path_checked_ = 0;
+    skipped_.clear();
     repaired_.clear();
     fenced_.clear();
   }
@@ -81,8 +86,15 @@ class Scoreboard {
   // but not after one
   bool page_fault(uint64_t vaddr, bool store);
   void sfence(uint64_t vaddr);
-  // Legal only as the fill error of a load; since is the earliest cycle the error may be from
+  // Legal only as the fill error of a load, or the NcData error of an I/O load; since is the earliest
+  // cycle the error may be from
   bool access_fault(const TraceRecord &record, unsigned cause, uint64_t tval, uint64_t since);
+  // A fault the reference model raises too, such as an atomic to an I/O region: the handler skips the
+  // instruction, so the trace record at index is never applied
+  bool expected_fault(size_t index, const TraceRecord &record, unsigned cause, uint64_t tval);
+  // At a FENCE or the start of an atomic, every store before trace index must be in the L1 under
+  // ownership or in the L2's memory
+  void check_store_path(size_t index, const std::string &what);
 
   // End of run: remaining trace writes, then memory and I/O order
   void finish_trace();
@@ -107,6 +119,8 @@ class Scoreboard {
   size_t applied_ = 0;
   std::set<uint64_t> repaired_;  // VA pages, in units of the mapping's page size
   std::set<uint64_t> fenced_;    // repaired pages with an SFENCE.VMA since
+  std::set<size_t> skipped_;     // trace records whose instruction the handler skipped
+  size_t store_path_checked_ = 0;
   ScoreboardStats stats_;
 };
 

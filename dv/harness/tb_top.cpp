@@ -16,8 +16,11 @@
 
 #include "Vgl_lsu.h"
 #include "core_model.h"
+#include "holdoff_monitor.h"
+#include "io_device.h"
 #include "l2_model.h"
 #include "ref_model.h"
+#include "release_agent.h"
 #include "scoreboard.h"
 #include "tlb_model.h"
 #include "trace.h"
@@ -72,6 +75,10 @@ struct Options {
   bool agent = false;
   unsigned agent_period = 200;
   bool agent_written_lines = false;
+  std::vector<std::string> agent_symbols;
+  bool release_agent = false;
+  uint64_t release_old = 0;
+  bool check_holdoff = false;
 
   // Core side
   double flush_rate = 0;
@@ -81,6 +88,7 @@ struct Options {
   unsigned reset_cycles = 6;
   uint64_t max_cycles = 3'000'000;
   uint64_t watchdog = 5000;
+  unsigned interrupt_sweep = 0;
 
   // Translation
   std::string satp = "bare";
@@ -113,9 +121,10 @@ struct Options {
                "          --error-req REQ --error-at OP:N[:REQ] --error-line OP:LINE_PA --delay-rate P --delay-max N\n"
                "          --beat-gap\n"
                "          --grant-shared P --grant-modified P\n"
-               "  agent:  --agent --agent-period N --agent-written\n"
+               "  agent:  --agent --agent-period N --agent-written --agent-symbols S1,S2 --release-agent OLD\n"
+               "          --check-holdoff\n"
                "  core:   --flush-rate P --backpressure P --window N --reset-at CYCLE --reset-cycles N\n"
-               "          --max-cycles N --watchdog N\n"
+               "          --max-cycles N --watchdog N --interrupt-sweep N\n"
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
@@ -157,7 +166,7 @@ Options parse(int argc, char **argv) {
     std::string value;
     size_t equals = key.find('=');
     bool flag_only = key == "agent" || key == "beat-gap" || key == "clear-a" || key == "clear-d" ||
-                     key == "agent-written" || key == "verbose";
+                     key == "agent-written" || key == "verbose" || key == "check-holdoff";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -208,6 +217,18 @@ Options parse(int argc, char **argv) {
       else if (key == "agent") options.agent = true;
       else if (key == "agent-period") options.agent_period = unsigned(parse_number(value));
       else if (key == "agent-written") options.agent_written_lines = true;
+      else if (key == "agent-symbols") {
+        for (size_t start = 0; start <= value.size();) {
+          size_t comma = value.find(',', start);
+          if (comma == std::string::npos) comma = value.size();
+          options.agent_symbols.push_back(value.substr(start, comma - start));
+          start = comma + 1;
+        }
+      } else if (key == "release-agent") {
+        options.release_agent = true;
+        options.release_old = parse_number(value);
+      } else if (key == "check-holdoff") options.check_holdoff = true;
+      else if (key == "interrupt-sweep") options.interrupt_sweep = unsigned(parse_number(value));
       else if (key == "flush-rate") options.flush_rate = std::stod(value);
       else if (key == "backpressure") options.backpressure = std::stod(value);
       else if (key == "window") options.window = unsigned(parse_number(value));
@@ -256,6 +277,9 @@ Options parse(int argc, char **argv) {
   }
   if (options.elf.empty() == options.directed.empty()) usage("give either --elf/--log or --directed");
   if (!options.elf.empty() && options.log.empty()) usage("--elf needs --log");
+  if (options.release_agent && options.agent) usage("--release-agent and --agent are two agents for one slot");
+  if ((options.release_agent || !options.agent_symbols.empty()) && options.elf.empty())
+    usage("--release-agent and --agent-symbols need a program");
   for (double &rate : options.error_rates)
     if (rate == 0) rate = options.error_rate;
   return options;
@@ -1472,12 +1496,64 @@ int main(int argc, char **argv) {
   PhysMemory initial = memory;
   ref.reset(initial);
 
-  if (options.agent) {
-    SnoopAgentConfig agent_config;
-    agent_config.period = options.agent_period;
-    agent_config.seed = options.seed * 31 + 5;
-    l2.set_agent(std::make_unique<SnoopAgent>(agent_config, agent_lines(accesses, ref, options.agent_written_lines)));
+  IoDevice device;
+  l2.set_device(&device);
+
+  auto symbol_pa = [&](const std::string &name) {
+    Translation translation = ref.translate(program.symbol(name), false, false);
+    if (translation.cause != CAUSE_NONE) throw std::invalid_argument("symbol " + name + " has no translation");
+    return translation.pa;
+  };
+  try {
+    if (options.agent) {
+      SnoopAgentConfig agent_config;
+      agent_config.period = options.agent_period;
+      agent_config.seed = options.seed * 31 + 5;
+      std::vector<uint64_t> lines;
+      for (const std::string &name : options.agent_symbols) lines.push_back(line_of(symbol_pa(name)));
+      if (options.agent_symbols.empty()) lines = agent_lines(accesses, ref, options.agent_written_lines);
+      l2.set_agent(std::make_unique<SnoopAgent>(agent_config, lines));
+    }
+  } catch (const std::exception &error) {
+    std::printf("FAIL %s: agent setup: %s\n", options.name.c_str(), error.what());
+    return 1;
   }
+
+  // Rounds of the release agent: agent_flag_N (a word) and, if present, agent_data_N (a doubleword).
+  // Memory starts with the old values and the agent writes the ones the program saw under QEMU
+  ReleaseAgent *release = nullptr;
+  if (options.release_agent) {
+    std::vector<ReleaseRound> rounds;
+    try {
+      for (unsigned round_index = 0;; round_index++) {
+        std::string flag = "agent_flag_" + std::to_string(round_index);
+        if (!program.symbols.count(flag)) break;
+        ReleaseRound round;
+        round.flag_pa = symbol_pa(flag);
+        round.flag_old = options.release_old;
+        round.flag_new = memory.read(round.flag_pa, 4);
+        std::string data = "agent_data_" + std::to_string(round_index);
+        if (program.symbols.count(data)) {
+          round.has_data = true;
+          round.data_pa = symbol_pa(data);
+          round.data_new = memory.read(round.data_pa, 8);
+        }
+        rounds.push_back(round);
+      }
+    } catch (const std::exception &error) {
+      std::printf("FAIL %s: release agent setup: %s\n", options.name.c_str(), error.what());
+      return 1;
+    }
+    if (rounds.empty()) usage("--release-agent needs agent_flag_0 in the program");
+    ReleaseAgentConfig release_config;
+    release_config.seed = options.seed * 37 + 9;
+    auto agent = std::make_unique<ReleaseAgent>(release_config, rounds, failures);
+    agent->preset(memory);
+    release = agent.get();
+    l2.set_agent(std::move(agent));
+  }
+  HoldOffMonitor holdoff(HoldOffConfig{}, failures);
+  uint64_t io_starts = 0;
 
   TlbConfig tlb_config;
   tlb_config.latency_min = options.tlb_latency_min;
@@ -1505,6 +1581,7 @@ int main(int argc, char **argv) {
       core_config.store_data_hold_rate = options.backpressure;
       core_config.commit_stall_rate = options.backpressure;
       core_config.watchdog_cycles = options.watchdog;
+      core_config.interrupt_period = options.interrupt_sweep;
       core_config.satp = privilege.satp;
       core_config.priv = uint8_t(privilege.priv);
       core_config.sum = privilege.sum;
@@ -1522,6 +1599,49 @@ int main(int argc, char **argv) {
       core->core().on_sfence = [&scoreboard](uint64_t vaddr) { scoreboard.sfence(vaddr); };
       core->core().on_access_fault = [&scoreboard](const TraceRecord &record, unsigned cause, uint64_t tval) {
         return scoreboard.access_fault(record, cause, tval, 0);
+      };
+      CoreModel *core_model = &core->core();
+      auto pa_of = [&ref](uint64_t va) { return ref.translate(va, false, false); };
+      // Core cycles are converted to L2 cycles, which also count the power-on reset
+      auto l2_cycle_of = [&l2, core_model](uint64_t core_cycle) {
+        return l2.cycle() - std::min(l2.cycle(), core_model->cycle() - core_cycle);
+      };
+      core->core().is_io = [pa_of](uint64_t va) {
+        Translation translation = pa_of(va);
+        return translation.cause == CAUSE_NONE && translation.region == Pma::Kind::io;
+      };
+      core->core().expected_fault = [&scoreboard](size_t index, const TraceRecord &record, unsigned cause, uint64_t tval) {
+        return scoreboard.expected_fault(index, record, cause, tval);
+      };
+      core->core().older_value = [release, pa_of, l2_cycle_of, &l2](size_t, const TraceRecord &record, uint64_t value,
+                                                                    uint64_t since) {
+        if (!release || record.cls == InstClass::sc) return false;
+        uint64_t raw = extend(value, record.size, false);
+        // A retried AMO writes again, so only one that leaves memory as it was may run twice
+        if (record.cls == InstClass::amo &&
+            extend(amo_result(record.amo, record.size, raw, record.store_data), record.size, false) != raw)
+          return false;
+        return release->older_value(pa_of(record.addr).pa, record.size, raw, l2_cycle_of(since), l2.cycle());
+      };
+      core->core().reservation_lost = [pa_of, l2_cycle_of, &l2, &failures](const TraceRecord &record, uint64_t since) {
+        uint64_t line = line_of(pa_of(record.addr).pa);
+        uint64_t from = l2_cycle_of(since);
+        from -= std::min<uint64_t>(from, 128);
+        for (const LineEvent &event : l2.line_events())
+          if (event.line == line && event.answered >= from) return true;
+        failures.fail(l2.cycle(), "core", "SC at pc " + hex(record.pc) +
+                                              " failed with no snoop or write-back of its line since its LR");
+        return false;
+      };
+      core->core().on_head_started = [&, pa_of](size_t index, const TraceRecord &record) {
+        uint64_t line = line_of(pa_of(record.addr).pa);
+        if (record.cls == InstClass::load) io_starts++;
+        if (record.cls == InstClass::lr) holdoff.lr_started(line, l2.cycle());
+        if (record.cls == InstClass::sc) holdoff.sc_started(line, l2.cycle());
+        if (record.cls != InstClass::load) scoreboard.check_store_path(index, "atomic at pc " + hex(record.pc) + " started");
+      };
+      core->core().on_fence = [&scoreboard](size_t index) {
+        scoreboard.check_store_path(index, "FENCE at trace record " + std::to_string(index) + " committed");
       };
       driver = std::move(core);
 #else
@@ -1595,6 +1715,8 @@ int main(int argc, char **argv) {
       tlb.set_reset(true);
       memory = initial;
       ref.reset(initial);
+      device.reset();
+      io_starts = 0;
       scoreboard.restart();
       loads_at_reset = driver->loads_committed();
       stores_at_reset = driver->stores_committed();
@@ -1656,6 +1778,12 @@ int main(int argc, char **argv) {
     LsuToL2 link{};
     LsuToTlb walk_port{};
     read_link(*dut, link, walk_port);
+
+    // A ReadNC goes out at least one cycle after the o_head_started of its I/O load, one per start
+    if (traced && !in_reset && link.req_valid && link.req_op == REQ_READ_NC) {
+      if (io_starts == 0) failures.fail(cycle, "io", "ReadNC of " + hex(link.req_addr) + " without an earlier o_head_started");
+      else io_starts--;
+    }
 
     // Reset: every ready and valid is low from the second reset cycle on, and the CTRL read that
     // is offered throughout is taken in the first cycle its ready is high
@@ -1795,6 +1923,19 @@ int main(int argc, char **argv) {
     scoreboard.check_memory(lost_lines, &initial);
     scoreboard.check_trace_image();
     scoreboard.check_io();
+    if (device.pops() != ref.fifo_pops())
+      failures.fail(cycle, "io", "the device FIFO was read " + std::to_string(device.pops()) + " times, the program committed " +
+                                     std::to_string(ref.fifo_pops()) + " reads");
+    if (io_starts != 0)
+      failures.fail(cycle, "io", std::to_string(io_starts) + " I/O loads started without a ReadNC");
+    if (release && !release->done()) failures.fail(cycle, "agent", "the release agent did not finish its rounds");
+    if (options.check_holdoff) holdoff.finish(l2.line_events(), cycle);
+#ifdef GL_HAVE_CORE_MODEL
+    if (auto *core = dynamic_cast<CoreDriver *>(driver.get())) {
+      std::string gap = core->core().interrupt_coverage_gap();
+      if (!gap.empty()) failures.fail(cycle, "core", gap);
+    }
+#endif
 
     uint64_t status = values[REG_ERR_STATUS];
     if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
@@ -1862,11 +2003,14 @@ int main(int argc, char **argv) {
 
   std::printf("%s\n", driver->summary().c_str());
   std::printf("%s\n", l2.summary().c_str());
+  if (options.check_holdoff) std::printf("%s\n", holdoff.summary().c_str());
+  if (device.pops()) std::printf("device FIFO reads %" PRIu64 "\n", device.pops());
   std::printf("tlb: %" PRIu64 " walks, %" PRIu64 " page faults, %" PRIu64 " out of order; scoreboard: %" PRIu64
-              " loads checked, %" PRIu64 " lines compared; registers: loads %" PRIu64 " stores %" PRIu64 " hits %" PRIu64
+              " loads checked, %" PRIu64 " lines compared, %" PRIu64 " store-path checks; registers: loads %" PRIu64
+              " stores %" PRIu64 " hits %" PRIu64
               " misses %" PRIu64 " fill bytes %" PRIu64 " build %" PRIu64 "\n",
               tlb.stats().walks, tlb.stats().page_faults, tlb.stats().out_of_order, scoreboard.stats().loads_checked,
-              scoreboard.stats().lines_compared, values[REG_LOADS], values[REG_STORES], values[REG_HITS],
+              scoreboard.stats().lines_compared, scoreboard.stats().store_path_checks, values[REG_LOADS], values[REG_STORES], values[REG_HITS],
               values[REG_MISSES], values[REG_FILL_BYTES], values[REG_BUILD]);
   char text[400];
   std::string windows;

@@ -33,6 +33,11 @@ SECTIONS
   }
   _end = .;
 
+  /* Device registers at the base of the I/O region, for programs that define an .io section */
+  .io 0x4000000000 (NOLOAD) : {
+    *(.io .io.*)
+  }
+
   /DISCARD/ : {
     *(.comment)
     *(.riscv.attributes)

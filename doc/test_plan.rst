@@ -105,6 +105,8 @@ The checks and their bounds are:
    * - Store path
      - When a FENCE commits, and when an atomic starts, every doubleword written before it is owned by the L1
        (E or M in the L2's directory) or holds the reference value in the L2.
+   * - Ownership
+     - When an AMO or LR starts, the L2's directory lists its line as E or M for the L1.
 
 The store-path check cannot see a store that waits in the store buffer while its line is already owned, so
 it catches only a store path that reports empty before it has asked for ownership. Acquire ordering is

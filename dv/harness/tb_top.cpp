@@ -1639,6 +1639,13 @@ int main(int argc, char **argv) {
         if (record.cls == InstClass::lr) holdoff.lr_started(line, l2.cycle());
         if (record.cls == InstClass::sc) holdoff.sc_started(line, l2.cycle());
         if (record.cls != InstClass::load) scoreboard.check_store_path(index, "atomic at pc " + hex(record.pc) + " started");
+
+        // An AMO or LR starts only once it owns its line
+        LineState state = l2.l1_state(line);
+        if ((record.cls == InstClass::amo || record.cls == InstClass::lr) && state != LineState::E &&
+            state != LineState::M)
+          failures.fail(l2.cycle(), "core", "atomic at pc " + hex(record.pc) + " started while the L2 lists its line as " +
+                                                state_name(state));
       };
       core->core().on_fence = [&scoreboard](size_t index) {
         scoreboard.check_store_path(index, "FENCE at trace record " + std::to_string(index) + " committed");

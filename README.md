@@ -97,7 +97,7 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 90 tests: 86 passed, none failed unexpectedly, and 4 are expected failures listed in
+`make test` ran 105 tests: 87 passed, none failed unexpectedly, and 18 are expected failures listed in
 `dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
 loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
@@ -121,7 +121,8 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - The violation and exposed-load counters read zero, because the load queue does not report those
   events to the register block yet.
 - Atomics, I/O accesses, the value predictor, the value prefetch engine and the store-set predictor are
-  not built (`prog_atomics`, `dir_io`).
+  not built. The sixteen atomics and I/O tests (`prog_atomics`, `prog_amo_*`, `prog_lrsc*`,
+  `prog_lr_spin`, `prog_acquire_litmus`, `prog_io_*`, `dir_io`) fail for that reason.
 - Until the ordering checks are verified at the top level, the core model issues a load only after every
   older store's address is known. This is a testbench policy, not a mode of the design.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant

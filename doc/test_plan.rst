@@ -60,8 +60,9 @@ cases, because a sweep that never reaches the start checks nothing.
 Each committed value is checked against the trace, which QEMU cannot give for everything these tests do. The
 core model then follows the program's own loop instead of failing:
 
-* An LR or AMO that returns a value the release agent has since replaced runs again, as the program's spin
-  loop would. An AMO runs again only when its write leaves memory unchanged (``amoswap`` of 1 onto 1, ``amoor``
+* An LR or AMO that returns a value which the release agent replaced only after the atomic's
+  ``o_head_started`` runs again, as the program's spin loop would. An old value read after the agent's write
+  fails the run. An AMO runs again only when its write leaves memory unchanged (``amoswap`` of 1 onto 1, ``amoor``
   with 0), so a second execution is harmless.
 * An SC that fails where QEMU's succeeded sends the loop back to its LR, but only if the L2 answered a snoop or
   took a WriteBack of the line since the LR. Otherwise the run fails, and so it does after 16 failures in a row.

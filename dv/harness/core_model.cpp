@@ -479,7 +479,7 @@ bool CoreModel::retry_head() {
     retry_from_lr_ = true;
     return true;
   }
-  if (!older_value || !older_value(uop.position.trace, rec, uop.wb_value, uop.dispatch_cycle)) return false;
+  if (!older_value || !older_value(uop.position.trace, rec, uop.wb_value, uop.head_started_cycle)) return false;
   stats_.older_value_retries++;
   return true;
 }
@@ -1145,6 +1145,7 @@ void CoreModel::sample_completion(const LsuOutputs &out) {
       if (!is_head_access(*uop)) fail("head started for an instruction that is neither atomic nor I/O");
       if (uop->head_started) fail("head started twice, ROB id " + std::to_string(uop->rob_id));
       uop->head_started = true;
+      uop->head_started_cycle = cycle_;
       if (uop->kind == Kind::trace && on_head_started) on_head_started(uop->position.trace, uop->rec);
     } else if (cycle_ == interrupt_cycle_ && out.head_started_rob_id == interrupt_rob_) {
       stats_.interrupts_before_start--;

@@ -269,8 +269,9 @@ class CoreModel {
 
   // The access at vaddr goes to an I/O region, so a load completes on the head port
   std::function<bool(uint64_t vaddr)> is_io;
-  // An atomic returned a value other than the trace's: true if another hart has replaced that value
-  // since `since`, and the atomic then runs again, as the program's spin loop would
+  // An atomic returned a value other than the trace's: true if another hart replaced that value
+  // after the atomic started in cycle `since`, and the atomic then runs again, as the program's spin
+  // loop would
   std::function<bool(size_t trace_index, const TraceRecord &record, uint64_t value, uint64_t since)> older_value;
   // An SC failed where the trace's succeeded: true if the reservation may have been lost since
   // `since`, and the loop then runs again from its LR
@@ -335,6 +336,7 @@ class CoreModel {
     unsigned cause = 0;
     uint64_t tval = 0;
     bool head_started = false;
+    uint64_t head_started_cycle = 0;
     bool flush_younger = false;
 
     // value errors from a wrong prediction upstream

@@ -103,7 +103,7 @@ void ReleaseAgent::clock(L2Model &l2) {
 
 bool ReleaseAgent::older_value(uint64_t pa, unsigned size, uint64_t raw, uint64_t since, uint64_t now) {
   for (const AgentWrite &write : writes_) {
-    if (write.pa != pa || write.size != size || write.cycle < since || write.old_value != raw) continue;
+    if (write.pa != pa || write.size != size || write.cycle <= since || write.old_value != raw) continue;
     stale_reads_++;
     if (now > write.cycle + config_.stale_bound) {
       fail(now, "an atomic still returns the old value of " + hex(pa) + " " +

@@ -53,7 +53,8 @@ class ReleaseAgent : public L2Agent {
   // Old values into the L2's memory before the run
   void preset(PhysMemory &memory) const;
 
-  // A value an atomic read at pa is legal if an agent write since `since` replaced it
+  // A value an atomic that started in cycle `since` read at pa is legal if an agent write after that
+  // replaced it
   bool older_value(uint64_t pa, unsigned size, uint64_t raw, uint64_t since, uint64_t now);
   bool done() const { return next_round_ >= rounds_.size(); }
 

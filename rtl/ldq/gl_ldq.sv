@@ -82,6 +82,12 @@ module gl_ldq
     input rob_id_t i_rob_head,
     input logic [LD_PIPES-1:0] i_commit_valid,
 
+    // Accesses at the ROB head
+    output gl_sbuf_pkg::head_ld_t o_head,
+    input logic i_head_done_valid,
+    input logic [LDQ_IDX_WIDTH-1:0] i_head_done_idx,
+    output logic [LD_PIPES-1:0] o_wb_slot_busy,
+
     output logic o_empty
 );
 
@@ -231,6 +237,9 @@ module gl_ldq
         leave[idx] = 1'b1;
       end
     end
+    if (i_head_done_valid) begin
+      leave[i_head_done_idx] = 1'b1;
+    end
   end
 
   // LS1 and LS2 stage registers
@@ -345,6 +354,10 @@ module gl_ldq
           state_r[ls3_idx[p]] <= ENTRY_PARKED;
         end
       end
+      if (i_head_done_valid) begin
+        state_r[i_head_done_idx] <= ENTRY_DONE;
+        exec_r[i_head_done_idx]  <= 1'b0;
+      end
       for (int i = 0; i < LDQ_DEPTH; i++) begin
         if (squash[i] || commit_free[i]) begin
           valid_r[i] <= 1'b0;
@@ -372,7 +385,7 @@ module gl_ldq
       if (ls3_live[p]) begin
         va_r[ls3_idx[p]] <= ls3_va[p];
       end
-      if (ls3_done[p]) begin
+      if (ls3_done[p] || (ls3_park[p] && (ls3_park_reason[p] == WAIT_HEAD))) begin
         dw_r[ls3_idx[p]] <= ls3_dw[p];
       end
     end
@@ -446,6 +459,36 @@ module gl_ldq
       .o_flush_req_rob_id(o_flush_req_rob_id)
   );
 
+  // Accesses at the ROB head: an atomic that has not run, or an I/O load parked
+  // for the head. They finish on the head port, which marks the entry done.
+  always_comb begin
+    ldq_idx_t idx;
+    idx = head_r.idx;
+    o_head.waiting = valid_r[idx] &&
+        (((info_r[idx].atomic != ATOMIC_NONE) && (state_r[idx] == ENTRY_ISSUE)) ||
+         ((state_r[idx] == ENTRY_PARKED) && (wait_reason[idx] == WAIT_HEAD)));
+    o_head.idx = idx;
+    o_head.rob_id = info_r[idx].rob_id;
+    o_head.has_dest = info_r[idx].has_dest;
+    o_head.ptag = info_r[idx].ptag;
+    o_head.size = info_r[idx].size;
+    o_head.is_signed = info_r[idx].is_signed;
+    o_head.atomic = info_r[idx].atomic;
+    o_head.va = va_r[idx];
+    o_head.dw = dw_r[idx];
+  end
+
+  // A pipe whose LS3 has no wakeup to resolve can carry the head's writeback
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wb_slot_busy <= '0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        o_wb_slot_busy[p] <= ls2_r[p].valid && ls2_r[p].woke;
+      end
+    end
+  end
+
   // Dispatch fields for atomics and predictor training, and the store-set
   // address wake, are consumed by parts that are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -484,6 +527,9 @@ module gl_ldq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_disp_valid) |-> o_disp_ready);
   a_disp_lanes_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid[1] |-> i_disp_valid[0]);
+  a_head_done_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_head_done_valid |-> o_head.waiting && (o_head.idx == i_head_done_idx));
   a_commit_lanes_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid[1] |-> i_commit_valid[0]);
   a_commit_only_done :

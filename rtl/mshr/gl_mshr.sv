@@ -84,6 +84,8 @@ module gl_mshr
     // LR reservation hold-off
     input logic i_resv_hold,
     input line_addr_t i_resv_line,
+    output logic o_snoop_check_valid,
+    output line_addr_t o_snoop_check_line,
 
     // Link channels
     output logic o_req_valid,
@@ -154,6 +156,10 @@ module gl_mshr
   dc_set_t snoop_set;
   logic snoop_check;
   line_addr_t snoop_line;
+
+  // A snoop in its check stage, which the LR hold-off may be holding
+  assign o_snoop_check_valid = snoop_check;
+  assign o_snoop_check_line  = snoop_line;
   colour_t snoop_colour;
   logic snoop_line_lost;
 

@@ -4,7 +4,9 @@
 // copy, asks the MSHRs for ownership when the cache lacks it, and once owned
 // in E or M stays pinned in its way while gl_sbuf_drain writes its doublewords.
 // A line leaves one cycle after its last byte is written, so a load that read
-// the bank just before that write still finds the byte here.
+// the bank just before that write still finds the byte here. I/O stores skip
+// the lines and queue for their WriteNC, and gl_sbuf_amo runs the accesses at
+// the ROB head on the drain's ports while the lines are empty.
 module gl_sbuf
   import gl_pkg::*;
   import gl_sbuf_pkg::*;
@@ -64,8 +66,50 @@ module gl_sbuf
     input logic i_tag_write_valid,
     input line_addr_t i_tag_write_line,
 
-    // Value-table update
+    // Value-table updates, of stores entering the lines and of AMO and SC writes
     output vt_update_t o_vt_update,
+    output vt_update_t o_vt_update_amo,
+
+    // Accesses at the ROB head
+    input head_ld_t i_head_ld,
+    input head_st_t i_head_st,
+    input rob_id_t i_rob_head,
+    input logic i_flush_valid,
+    input rob_id_t i_flush_rob_id,
+    input logic i_flush_inclusive,
+    input logic i_translate,
+    output logic o_head_started,
+    output rob_id_t o_head_started_rob_id,
+    output logic o_head_cmpl_valid,
+    output rob_id_t o_head_cmpl_rob_id,
+    output logic o_head_cmpl_exc,
+    output exc_cause_e o_head_cmpl_cause,
+    output xlen_t o_head_cmpl_tval,
+    output logic o_head_wb_valid,
+    output ptag_t o_head_wb_ptag,
+    output rob_id_t o_head_wb_rob_id,
+    output xlen_t o_head_wb_data,
+    input logic i_head_wb_taken,
+    output logic o_head_done_valid,
+    output logic [LDQ_IDX_WIDTH-1:0] o_head_done_ldq_idx,
+
+    // Uncached port
+    output logic o_nc_valid,
+    output logic o_nc_write,
+    output paddr_t o_nc_addr,
+    output mem_size_e o_nc_size,
+    output xlen_t o_nc_wdata,
+    output byte_mask_t o_nc_wmask,
+    input logic i_nc_ready,
+    input logic i_nc_rsp_valid,
+    input logic i_nc_rsp_error,
+    input xlen_t i_nc_rsp_data,
+
+    // LR reservation and snoop hold-off
+    input logic i_snoop_check_valid,
+    input line_addr_t i_snoop_check_line,
+    output logic o_resv_hold,
+    output line_addr_t o_resv_line,
 
     // Imprecise error on an ownership request
     output logic   o_err_valid,
@@ -80,6 +124,8 @@ module gl_sbuf
   localparam int COUNT_WIDTH = $clog2(SBUF_LINES + 1);
   localparam int SET_LINE_BITS = DC_SET_WIDTH - COLOUR_WIDTH;
   localparam int BYTE_BITS = 8;
+  localparam int IO_STORES = 4;
+  localparam int IO_COUNT_WIDTH = $clog2(IO_STORES + 1);
 
   // Lines
   sbuf_vec_t valid_r;
@@ -113,10 +159,19 @@ module gl_sbuf
   logic free_one;
   logic free_two;
 
+  logic [IO_COUNT_WIDTH-1:0] io_count;
+  logic io_room_one;
+  logic io_room_two;
+
+  // A store is taken while a line and an I/O slot are free for it and for a
+  // store still in the stage, whatever kind either one is
   assign free_lines = ~valid_r;
   assign free_one = (free_lines != '0);
   assign free_two = ((free_lines & (free_lines - 1'b1)) != '0);
-  assign o_write_ready = ready_r && (stage_valid_r ? free_two : free_one);
+  assign io_room_one = io_count < IO_COUNT_WIDTH'(IO_STORES);
+  assign io_room_two = io_count < IO_COUNT_WIDTH'(IO_STORES - 1);
+  assign o_write_ready = ready_r &&
+      (stage_valid_r ? (free_two && io_room_two) : (free_one && io_room_one));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,15 +203,27 @@ module gl_sbuf
   assign stage_bytes = LINE_BYTES'(stage_r.mask) << (stage_dw * DW_BYTES);
   assign stage_data = {LINE_DWS{stage_r.data}};
 
+  logic stage_line_valid;
+
+  assign stage_line_valid = stage_valid_r && !stage_r.io;
+
   always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
-      stage_match[line] = stage_valid_r && valid_r[line] && (line_addr_r[line] == stage_line);
+      stage_match[line] = stage_line_valid && valid_r[line] && (line_addr_r[line] == stage_line);
     end
-    alloc_onehot = (stage_valid_r && (stage_match == '0)) ? sbuf_lowest(free_lines) : '0;
+    alloc_onehot = (stage_line_valid && (stage_match == '0)) ? sbuf_lowest(free_lines) : '0;
     target = stage_match | alloc_onehot;
   end
 
   // Drain bank operations
+  logic line_bank_valid;
+  logic line_bank_write;
+  dc_set_t line_bank_set;
+  dc_way_t line_bank_way;
+  dc_bank_t line_bank_bank;
+  xlen_t line_bank_wdata;
+  logic head_bank_valid;
+  logic head_rdata_expected;
   logic written_valid;
   sbuf_id_t written_line;
   dc_bank_t written_dw;
@@ -180,15 +247,15 @@ module gl_sbuf
       .i_line_data(data_r),
       .i_pin_set(line_set),
       .i_pin_way(way_r),
-      .o_drain_bank_valid(o_drain_bank_valid),
-      .o_drain_bank_write(o_drain_bank_write),
-      .o_drain_bank_set(o_drain_bank_set),
-      .o_drain_bank_way(o_drain_bank_way),
-      .o_drain_bank_bank(o_drain_bank_bank),
-      .o_drain_bank_wdata(o_drain_bank_wdata),
-      .i_drain_bank_grant(i_drain_bank_grant),
+      .o_drain_bank_valid(line_bank_valid),
+      .o_drain_bank_write(line_bank_write),
+      .o_drain_bank_set(line_bank_set),
+      .o_drain_bank_way(line_bank_way),
+      .o_drain_bank_bank(line_bank_bank),
+      .o_drain_bank_wdata(line_bank_wdata),
+      .i_drain_bank_grant(i_drain_bank_grant && !head_bank_valid),
       .i_drain_bank_wr_ok(i_drain_bank_wr_ok),
-      .i_drain_rdata_valid(i_drain_rdata_valid),
+      .i_drain_rdata_valid(i_drain_rdata_valid && !head_rdata_expected),
       .i_drain_rdata(i_drain_rdata),
       .o_written_valid(written_valid),
       .o_written_line(written_line),
@@ -225,9 +292,13 @@ module gl_sbuf
       .o_line(lookup_line_r)
   );
 
-  assign o_drain_lookup_valid  = lookup_present;
-  assign o_drain_lookup_line   = line_addr_r[lookup_line_r];
-  assign o_drain_lookup_colour = colour_r[lookup_line_r];
+  logic head_lookup_valid;
+  line_addr_t head_lookup_line;
+  colour_t head_lookup_colour;
+
+  assign o_drain_lookup_valid  = lookup_present || head_lookup_valid;
+  assign o_drain_lookup_line   = lookup_present ? line_addr_r[lookup_line_r] : head_lookup_line;
+  assign o_drain_lookup_colour = lookup_present ? colour_r[lookup_line_r] : head_lookup_colour;
 
   // Lookups in flight; the response comes two cycles after the grant
   logic [1:0] lookup_pipe_valid_r;
@@ -248,6 +319,11 @@ module gl_sbuf
   end
 
   assign rsp_line = lookup_pipe_line_r[1];
+
+  // Answers to the head engine's lookups are not ours
+  logic line_rsp_valid;
+
+  assign line_rsp_valid = i_drain_lookup_rsp_valid && lookup_pipe_valid_r[1];
 
   // Ownership request, held until accepted or until its line stops waiting
   sbuf_id_t own_line_r;
@@ -274,11 +350,17 @@ module gl_sbuf
       .o_line(own_line_r)
   );
 
-  assign o_own_valid = own_present;
-  assign o_own_line = line_addr_r[own_line_r];
-  assign o_own_colour = colour_r[own_line_r];
-  assign o_own_upgrade = upgrade_r[own_line_r];
-  assign o_own_way = way_r[own_line_r];
+  logic head_own_valid;
+  line_addr_t head_own_line;
+  colour_t head_own_colour;
+  logic head_own_upgrade;
+  dc_way_t head_own_way;
+
+  assign o_own_valid = own_present || head_own_valid;
+  assign o_own_line = own_present ? line_addr_r[own_line_r] : head_own_line;
+  assign o_own_colour = own_present ? colour_r[own_line_r] : head_own_colour;
+  assign o_own_upgrade = own_present ? upgrade_r[own_line_r] : head_own_upgrade;
+  assign o_own_way = own_present ? way_r[own_line_r] : head_own_way;
 
   // Cache events per line
   sbuf_vec_t left_line;
@@ -327,7 +409,7 @@ module gl_sbuf
           end
         end
         DRAIN_LOOKUP: begin
-          if (i_drain_lookup_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line))) begin
+          if (line_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line))) begin
             if (rsp_stale) begin
               state_nxt[line] = DRAIN_IDLE;
             end else if (rsp_owned) begin
@@ -390,7 +472,7 @@ module gl_sbuf
 
   always_ff @(posedge i_clk) begin
     for (int line = 0; line < SBUF_LINES; line++) begin
-      if (i_drain_lookup_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line))) begin
+      if (line_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line))) begin
         way_r[line] <= i_drain_lookup_rsp_way;
       end
       if (own_accept && (own_line_r == SBUF_ID_WIDTH'(line))) begin
@@ -491,7 +573,7 @@ module gl_sbuf
     end
   end
 
-  assign o_drain_bank_urgent = urgent_r;
+  assign o_drain_bank_urgent = urgent_r || head_bank_valid;
 
   // Bytes written last cycle, still forwarded this cycle
   logic recent_valid_r;
@@ -533,13 +615,23 @@ module gl_sbuf
     );
   end
 
-  // Pins
+  // Pins. The head engine runs only while every line is empty, so it borrows
+  // the pin of line 0.
+  logic head_pin_valid;
+  dc_set_t head_pin_set;
+  dc_way_t head_pin_way;
+
   always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
       o_pin_valid[line] = valid_r[line] &&
           ((state_r[line] == DRAIN_READY) || ((state_r[line] == DRAIN_OWN) && upgrade_r[line]));
       o_pin_set[line] = line_set[line];
       o_pin_way[line] = way_r[line];
+    end
+    if (head_pin_valid) begin
+      o_pin_valid[0] = 1'b1;
+      o_pin_set[0]   = head_pin_set;
+      o_pin_way[0]   = head_pin_way;
     end
   end
 
@@ -568,31 +660,174 @@ module gl_sbuf
 
   // Value table sees every store as it enters the lines
   always_comb begin
-    o_vt_update.valid = stage_valid_r;
+    o_vt_update.valid = stage_line_valid;
     o_vt_update.dw = stage_r.pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
     o_vt_update.mask = stage_r.mask;
     o_vt_update.data = stage_r.data;
   end
 
-  assign o_empty = !stage_valid_r && (valid_r == '0);
+  // I/O stores, in commit order
+  io_store_t io_push;
+  io_store_t io_head;
+  logic io_head_valid;
+  logic io_pop;
+  logic io_push_ready;
+  logic head_nc_empty;
 
-  // Fields for the atomic and uncached paths, which are not taken yet
+  assign io_push = '{
+          pa: stage_r.pa,
+          size: stage_r.size,
+          mask: stage_r.mask,
+          data: stage_r.data
+      };
+
+  gl_fifo #(
+      .WIDTH($bits(io_store_t)),
+      .DEPTH(IO_STORES)
+  ) u_io_stores (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(stage_valid_r && stage_r.io),
+      .o_push_ready(io_push_ready),
+      .i_push_data(io_push),
+      .o_pop_valid(io_head_valid),
+      .i_pop_ready(io_pop),
+      .o_pop_data(io_head),
+      .o_count(io_count)
+  );
+
+  // Accesses at the ROB head
+  logic lines_empty;
+  logic head_bank_write;
+  dc_set_t head_bank_set;
+  dc_way_t head_bank_way;
+  dc_bank_t head_bank_bank;
+  xlen_t head_bank_wdata;
+
+  assign lines_empty = !stage_valid_r && (valid_r == '0);
+
+  gl_sbuf_amo u_amo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_head_ld(i_head_ld),
+      .i_head_st(i_head_st),
+      .i_rob_head(i_rob_head),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_rob_id(i_flush_rob_id),
+      .i_flush_inclusive(i_flush_inclusive),
+      .i_translate(i_translate),
+      .i_lines_empty(lines_empty),
+      .o_lookup_valid(head_lookup_valid),
+      .o_lookup_line(head_lookup_line),
+      .o_lookup_colour(head_lookup_colour),
+      .i_lookup_grant(i_drain_lookup_grant && !lookup_present),
+      .i_lookup_rsp_valid(i_drain_lookup_rsp_valid),
+      .i_lookup_rsp_hit(i_drain_lookup_rsp_hit),
+      .i_lookup_rsp_way(i_drain_lookup_rsp_way),
+      .i_lookup_rsp_state(i_drain_lookup_rsp_state),
+      .o_own_valid(head_own_valid),
+      .o_own_line(head_own_line),
+      .o_own_colour(head_own_colour),
+      .o_own_upgrade(head_own_upgrade),
+      .o_own_way(head_own_way),
+      .i_own_ready(i_own_ready && !own_present),
+      .i_own_mshr_id(i_own_mshr_id),
+      .i_fill_done(i_fill_done),
+      .o_bank_valid(head_bank_valid),
+      .o_bank_write(head_bank_write),
+      .o_bank_set(head_bank_set),
+      .o_bank_way(head_bank_way),
+      .o_bank_bank(head_bank_bank),
+      .o_bank_wdata(head_bank_wdata),
+      .i_bank_grant(i_drain_bank_grant && head_bank_valid),
+      .i_bank_wr_ok(i_drain_bank_wr_ok),
+      .i_rdata(i_drain_rdata),
+      .o_rdata_expected(head_rdata_expected),
+      .o_pin_valid(head_pin_valid),
+      .o_pin_set(head_pin_set),
+      .o_pin_way(head_pin_way),
+      .i_line_left(i_line_left),
+      .i_tag_write_valid(i_tag_write_valid),
+      .i_tag_write_line(i_tag_write_line),
+      .i_io_st_valid(io_head_valid),
+      .i_io_st(io_head),
+      .o_io_st_pop(io_pop),
+      .o_nc_valid(o_nc_valid),
+      .o_nc_write(o_nc_write),
+      .o_nc_addr(o_nc_addr),
+      .o_nc_size(o_nc_size),
+      .o_nc_wdata(o_nc_wdata),
+      .o_nc_wmask(o_nc_wmask),
+      .i_nc_ready(i_nc_ready),
+      .i_nc_rsp_valid(i_nc_rsp_valid),
+      .i_nc_rsp_error(i_nc_rsp_error),
+      .i_nc_rsp_data(i_nc_rsp_data),
+      .i_snoop_check_valid(i_snoop_check_valid),
+      .i_snoop_check_line(i_snoop_check_line),
+      .o_resv_hold(o_resv_hold),
+      .o_resv_line(o_resv_line),
+      .o_started(o_head_started),
+      .o_started_rob_id(o_head_started_rob_id),
+      .o_cmpl_valid(o_head_cmpl_valid),
+      .o_cmpl_rob_id(o_head_cmpl_rob_id),
+      .o_cmpl_exc(o_head_cmpl_exc),
+      .o_cmpl_cause(o_head_cmpl_cause),
+      .o_cmpl_tval(o_head_cmpl_tval),
+      .o_wb_valid(o_head_wb_valid),
+      .o_wb_ptag(o_head_wb_ptag),
+      .o_wb_rob_id(o_head_wb_rob_id),
+      .o_wb_data(o_head_wb_data),
+      .i_wb_taken(i_head_wb_taken),
+      .o_done_valid(o_head_done_valid),
+      .o_done_ldq_idx(o_head_done_ldq_idx),
+      .o_vt_update(o_vt_update_amo),
+      .o_nc_empty(head_nc_empty)
+  );
+
+  // The drain's bank port carries the head engine's operation while it has one,
+  // and the engine goes ahead of loads, because loads can spin behind it
+  assign o_drain_bank_valid = head_bank_valid || line_bank_valid;
+  assign o_drain_bank_write = head_bank_valid ? head_bank_write : line_bank_write;
+  assign o_drain_bank_set = head_bank_valid ? head_bank_set : line_bank_set;
+  assign o_drain_bank_way = head_bank_valid ? head_bank_way : line_bank_way;
+  assign o_drain_bank_bank = head_bank_valid ? head_bank_bank : line_bank_bank;
+  assign o_drain_bank_wdata = head_bank_valid ? head_bank_wdata : line_bank_wdata;
+
+  assign o_empty = lines_empty && head_nc_empty;
+
+  // Atomics leave the STQ without entering the store buffer
   logic unused_inputs;
-  assign unused_inputs = ^{stage_r.io, stage_r.atomic, stage_r.amo_op, stage_r.size};
+  assign unused_inputs = ^{stage_r.atomic, stage_r.amo_op, io_push_ready};
 
 `ifndef SYNTHESIS
   a_write_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid |-> o_write_ready);
   a_stage_lands :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r |-> $onehot(target));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_line_valid |-> $onehot(target));
+  a_io_stage_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r && stage_r.io |-> io_push_ready && (target == '0));
+  a_no_atomic_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r |-> stage_r.atomic == ATOMIC_NONE);
+  a_lookup_rsp_not_both :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(lookup_pipe_valid_r[1] && u_amo.lookup_pipe_r[1]));
   a_lookup_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drain_lookup_rsp_valid == lookup_pipe_valid_r[1]);
+      i_drain_lookup_rsp_valid == (lookup_pipe_valid_r[1] || u_amo.lookup_pipe_r[1]));
+  a_head_ports_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(head_lookup_valid && lookup_present) && !(head_own_valid && own_present) &&
+          !(head_bank_valid && line_bank_valid));
   a_written_needs_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       written_valid |-> i_drain_bank_grant && i_drain_bank_wr_ok && o_drain_bank_write);
   a_pins_on_valid_lines :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pin_valid & ~valid_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_pin_valid & ~valid_r & ~SBUF_LINES'(head_pin_valid)) == '0);
+  a_head_pin_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pin_valid |-> valid_r == '0);
   for (genvar line = 0; line < SBUF_LINES; line++) begin : g_line_checks
     // Bytes disappear only when written under E or M or discarded on an error
     a_clear_only_written :

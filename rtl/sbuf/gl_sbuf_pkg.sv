@@ -72,4 +72,55 @@ package gl_sbuf_pkg;
     return idx;
   endfunction
 
+  // LDQ head entry, as seen by the accesses that run at the ROB head. Waiting
+  // means an atomic that has not run yet or an I/O load parked for the head.
+  typedef struct packed {
+    logic waiting;
+    logic [LDQ_IDX_WIDTH-1:0] idx;
+    rob_id_t rob_id;
+    logic has_dest;
+    ptag_t ptag;
+    mem_size_e size;
+    logic is_signed;
+    atomic_kind_e atomic;
+    vaddr_t va;
+    dw_addr_t dw;
+  } head_ld_t;
+
+  // STQ head entry. Ready means address known without exception, and data
+  // known unless the entry is an LR.
+  typedef struct packed {
+    logic ready;
+    rob_id_t rob_id;
+    paddr_t pa;
+    colour_t colour;
+    mem_size_e size;
+    amo_op_e amo_op;
+    xlen_t data;
+  } head_st_t;
+
+  // I/O store waiting for its WriteNC
+  typedef struct packed {
+    paddr_t pa;
+    mem_size_e size;
+    byte_mask_t mask;
+    xlen_t data;
+  } io_store_t;
+
+  // Load value of a doubleword: bytes from offset on, sized and extended
+  function automatic xlen_t dw_extract(input xlen_t dw, input logic [DW_OFFSET_WIDTH-1:0] offset,
+                                       input mem_size_e size, input logic is_signed);
+    xlen_t shifted;
+    xlen_t value;
+    shifted = dw >> ({3'd0, offset} << 3);
+    value   = shifted;
+    case (size)
+      SIZE_B:  value = {{(XLEN - 8) {is_signed && shifted[7]}}, shifted[7:0]};
+      SIZE_H:  value = {{(XLEN - 16) {is_signed && shifted[15]}}, shifted[15:0]};
+      SIZE_W:  value = {{(XLEN - 32) {is_signed && shifted[31]}}, shifted[31:0]};
+      default: value = shifted;
+    endcase
+    return value;
+  endfunction
+
 endpackage

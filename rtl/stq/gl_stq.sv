@@ -4,7 +4,9 @@
 // gl_stq_fwd per load pipe, and leave from the head into the store buffer at
 // commit. An entry's address field holds the virtual address until the store
 // is translated and the physical address afterwards, and its data is shifted
-// into place within the doubleword as soon as both are known.
+// into place within the doubleword as soon as both are known. An atomic keeps
+// its entry until commit but never commits into the store buffer, because it
+// runs at the ROB head, and younger loads that overlap it wait until it has run.
 module gl_stq
   import gl_pkg::*;
   import gl_stq_pkg::*;
@@ -59,6 +61,10 @@ module gl_stq
     // Younger-load search when a store address arrives
     output st_search_t o_st_search,
 
+    // Head entry for the accesses at the ROB head, and the head atomic having run
+    output gl_sbuf_pkg::head_st_t o_head,
+    input logic i_head_done,
+
     // Commit into the store buffer
     input logic i_commit_valid,
     output logic o_commit_ready,
@@ -96,6 +102,9 @@ module gl_stq
   stq_vec_t replay_req_r;
   stq_vec_t cmpl_done_r;
   stq_vec_t io_r;
+  stq_vec_t atomic_vec;
+  stq_vec_t lr_vec;
+  stq_vec_t performed_r;
   rob_id_t rob_id_r[STQ_DEPTH];
   mem_size_e size_r[STQ_DEPTH];
   atomic_kind_e atomic_r[STQ_DEPTH];
@@ -167,12 +176,44 @@ module gl_stq
   stq_vec_t ls2_onehot;
   byte_mask_t ls2_mask;
 
+  // An atomic must be aligned to its size and may not reach an I/O region. LR
+  // reports the load causes.
+  logic ls2_atomic;
+  logic ls2_lr;
+  logic ls2_atomic_fault;
+  exc_cause_e ls2_cause;
+
+  always_comb begin
+    ls2_atomic = atomic_r[i_st_ls2.stq_idx] != ATOMIC_NONE;
+    ls2_lr = atomic_r[i_st_ls2.stq_idx] == ATOMIC_LR;
+    ls2_atomic_fault = 1'b0;
+    ls2_cause = i_st_ls2.exc_cause;
+    if (ls2_atomic && !i_st_ls2.tlb_miss && !i_st_ls2.exc) begin
+      if ((i_st_ls2.pa[DW_OFFSET_WIDTH-1:0] & ((DW_OFFSET_WIDTH'(1) << i_st_ls2.size) - 1'b1)) != '0)
+      begin
+        ls2_atomic_fault = 1'b1;
+        ls2_cause = EXC_ST_MISALIGNED;
+      end else if (i_st_ls2.io) begin
+        ls2_atomic_fault = 1'b1;
+        ls2_cause = EXC_ST_ACCESS;
+      end
+    end
+    if (ls2_lr) begin
+      case (ls2_cause)
+        EXC_ST_MISALIGNED: ls2_cause = EXC_LD_MISALIGNED;
+        EXC_ST_ACCESS: ls2_cause = EXC_LD_ACCESS;
+        EXC_ST_PAGE: ls2_cause = EXC_LD_PAGE;
+        default: ;
+      endcase
+    end
+  end
+
   assign ls2_idx = i_st_ls2.stq_idx;
   assign ls2_write = i_st_ls2.valid && valid_r[ls2_idx];
-  assign ls2_translated = !i_st_ls2.tlb_miss && !i_st_ls2.exc;
+  assign ls2_translated = !i_st_ls2.tlb_miss && !i_st_ls2.exc && !ls2_atomic_fault;
   assign ls2_accept = ls2_write && !squash[ls2_idx];
   assign ls2_miss = ls2_accept && i_st_ls2.tlb_miss;
-  assign ls2_exc = ls2_accept && !i_st_ls2.tlb_miss && i_st_ls2.exc;
+  assign ls2_exc = ls2_accept && !i_st_ls2.tlb_miss && (i_st_ls2.exc || ls2_atomic_fault);
   assign ls2_ok = ls2_accept && ls2_translated;
   assign ls2_onehot = ls2_write ? stq_decode(ls2_idx) : '0;
   assign ls2_mask = size_mask(i_st_ls2.size, i_st_ls2.pa[DW_OFFSET_WIDTH-1:0]);
@@ -291,7 +332,15 @@ module gl_stq
   vaddr_t cmpl_va_read;
   logic cmpl_squashed;
 
-  assign cmpl_want = valid_r & ~cmpl_done_r & ((addr_valid_r & data_valid_r) | exc_r);
+  // An atomic completes here only with an exception, otherwise at the head
+  always_comb begin
+    for (int entry = 0; entry < STQ_DEPTH; entry++) begin
+      atomic_vec[entry] = atomic_r[entry] != ATOMIC_NONE;
+      lr_vec[entry] = atomic_r[entry] == ATOMIC_LR;
+    end
+  end
+
+  assign cmpl_want = valid_r & ~cmpl_done_r & ((addr_valid_r & data_valid_r & ~atomic_vec) | exc_r);
   assign cmpl_pick = stq_lowest(cmpl_want);
 
   always_comb begin
@@ -337,7 +386,18 @@ module gl_stq
   assign head_idx = head_r.idx;
   assign o_commit_ready = i_sbuf_ready;
   assign commit_fire = i_commit_valid && i_sbuf_ready;
-  assign o_sbuf_valid = commit_fire;
+  assign o_sbuf_valid = commit_fire && !atomic_vec[head_idx];
+
+  always_comb begin
+    o_head.ready = valid_r[head_idx] && addr_valid_r[head_idx] && !exc_r[head_idx] &&
+        (data_valid_r[head_idx] || lr_vec[head_idx]) && !performed_r[head_idx];
+    o_head.rob_id = rob_id_r[head_idx];
+    o_head.pa = addr_r[head_idx];
+    o_head.colour = colour_r[head_idx];
+    o_head.size = size_r[head_idx];
+    o_head.amo_op = amo_op_r[head_idx];
+    o_head.data = data_r[head_idx];
+  end
 
   always_comb begin
     o_sbuf_write.pa = addr_r[head_idx];
@@ -383,6 +443,15 @@ module gl_stq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      performed_r <= '0;
+    end else begin
+      performed_r <= (performed_r | ((i_head_done && atomic_vec[head_idx]) ? stq_decode(head_idx) :
+                                     '0)) & ~disp_onehot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       valid_r <= '0;
       addr_valid_r <= '0;
       data_valid_r <= '0;
@@ -416,7 +485,7 @@ module gl_stq
         colour_r[entry] <= i_st_ls2.va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
         mask_r[entry] <= ls2_mask;
         io_r[entry] <= i_st_ls2.io;
-        cause_r[entry] <= i_st_ls2.exc_cause;
+        cause_r[entry] <= ls2_cause;
         va_high_r[entry] <= i_st_ls2_va_high;
       end
       if (data_onehot[entry]) begin
@@ -471,20 +540,36 @@ module gl_stq
   dw_addr_t search_dw_r;
   byte_mask_t search_mask_r;
 
+  // Loads behind an atomic that has run are woken like loads waiting on store
+  // data, in a cycle in which no data arrives
+  logic atomic_wake_r;
+  logic [STQ_IDX_WIDTH-1:0] atomic_wake_idx_r;
+  logic atomic_wake_sent;
+
+  assign atomic_wake_sent = atomic_wake_r && !data_accept;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_wake_r <= 1'b0;
       addr_wake_r <= 1'b0;
       search_r <= 1'b0;
+      atomic_wake_r <= 1'b0;
     end else begin
-      data_wake_r <= data_accept;
+      data_wake_r <= data_accept || atomic_wake_r;
       addr_wake_r <= ls2_ok || ls2_exc;
       search_r <= ls2_ok;
+      atomic_wake_r <= (atomic_wake_r && !atomic_wake_sent) || (i_head_done && atomic_vec[head_idx]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    data_wake_idx_r <= data_idx;
+    if (i_head_done) begin
+      atomic_wake_idx_r <= head_idx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_wake_idx_r <= data_accept ? data_idx : atomic_wake_idx_r;
     addr_wake_idx_r <= ls2_idx;
     search_ptr_r <= '{wrap: wrap_r[ls2_idx], idx: ls2_idx};
     search_dw_r <= i_st_ls2.pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
@@ -510,7 +595,12 @@ module gl_stq
   page_dw_t entry_page_dw[STQ_DEPTH];
   dc_tag_t entry_tag[STQ_DEPTH];
 
-  assign fwd_ready = valid_r & addr_valid_r;
+  // An AMO or SC forwards nothing but holds overlapping younger loads until it
+  // has run, and an LR takes no part
+  stq_vec_t fwd_data_valid;
+
+  assign fwd_ready = valid_r & addr_valid_r & ~lr_vec & ~(atomic_vec & performed_r);
+  assign fwd_data_valid = data_valid_r & ~atomic_vec;
 
   always_comb begin
     for (int entry = 0; entry < STQ_DEPTH; entry++) begin
@@ -530,7 +620,7 @@ module gl_stq
         .i_entry_tag(entry_tag),
         .i_entry_mask(mask_r),
         .i_entry_data(data_r),
-        .i_data_valid(data_valid_r),
+        .i_data_valid(fwd_data_valid),
         .i_ls1_valid(i_ls1_valid[p]),
         .i_ls1_offset(i_ls1_va[p][PAGE_OFFSET_WIDTH-1:0]),
         .i_ls1_size(i_ls1_size[p]),
@@ -560,8 +650,12 @@ module gl_stq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid |-> i_sbuf_ready);
   a_commit_completed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commit_fire |-> valid_r[head_idx] && addr_valid_r[head_idx] && data_valid_r[head_idx] &&
-          !exc_r[head_idx]);
+      commit_fire |-> valid_r[head_idx] && addr_valid_r[head_idx] &&
+          (data_valid_r[head_idx] || lr_vec[head_idx]) && !exc_r[head_idx] &&
+          (performed_r[head_idx] || !atomic_vec[head_idx]));
+  a_head_done_on_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_done && atomic_vec[head_idx] |-> valid_r[head_idx] && addr_valid_r[head_idx]);
   a_address_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ls2_accept |-> !addr_valid_r[ls2_idx] && !exc_r[ls2_idx] && !tlb_wait_r[ls2_idx]);

@@ -395,12 +395,42 @@ module gl_lsu
   exc_cause_e ld_cmpl_cause[LD_PIPES];
   exc_cause_e st_cmpl_cause;
 
-  // Uncached port and prefetch slot, idle until I/O and the prefetch engine are built
+  // Prefetch slot, idle until the prefetch engine is built
   logic pf_ready;
+
+  // Accesses at the ROB head: atomics, LR/SC and I/O, with their uncached port
+  gl_sbuf_pkg::head_ld_t head_ld;
+  gl_sbuf_pkg::head_st_t head_st;
+  logic head_done_valid;
+  logic [LDQ_IDX_WIDTH-1:0] head_done_ldq_idx;
+  logic head_wb_valid;
+  ptag_t head_wb_ptag;
+  rob_id_t head_wb_rob_id;
+  xlen_t head_wb_data;
+  logic head_wb_taken;
+  logic head_wb_pipe;
+  logic [LD_PIPES-1:0] wb_slot_busy;
+  logic [LD_PIPES-1:0] ldq_wb_valid;
+  ptag_t ldq_wb_ptag[LD_PIPES];
+  rob_id_t ldq_wb_rob_id[LD_PIPES];
+  xlen_t ldq_wb_data[LD_PIPES];
+  exc_cause_e head_cmpl_cause;
+  logic translate;
+  logic nc_valid;
+  logic nc_write;
+  paddr_t nc_addr;
+  mem_size_e nc_size;
+  xlen_t nc_wdata;
+  byte_mask_t nc_wmask;
   logic nc_ready;
   logic nc_rsp_valid;
   logic nc_rsp_error;
   xlen_t nc_rsp_data;
+  logic resv_hold;
+  line_addr_t resv_line;
+  logic snoop_check_valid;
+  line_addr_t snoop_check_line;
+  vt_update_t vt_update_amo;
 
   // Run-time enables; the predictors are not part of this build yet
   logic vp_enable;
@@ -520,11 +550,11 @@ module gl_lsu
       .i_st_addr_wake_idx(st_addr_wake_idx),
       .o_wakeup_valid(o_wakeup_valid),
       .o_wakeup_ptag(o_wakeup_ptag),
-      .o_wb_valid(o_wb_valid),
+      .o_wb_valid(ldq_wb_valid),
       .o_wb_cancel(o_wb_cancel),
-      .o_wb_ptag(o_wb_ptag),
-      .o_wb_rob_id(o_wb_rob_id),
-      .o_wb_data(o_wb_data),
+      .o_wb_ptag(ldq_wb_ptag),
+      .o_wb_rob_id(ldq_wb_rob_id),
+      .o_wb_data(ldq_wb_data),
       .o_cmpl_valid(o_ld_cmpl_valid),
       .o_cmpl_rob_id(o_ld_cmpl_rob_id),
       .o_cmpl_exc(o_ld_cmpl_exc),
@@ -540,8 +570,25 @@ module gl_lsu
       .i_flush_inclusive(i_flush_inclusive),
       .i_rob_head(i_rob_head),
       .i_commit_valid(i_commit_ld_valid),
+      .o_head(head_ld),
+      .i_head_done_valid(head_done_valid),
+      .i_head_done_idx(head_done_ldq_idx),
+      .o_wb_slot_busy(wb_slot_busy),
       .o_empty(ldq_empty)
   );
+
+  // The head access writes back on a pipe whose LS3 has no wakeup to resolve
+  assign head_wb_pipe  = wb_slot_busy[0];
+  assign head_wb_taken = head_wb_valid && !(&wb_slot_busy);
+
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_wb
+    logic head_here;
+    assign head_here = head_wb_taken && (head_wb_pipe == 1'(pipe));
+    assign o_wb_valid[pipe] = ldq_wb_valid[pipe] || head_here;
+    assign o_wb_ptag[pipe] = head_here ? head_wb_ptag : ldq_wb_ptag[pipe];
+    assign o_wb_rob_id[pipe] = head_here ? head_wb_rob_id : ldq_wb_rob_id[pipe];
+    assign o_wb_data[pipe] = head_here ? head_wb_data : ldq_wb_data[pipe];
+  end
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_ld_cause
     assign o_ld_cmpl_cause[pipe] = ld_cmpl_cause[pipe];
@@ -584,6 +631,8 @@ module gl_lsu
       .o_cmpl_cause(st_cmpl_cause),
       .o_cmpl_tval(o_st_cmpl_tval),
       .o_st_search(st_search),
+      .o_head(head_st),
+      .i_head_done(head_done_valid),
       .i_commit_valid(i_commit_st_valid),
       .o_commit_ready(o_commit_st_ready),
       .o_sbuf_valid(sbuf_write_valid),
@@ -641,6 +690,42 @@ module gl_lsu
       .i_tag_write_valid(fill.valid && fill.last && !fill_no_data),
       .i_tag_write_line({fill.tag, fill.set[PAGE_OFFSET_WIDTH-LINE_OFFSET_WIDTH-1:0]}),
       .o_vt_update(vt_update),
+      .o_vt_update_amo(vt_update_amo),
+      .i_head_ld(head_ld),
+      .i_head_st(head_st),
+      .i_rob_head(i_rob_head),
+      .i_flush_valid(i_flush_valid),
+      .i_flush_rob_id(i_flush_rob_id),
+      .i_flush_inclusive(i_flush_inclusive),
+      .i_translate(translate),
+      .o_head_started(o_head_started),
+      .o_head_started_rob_id(o_head_started_rob_id),
+      .o_head_cmpl_valid(o_head_cmpl_valid),
+      .o_head_cmpl_rob_id(o_head_cmpl_rob_id),
+      .o_head_cmpl_exc(o_head_cmpl_exc),
+      .o_head_cmpl_cause(head_cmpl_cause),
+      .o_head_cmpl_tval(o_head_cmpl_tval),
+      .o_head_wb_valid(head_wb_valid),
+      .o_head_wb_ptag(head_wb_ptag),
+      .o_head_wb_rob_id(head_wb_rob_id),
+      .o_head_wb_data(head_wb_data),
+      .i_head_wb_taken(head_wb_taken),
+      .o_head_done_valid(head_done_valid),
+      .o_head_done_ldq_idx(head_done_ldq_idx),
+      .o_nc_valid(nc_valid),
+      .o_nc_write(nc_write),
+      .o_nc_addr(nc_addr),
+      .o_nc_size(nc_size),
+      .o_nc_wdata(nc_wdata),
+      .o_nc_wmask(nc_wmask),
+      .i_nc_ready(nc_ready),
+      .i_nc_rsp_valid(nc_rsp_valid),
+      .i_nc_rsp_error(nc_rsp_error),
+      .i_nc_rsp_data(nc_rsp_data),
+      .i_snoop_check_valid(snoop_check_valid),
+      .i_snoop_check_line(snoop_check_line),
+      .o_resv_hold(resv_hold),
+      .o_resv_line(resv_line),
       .o_err_valid(sbuf_err_valid),
       .o_err_addr(sbuf_err_addr),
       .o_empty(sbuf_empty)
@@ -720,12 +805,12 @@ module gl_lsu
       .i_own_way(own_way),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
-      .i_nc_valid(1'b0),
-      .i_nc_write(1'b0),
-      .i_nc_addr('0),
-      .i_nc_size(SIZE_D),
-      .i_nc_wdata('0),
-      .i_nc_wmask('0),
+      .i_nc_valid(nc_valid),
+      .i_nc_write(nc_write),
+      .i_nc_addr(nc_addr),
+      .i_nc_size(nc_size),
+      .i_nc_wdata(nc_wdata),
+      .i_nc_wmask(nc_wmask),
       .o_nc_ready(nc_ready),
       .o_nc_rsp_valid(nc_rsp_valid),
       .o_nc_rsp_error(nc_rsp_error),
@@ -765,8 +850,10 @@ module gl_lsu
       .i_snp_rsp_state(dc_snp_rsp_state),
       .i_snp_rsp_has_data(dc_snp_rsp_has_data),
       .i_snp_rsp_data(dc_snp_rsp_data),
-      .i_resv_hold(1'b0),
-      .i_resv_line('0),
+      .i_resv_hold(resv_hold),
+      .i_resv_line(resv_line),
+      .o_snoop_check_valid(snoop_check_valid),
+      .o_snoop_check_line(snoop_check_line),
       .o_req_valid(link_req_valid),
       .o_req(link_req),
       .i_req_ready(link_req_ready),
@@ -911,13 +998,10 @@ module gl_lsu
     assign o_pred_tag[lane]   = '0;
     assign o_pred_value[lane] = '0;
   end
-  assign o_head_cmpl_valid = 1'b0;
-  assign o_head_cmpl_rob_id = '0;
-  assign o_head_cmpl_exc = 1'b0;
-  assign o_head_cmpl_cause = '0;
-  assign o_head_cmpl_tval = '0;
-  assign o_head_started = 1'b0;
-  assign o_head_started_rob_id = '0;
+  assign o_head_cmpl_cause = head_cmpl_cause;
+
+  // Translation is on for the head's exception value of an I/O load
+  assign translate = (satp_mode_e'(i_satp[XLEN-1-:4]) != SATP_BARE) && (priv_e'(i_priv) != PRIV_M);
 
   assign o_store_path_empty = stq_empty && sbuf_empty;
 
@@ -925,7 +1009,7 @@ module gl_lsu
   logic unused_inputs;
   assign unused_inputs = ^{i_dec_ld_valid, i_dec_ld_signed, i_dec_st_valid, i_dec_st_pc,
                            i_dec_st_tag, i_disp_st_dec_tag, vt_update, mshr_busy_count,
-                           vp_enable, vpf_enable, mdp_enable, ldq_empty, pf_ready, nc_ready, nc_rsp_valid, nc_rsp_error, nc_rsp_data};
+                           vp_enable, vpf_enable, mdp_enable, ldq_empty, pf_ready, vt_update_amo};
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
     logic unused_lane;
     assign unused_lane = ^{i_dec_ld_pc[lane], i_dec_ld_size[lane], i_dec_ld_tag[lane]};

@@ -40,7 +40,8 @@ run that covers the case; where that test has not landed yet, it says so.
      - high
      - AMO and successful SC writes update value-table entries and poison prefetches in flight, like
        stores entering the store buffer.
-     - Not landed (atomics and predictor not built).
+     - Not landed. The store buffer drives ``o_vt_update_amo`` for every AMO and SC write, and the value
+       table is not built.
    * - DR-4
      - In ``a[i] += a[i-1]`` the load forwards from an uncommitted store that the value table has not
        seen. Confidence recovers every seven instances and every used prediction is wrong.
@@ -68,7 +69,8 @@ run that covers the case; where that test has not landed yet, it says so.
        a value from before the lock was taken, because the AMO is not a load.
      - high
      - Atomics take an LDQ entry too and count as loads not yet performed until they execute.
-     - Not landed (atomics not built).
+     - Built. ``prog_atomics`` runs acquire AMOs and LR without a second hart, so it does not cover the
+       case. The second-hart litmus test is not written yet.
    * - DR-8
      - A wrong-path walk is in flight across SFENCE.VMA and installs a stale PTE. The value table, which
        has no ASID, predicts another process's data after a satp switch.
@@ -116,7 +118,8 @@ run that covers the case; where that test has not landed yet, it says so.
      - high
      - The LSU asserts ``o_head_started`` before the first irreversible step of an access at the head.
        From then until its completion the core must not flush it.
-     - Port in place. Not landed (atomics and I/O not built).
+     - Built. ``prog_atomics`` and ``dir_io`` run accesses at the head without flushes around the start.
+       The test with a flush at every cycle offset is not written yet.
    * - R2-2
      - A load reads the tags one cycle before the last fill beat of its line writes them, misses, and
        reaches LS3 when the MSHR is freed. It allocates a second MSHR and the line is installed twice,
@@ -136,8 +139,8 @@ run that covers the case; where that test has not landed yet, it says so.
        lock release from the other hart never gets ownership.
      - high
      - The hold-off is not started or restarted while a snoop to the reserved line waits.
-     - The Rumur load-pipe model (configuration pipe_lr, ``make model``). No RTL test: LR/SC is not
-       built.
+     - The Rumur load-pipe model (configuration pipe_lr, ``make model``). The hold-off is built; the
+       RTL test of the spin loop against the agent's store is not written yet.
    * - R2-5
      - The L2 answers a store buffer's ReadUnique with an error. The line can never be written under M
        or E, so the store buffer never empties and every FENCE waits forever.

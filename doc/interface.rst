@@ -232,7 +232,8 @@ Writeback
 
 A load issued in cycle t raises ``o_wakeup_valid`` on its pipe in t+1 if it has a destination, also when the
 core used a prediction for it. An atomic raises no wakeup, and neither does the replay that completes a load
-with the access fault of a failed fill. In t+3 after a wakeup exactly one of ``o_wb_valid`` and
+with the access fault of a failed fill. An atomic or I/O load with a destination writes back, without a
+wakeup, in the cycle of its ``o_head_cmpl_valid``, on a pipe that has no wakeup to resolve in that cycle. In t+3 after a wakeup exactly one of ``o_wb_valid`` and
 ``o_wb_cancel`` is high on that pipe, and ``o_wb_ptag`` names the load's destination in both cases. A
 cancelled load writes back later, on either pipe, when its replay completes. Its replay raises its own
 wakeup, and a writeback is valid also without a wakeup. A dependent of a load that writes back in t+3 can
@@ -283,13 +284,22 @@ after the store's replay following a DTLB miss enters the pipe. A store that fau
 after its address arrives, without waiting for data. Completions come one per cycle, in any order, so a
 store completes later when others are ready in the same cycle.
 
+An atomic without an exception completes only on ``o_head_cmpl_valid``, and an I/O load only there as
+well. An exception found when the atomic's address is translated is reported on ``o_st_cmpl_exc``. An
+atomic that is not aligned to its size raises address-misaligned, and an atomic to an I/O region raises an
+access fault. An error on the ownership request of an atomic and an error on the NcData of an I/O load
+complete the access on the head port with an access fault.
+
 Cause codes are 4 (load address misaligned), 5 (load access fault), 13 (load page fault), and 6, 7 and 15
 for stores and AMOs. An atomic reports the store and AMO causes, except LR, which reports the load causes.
 The exception value (tval) is the whole 64-bit effective address, including an address that is non-canonical
 or above the 48-bit range. Exceptions are precise. The core takes the trap when the instruction reaches the
-ROB head and flushes it with an inclusive flush. From ``o_head_started`` until the matching completion the
-core must not flush that instruction, because the access cannot be undone. A flush in the same cycle as
-``o_head_started`` or earlier cancels the access.
+ROB head and flushes it with an inclusive flush. ``o_head_started`` is a one-cycle pulse, at least one
+cycle before the first irreversible step of an access at the head (the write of an AMO or SC, the ReadNC
+of an I/O load). From ``o_head_started`` until the matching completion the core must not flush that
+instruction, because the access cannot be undone, so an interrupt waits for the completion. A flush in the
+same cycle as ``o_head_started`` or earlier cancels the access, which starts again when the instruction
+is back at the head. An SC without a reservation also raises ``o_head_started``.
 
 Flush
 -----
@@ -384,7 +394,7 @@ Translation and control
    * - ``o_store_path_empty``
      - out
      - 1
-     - The STQ and the store buffer are empty.
+     - The STQ, the store buffer and its I/O store queue are empty, and no WriteNC waits for its NcAck.
    * - ``o_err_irq``
      - out
      - 1
@@ -638,3 +648,20 @@ Where requests meet
    * - Flush and a load in the pipe
      - A pipe operation of a squashed load never writes back or completes, also if its slot was
        dispatched again.
+   * - Load and an older AMO or SC to overlapping bytes
+     - The load never forwards from it. It waits until the atomic has completed and then reads the
+       cache, which holds the atomic's result. A load that executed before the atomic's address reached
+       the STQ is flushed by the store-load check. An LR does not hold loads.
+   * - Access at the ROB head and the store path
+     - An atomic or I/O load starts only when every older store has left the STQ, the store buffer and
+       its I/O store queue are empty and no WriteNC is outstanding. I/O stores reach the device in commit
+       order, one WriteNC at a time, and an I/O load goes after every older I/O store.
+   * - LR and a snoop to its line
+     - For 64 cycles after an LR sets its reservation, a snoop to that line waits, and so do the snoops
+       behind it. An LR does not start the hold-off while a snoop to its line is waiting, and the
+       hold-off ends when the reservation is cleared. A snoop invalidation or eviction of the line clears
+       the reservation, so a later SC fails.
+   * - SC and a snoop or eviction of its line
+     - The SC writes only if the reservation is set when it is about to write and the write finds the
+       line in E or M. A write refused for the line state makes the SC take ownership and check the
+       reservation again.

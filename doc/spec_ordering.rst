@@ -7,9 +7,8 @@ make every such load legal. The store-load check catches a load that missed the 
 and the exposed-load check catches a load whose value another hart may have overwritten before an older
 load was performed. Atomics and I/O accesses do not speculate at all. They run at the ROB head.
 
-Both checks are built in gl_ldq and drive ``o_flush_req_valid``. Store sets, atomics, the LR reservation
-with its snoop hold-off and I/O accesses are specified here but not built yet. The top-level testbench
-issues a load only after every older store has its address, so the store-load check is not exercised
+Both checks are built in gl_ldq and drive ``o_flush_req_valid``. Store sets are specified here but not
+built yet. The top-level testbench issues a load only after every older store has its address, so the store-load check is not exercised
 there yet (``test_plan.rst``).
 
 Where a load's bytes come from
@@ -138,49 +137,83 @@ Atomics
 -------
 
 An atomic (LR, SC or AMO) takes an LDQ entry and an STQ entry under one ROB id. Its address arrives on the
-store-address port and, for SC and AMO, its data on the store-data port. Translation checks R for LR and W
-for SC and AMO, and an exception is reported once the address is translated (``o_st_cmpl_exc``). An
-atomic whose address is not aligned to its size raises address-misaligned, and an atomic to an I/O region
-raises an access fault.
+store-address port and, for SC and AMO, its data on the store-data port. Translation checks R for LR and
+W for SC and AMO, and the exception is reported on ``o_st_cmpl_exc`` once the address is translated.
+The STQ adds two checks of its own when the address arrives: an atomic that is not aligned to its size
+raises address-misaligned, and an atomic to an I/O region raises an access fault. LR reports the load
+causes (4, 5 and 13) and SC and AMO the store causes. Without an exception an atomic completes only on
+the head port.
 
-An atomic executes when it is at the ROB head, the STQ holds nothing older than it and the store buffer is
-empty. It runs in the store buffer's drain path:
+An atomic runs in ``gl_sbuf_amo`` when it is at the ROB head, is the head of both the LDQ and the STQ,
+has its data (except LR), and the store buffer, its input stage, the I/O store queue and the uncached
+port are all empty. The store buffer then has no line, so the atomic borrows the drain's lookup,
+ownership and bank ports and the pin of line 0. We take the head entries into a register, so an atomic
+starts at the earliest two cycles after it reaches the head.
 
-#. The line is looked up and, unless it is held in E or M, ownership is requested with ReadUnique or
-   Upgrade. LR asks for ownership too, so that its SC needs no upgrade. The line stays pinned from here
-   on.
-#. ``o_head_started`` is raised. The first irreversible step comes at the earliest one cycle later, so a
-   flush in the same cycle cancels the atomic.
-#. The doubleword is read. An AMO computes its result and writes it, and a successful SC writes its data.
-   Either write updates matching value-table entries and drops prefetches that read the doubleword, like a
-   store entering the store buffer.
-#. The old value (AMO and LR) or the SC result (0 on success, 1 on failure) is written back, and the atomic
-   completes on ``o_head_cmpl_valid``. An error on the ownership request completes it with an access
-   fault instead, and nothing is written.
+#. The line is looked up on the write-side tag copy. Unless it is held in E or M, ownership is requested
+   with ReadUnique, or with Upgrade of a pinned S copy, under the withdrawal rules of the drain
+   (``spec_store.rst``), and the line is looked up again after the fill. LR asks for ownership too, so
+   that its SC needs no upgrade. A line found in E or M is pinned until the atomic is done.
+#. ``o_head_started`` is raised for one cycle. A flush in that cycle or earlier cancels the atomic, and
+   nothing irreversible has happened yet. A lookup already granted is still answered before the head
+   port goes idle.
+#. The doubleword is read. Its data is registered, the 64-bit add and compare run in the next cycle from
+   registers, and the result is selected and merged into the doubleword in the cycle after that. A word
+   operation works on the word at PA[2] and leaves the other word as read. AMO.W and LR.W return the old
+   word sign-extended.
+#. An AMO writes the doubleword, and an SC writes its data only if the reservation is set for its line
+   at that point. The write is the first irreversible step. It is checked against the line state in its
+   own cycle like a drain write, and a refused write sends the atomic back to step 1 to read again, so
+   the read and the write always see one owned copy. The write drives ``o_vt_update_amo`` with the
+   doubleword and the byte mask of the access.
+#. The old value (AMO and LR) or the SC result (0 on success, 1 on failure) is written back on a load
+   pipe whose LS3 has no wakeup to resolve, and the atomic completes on ``o_head_cmpl_valid`` in the same
+   cycle. The LDQ entry is marked performed and the STQ entry is marked done. An error on the ownership
+   fill completes the atomic with an access fault instead, and nothing is written.
 
-An atomic stays unperformed until it executes, so an acquire AMO or LR holds younger loads by the
-exposed-load check, and its release side is met because the store path is empty before it starts.
+An SC that finds no reservation for its line when it reaches the head raises ``o_head_started`` and
+completes with 1 without looking the line up. An AMO runs in about 16 cycles when its line is in the
+cache (``prog_atomics``, ``make test``).
+
+The atomic stays unperformed in the LDQ until it completes, so an acquire AMO or LR holds younger loads
+by the exposed-load check, and its release side is met because the store path is empty before it
+starts. At commit the atomic leaves the LDQ and the STQ, and it does not enter the store buffer.
+
+A younger load that overlaps an AMO or SC in the STQ cannot forward from it, because the value written is
+not the store data. The STQ reports such an atomic as a store whose data is pending, so the load parks
+with WAIT_ST_DATA on its index. When the atomic completes, the STQ drops it from forwarding and sends a
+data wake for its index in the next cycle in which no store data arrives, and the load replays and reads
+the cache. An LR takes no part in forwarding.
 
 LR reservation
 ~~~~~~~~~~~~~~
 
-Like atomics, the reservation and its hold-off are not built yet. LR sets a reservation on its physical
-line. Any SC clears it, and so does a snoop to the line or its eviction. An SC succeeds only if the
-reservation is set for its line.
+LR sets a reservation on its physical line when it reads the doubleword. Any SC clears it as it
+completes, and so does a snoop invalidation or an eviction of the line, seen as a line-left event. An SC
+succeeds only if the reservation is set for its line when it is about to write.
 
-For 64 cycles after an LR, the L1 holds off snoops to the reserved line, so that a constrained LR/SC loop
-gets through. The hold-off is never started or restarted while a snoop to that line is waiting, so a spin
-loop on LR cannot keep another hart's snoop out for ever. A held snoop waits in the snoop buffer, and
-snoops behind it wait with it.
+When an LR sets the reservation it also starts a hold-off of 64 cycles, during which gl_mshr keeps a
+snoop to that line in its check stage (``i_resv_hold``, ``i_resv_line``), so that a constrained LR/SC
+loop gets through. The hold-off is not started if a snoop to the line is already in the check stage at
+that time, so a spin loop on LR cannot keep another hart's snoop out for ever: the snoop waits at most
+one hold-off. A held snoop keeps the snoops behind it waiting too. The hold-off ends early when the
+reservation is cleared.
+
+A snoop to the line that waits in the link buffer behind a snoop to another line is not yet in the check
+stage, so an LR in that time may still start a hold-off. The snoop then waits one more hold-off at most.
 
 I/O accesses
 ------------
 
-A load to an I/O region parks with WAIT_HEAD. When it is at the ROB head and the store path is empty, the
-LSU raises ``o_head_started`` and sends one ReadNC with the byte address and size. The NcData carries the
-aligned doubleword, from which the load's bytes are taken. The load writes back and completes on
-``o_head_cmpl_valid``, with a load access fault if the NcData carried an error.
+A load to an I/O region parks with WAIT_HEAD and keeps its physical address in its LDQ entry. When it is at
+the ROB head and the store buffer, the I/O store queue and the uncached port are empty, the LSU raises
+``o_head_started`` and, from the next cycle, sends one ReadNC with the byte address and size. A flush in
+the cycle of ``o_head_started`` cancels the load before the ReadNC goes out. The NcData carries the
+aligned doubleword, from which the load's bytes are taken and extended. The load writes back on a free
+load pipe without a wakeup and completes on ``o_head_cmpl_valid``. If the NcData carries an error, the
+load completes with a load access fault instead, whose exception value is the effective address.
 
-A store to an I/O region completes and commits like any store. In the store buffer it takes a line of its
-own and never coalesces, and I/O stores drain one at a time in commit order as WriteNC. An error on the
-NcAck is imprecise and is logged. I/O loads and stores are never predicted or prefetched.
+A store to an I/O region completes and commits like any store. In the store buffer it skips the lines and
+waits in a queue of four I/O stores, which send one WriteNC at a time in commit order. An error on the
+NcAck is imprecise and is logged in the error registers with ``o_err_irq`` (``registers.rst``). I/O loads
+and stores are never forwarded, predicted or prefetched.

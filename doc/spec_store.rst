@@ -211,12 +211,27 @@ fill as its own ownership error, although no ownership request was sent for it.
 Store path status
 ~~~~~~~~~~~~~~~~~
 
-``o_store_path_empty`` is high when the STQ and the store buffer, including a store accepted at commit and
-not yet merged into a line, hold nothing.
+``o_store_path_empty`` is high when the STQ holds nothing, and the store buffer holds nothing in its lines,
+its input stage or its I/O store queue, and no WriteNC waits for its NcAck.
 
-Atomics and I/O stores
-~~~~~~~~~~~~~~~~~~~~~~
+I/O stores
+~~~~~~~~~~
 
-The drain path for atomics and I/O stores (``spec_ordering.rst``) is not built. Until it is, an atomic's
-store part and an I/O store commit like plain stores, coalesce and drain through the cache as cacheable
-lines.
+A committed store to an I/O region leaves the input stage into a queue of four I/O stores instead of a
+line, so it never coalesces and is never forwarded to a load. The oldest queued store is sent as one
+WriteNC with its byte address, size, doubleword-aligned data and byte mask, and the next one goes only
+after the NcAck of the one before, so I/O stores reach the device one at a time in commit order. The
+store buffer takes a committed store only while the queue has room for it and for a store in the input
+stage. An error on the NcAck is logged as an imprecise error.
+
+Atomics and the head engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Atomics and I/O loads run in ``gl_sbuf_amo`` at the ROB head (``spec_ordering.rst``). They start only when
+the lines, the input stage and the I/O store queue are empty and no WriteNC is outstanding, so they use
+the drain's lookup, ownership and bank ports and the pin of line 0 while the drain has no work. A store
+cannot join the lines while they run, because no younger store commits before the access at the head
+completes. The engine's bank operations go ahead of loads like an urgent drain, because younger loads may
+be polling its bank. The lookup answers are told apart by who was granted, so a late answer to a
+cancelled lookup never reaches a line. An atomic's STQ entry leaves at commit without entering the store
+buffer.

@@ -99,15 +99,13 @@ What is built
 
 The memory path is built and runs at the top level: gl_agu, gl_ldq (with its replay scheduler, the
 prediction check and the store-load and load-load ordering checks that drive ``o_flush_req_valid``),
-gl_stq, gl_sbuf, gl_dc, gl_mshr, gl_l2if and the register block. The following parts are specified in
-full here but are not built yet:
+gl_stq, gl_sbuf, gl_dc, gl_mshr, gl_l2if and the register block, with atomics, the LR reservation and
+its snoop hold-off and I/O accesses run at the ROB head by gl_sbuf_amo. The following parts are specified
+in full here but are not built yet:
 
 * the value predictor, that is the address table (gl_at), the value table (gl_vt) and the value
   prefetch engine (gl_vpf),
-* the store-set predictor (gl_mdp),
-* atomics (LR, SC and AMO) and the LR reservation,
-* the LR snoop hold-off,
-* accesses to I/O regions.
+* the store-set predictor (gl_mdp).
 
 Until they are built, ``o_pred_valid``, ``o_head_started`` and ``o_head_cmpl_valid`` stay low, and the
 counters of the missing units read zero. Atomics and I/O accesses do not behave as specified. An atomic's

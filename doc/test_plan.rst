@@ -211,8 +211,8 @@ Errors
      - ``dir_ownership_error``, ``ownership_error``
    * - Imprecise error on a WriteBackAck
      - ``dir_random_wb_error``, ``prog_stride_scale_hu72_wberr``
-   * - Imprecise error on a WriteNC, and AMO causes
-     - Not covered: I/O accesses and atomics are not built.
+   * - Imprecise error on a WriteNC, error on a ReadNC, and AMO causes
+     - Not covered: the directed tests of these errors are not written yet.
 
 Reset
 ~~~~~
@@ -278,12 +278,16 @@ Atomics and I/O
 
    * - Cover point
      - Tests
-   * - AMO of every operation, LR and SC, at the ROB head
-     - ``prog_atomics`` (known failure: atomics are not built)
-   * - AMO and SC updating the value table (DR-3), acquire ordering (DR-7)
-     - Not covered: atomics and the predictor are not built.
+   * - AMO of every operation and width, LR and SC, SC without a reservation, at the ROB head
+     - ``prog_atomics``, without a second hart
+   * - AMO and SC updating the value table (DR-3)
+     - Not covered: the value table is not built.
+   * - Acquire ordering against the second hart (DR-7), LR/SC under snoops, the LR spin loop against
+       the agent's store (R2-4), a flush at each cycle around ``o_head_started`` (R2-1), an atomic to an
+       I/O region
+     - Not covered: the directed tests are not written yet.
    * - I/O loads and stores in program order, uncached
-     - ``dir_io`` (known failure: I/O accesses are not built)
+     - ``dir_io``
 
 Build options
 ~~~~~~~~~~~~~

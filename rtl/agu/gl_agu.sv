@@ -69,6 +69,7 @@ module gl_agu
     input logic [STQ_IDX_WIDTH-1:0] i_st_replay_stq_idx,
     input vaddr_t i_st_replay_va,
     input mem_size_e i_st_replay_size,
+    input logic [STQ_DEPTH-1:0] i_st_lr,
     output st_ls2_t o_st_ls2,
     output logic [XLEN-VA_WIDTH-1:0] o_st_ls2_va_high,
 
@@ -328,6 +329,14 @@ module gl_agu
   logic [PORTS-1:0] tlb_mem;
   logic [PORTS-1:0] tlb_io;
   logic [PORTS-1:0] fault_hit;
+
+  // An LR on the store-address pipe needs read permission, not write
+  logic [PORTS-1:0] lookup_read;
+
+  always_comb begin
+    lookup_read = '0;
+    lookup_read[ST_PORT] = i_st_lr[st1_stq_idx_r];
+  end
   logic [PORTS-1:0] fault_access;
   paddr_t ls1_pa[PORTS];
   logic [PORTS-1:0] ls1_tlb_miss;
@@ -369,6 +378,7 @@ module gl_agu
       .i_priv(ls1_priv_r),
       .i_sum(ls1_sum_r),
       .i_mxr(ls1_mxr_r),
+      .i_lookup_read(lookup_read),
       .i_install_valid(install_valid),
       .i_install_vpn(install_vpn),
       .i_install_ppn(install_ppn),

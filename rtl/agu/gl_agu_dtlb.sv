@@ -30,6 +30,7 @@ module gl_agu_dtlb
     input priv_e i_priv,
     input logic i_sum,
     input logic i_mxr,
+    input logic [PORTS-1:0] i_lookup_read,
 
     // Install a walk result
     input logic i_install_valid,
@@ -147,7 +148,7 @@ module gl_agu_dtlb
       end
       o_lookup_hit[p] = |match[p];
       o_lookup_ppn[p] = ppn_sel | PPN_WIDTH'(i_lookup_vpn[p] & low_sel);
-      o_lookup_perm_ok[p] = |(match[p] & (PORT_STORE[p] ? store_ok : load_ok));
+      o_lookup_perm_ok[p] = |(match[p] & ((PORT_STORE[p] && !i_lookup_read[p]) ? store_ok : load_ok));
       o_lookup_mem[p] = 1'b0;
       o_lookup_io[p] = 1'b0;
       for (int e = 0; e < ENTRIES; e++) begin

@@ -91,6 +91,7 @@ module gl_sbuf
     output xlen_t o_head_wb_data,
     input logic i_head_wb_taken,
     output logic o_head_done_valid,
+    output logic o_head_done_atomic,
     output logic [LDQ_IDX_WIDTH-1:0] o_head_done_ldq_idx,
 
     // Uncached port
@@ -779,6 +780,7 @@ module gl_sbuf
       .o_wb_data(o_head_wb_data),
       .i_wb_taken(i_head_wb_taken),
       .o_done_valid(o_head_done_valid),
+      .o_done_atomic(o_head_done_atomic),
       .o_done_ldq_idx(o_head_done_ldq_idx),
       .o_vt_update(o_vt_update_amo),
       .o_nc_empty(head_nc_empty)

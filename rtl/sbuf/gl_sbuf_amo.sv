@@ -100,6 +100,7 @@ module gl_sbuf_amo
     output xlen_t o_wb_data,
     input logic i_wb_taken,
     output logic o_done_valid,
+    output logic o_done_atomic,
     output logic [LDQ_IDX_WIDTH-1:0] o_done_ldq_idx,
 
     // Value-table update of an AMO or SC write
@@ -579,7 +580,7 @@ module gl_sbuf_amo
   assign o_own_upgrade = upgrade_r;
   assign o_own_way = way_r;
 
-  assign o_bank_valid = ((state_r == HEAD_READ) || (state_r == HEAD_WRITE)) && !pin_event;
+  assign o_bank_valid = (state_r == HEAD_READ) || (state_r == HEAD_WRITE);
   assign o_bank_write = (state_r == HEAD_WRITE);
   assign o_bank_set = set;
   assign o_bank_way = way_r;
@@ -605,6 +606,7 @@ module gl_sbuf_amo
   assign o_wb_data = result_r;
 
   assign o_done_valid = cmpl_fire;
+  assign o_done_atomic = cmpl_fire && (kind_r != KIND_IO);
   assign o_done_ldq_idx = ldq_idx_r;
 
   always_comb begin

@@ -63,6 +63,7 @@ module gl_stq
 
     // Head entry for the accesses at the ROB head, and the head atomic having run
     output gl_sbuf_pkg::head_st_t o_head,
+    output logic [STQ_DEPTH-1:0] o_lr,
     input logic i_head_done,
 
     // Commit into the store buffer
@@ -105,6 +106,9 @@ module gl_stq
   stq_vec_t atomic_vec;
   stq_vec_t lr_vec;
   stq_vec_t performed_r;
+  logic atomic_wake_r;
+  logic [STQ_IDX_WIDTH-1:0] atomic_wake_idx_r;
+  logic atomic_wake_sent;
   rob_id_t rob_id_r[STQ_DEPTH];
   mem_size_e size_r[STQ_DEPTH];
   atomic_kind_e atomic_r[STQ_DEPTH];
@@ -384,13 +388,14 @@ module gl_stq
   logic commit_fire;
 
   assign head_idx = head_r.idx;
+  assign o_lr = lr_vec;
   assign o_commit_ready = i_sbuf_ready;
   assign commit_fire = i_commit_valid && i_sbuf_ready;
   assign o_sbuf_valid = commit_fire && !atomic_vec[head_idx];
 
   always_comb begin
     o_head.ready = valid_r[head_idx] && addr_valid_r[head_idx] && !exc_r[head_idx] &&
-        (data_valid_r[head_idx] || lr_vec[head_idx]) && !performed_r[head_idx];
+        (data_valid_r[head_idx] || lr_vec[head_idx]) && !performed_r[head_idx] && !atomic_wake_r;
     o_head.rob_id = rob_id_r[head_idx];
     o_head.pa = addr_r[head_idx];
     o_head.colour = colour_r[head_idx];
@@ -542,9 +547,6 @@ module gl_stq
 
   // Loads behind an atomic that has run are woken like loads waiting on store
   // data, in a cycle in which no data arrives
-  logic atomic_wake_r;
-  logic [STQ_IDX_WIDTH-1:0] atomic_wake_idx_r;
-  logic atomic_wake_sent;
 
   assign atomic_wake_sent = atomic_wake_r && !data_accept;
 
@@ -655,7 +657,9 @@ module gl_stq
           (performed_r[head_idx] || !atomic_vec[head_idx]));
   a_head_done_on_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_done && atomic_vec[head_idx] |-> valid_r[head_idx] && addr_valid_r[head_idx]);
+      i_head_done |-> valid_r[head_idx] && addr_valid_r[head_idx] && atomic_vec[head_idx]);
+  a_atomic_wake_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_done |-> !atomic_wake_r);
   a_address_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ls2_accept |-> !addr_valid_r[ls2_idx] && !exc_r[ls2_idx] && !tlb_wait_r[ls2_idx]);

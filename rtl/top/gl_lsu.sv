@@ -402,6 +402,7 @@ module gl_lsu
   gl_sbuf_pkg::head_ld_t head_ld;
   gl_sbuf_pkg::head_st_t head_st;
   logic head_done_valid;
+  logic head_done_atomic;
   logic [LDQ_IDX_WIDTH-1:0] head_done_ldq_idx;
   logic head_wb_valid;
   ptag_t head_wb_ptag;
@@ -431,6 +432,7 @@ module gl_lsu
   logic snoop_check_valid;
   line_addr_t snoop_check_line;
   vt_update_t vt_update_amo;
+  logic [STQ_DEPTH-1:0] stq_lr;
 
   // Run-time enables; the predictors are not part of this build yet
   logic vp_enable;
@@ -485,6 +487,7 @@ module gl_lsu
       .i_st_replay_stq_idx(st_replay_stq_idx),
       .i_st_replay_va(st_replay_va),
       .i_st_replay_size(st_replay_size),
+      .i_st_lr(stq_lr),
       .o_st_ls2(st_ls2),
       .o_st_ls2_va_high(st_ls2_va_high),
       .o_tlb_wake(tlb_wake),
@@ -632,7 +635,8 @@ module gl_lsu
       .o_cmpl_tval(o_st_cmpl_tval),
       .o_st_search(st_search),
       .o_head(head_st),
-      .i_head_done(head_done_valid),
+      .o_lr(stq_lr),
+      .i_head_done(head_done_atomic),
       .i_commit_valid(i_commit_st_valid),
       .o_commit_ready(o_commit_st_ready),
       .o_sbuf_valid(sbuf_write_valid),
@@ -711,6 +715,7 @@ module gl_lsu
       .o_head_wb_data(head_wb_data),
       .i_head_wb_taken(head_wb_taken),
       .o_head_done_valid(head_done_valid),
+      .o_head_done_atomic(head_done_atomic),
       .o_head_done_ldq_idx(head_done_ldq_idx),
       .o_nc_valid(nc_valid),
       .o_nc_write(nc_write),

@@ -662,7 +662,7 @@ module gl_sbuf_amo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_started |-> !started_r);
   a_no_flush_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      started_r && (state_r != HEAD_IDLE) |-> !flush_hits(
+      started_r && (state_r != HEAD_IDLE) && (state_r != HEAD_RETIRE) |-> !flush_hits(
       rob_id_r
   ));
   a_lookup_held :

@@ -54,6 +54,9 @@ Built and running at the top level:
 - 16 MSHRs with one allocator for both pipes and the store buffer, merging of up to 8 loads, victim
   eviction at allocation, an 8-entry write-back buffer, and snoop resolution against both.
 - The L2 link with four credited channels and a 256-bit data path.
+- Atomics (every RV64A AMO, LR and SC) and I/O loads run at the ROB head in the store buffer's drain
+  path, with an LR reservation and a 64-cycle snoop hold-off. I/O stores drain in commit order as
+  uncached writes.
 - A register block with run-time enables, an imprecise-error log and event counters (`sw/gl_lsu_regs.h`).
 
 Not built yet (the top level drives their outputs idle, and `doc/` specifies them):
@@ -61,8 +64,6 @@ Not built yet (the top level drives their outputs idle, and `doc/` specifies the
 - The load value predictor: address table, value table and value prefetch engine. `o_pred_valid` is
   always low.
 - The store-set dependence predictor. Loads never wait on predicted store dependences.
-- Atomics (LR, SC, AMO) and I/O accesses, which execute at the ROB head. They are dispatched and park
-  in the queues, and never complete.
 
 The build options `VP_EN`, `VPF_EN` and `MDP_EN` select the predictors. Each combination has its own file
 list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
@@ -120,8 +121,10 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
   (`perf_bank_stream`). No change has been tried for this yet.
 - The violation and exposed-load counters read zero, because the load queue does not report those
   events to the register block yet.
-- Atomics, I/O accesses, the value predictor, the value prefetch engine and the store-set predictor are
-  not built (`prog_atomics`, `dir_io`).
+- The value predictor, the value prefetch engine and the store-set predictor are not built.
+- Atomics and I/O accesses are run by `prog_atomics` and `dir_io` only, without a second hart, flushes
+  around the start of an access or injected NC errors. An ownership error on an atomic under translation
+  reports the physical address as its exception value, because the STQ keeps no virtual address.
 - Until the ordering checks are verified at the top level, the core model issues a load only after every
   older store's address is known. This is a testbench policy, not a mode of the design.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant

@@ -172,8 +172,8 @@ starts at the earliest two cycles after it reaches the head.
    fill completes the atomic with an access fault instead, and nothing is written.
 
 An SC that finds no reservation for its line when it reaches the head raises ``o_head_started`` and
-completes with 1 without looking the line up. An AMO runs in about 16 cycles when its line is in the
-cache (``prog_atomics``, ``make test``).
+completes with 1 without looking the line up. In ``prog_atomics``, whose lines stay in the cache, 2,913
+atomics and 10,738 other instructions commit in 48,358 cycles (``make test``).
 
 The atomic stays unperformed in the LDQ until it completes, so an acquire AMO or LR holds younger loads
 by the exposed-load check, and its release side is met because the store path is empty before it

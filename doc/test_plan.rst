@@ -281,11 +281,11 @@ Errors
    * - Imprecise error on a WriteBackAck
      - ``dir_random_wb_error``, ``prog_stride_scale_hu72_wberr``
    * - Imprecise error on a WriteNC, logged with its address
-     - ``prog_io_writenc_error`` (known failure: I/O accesses are not built)
+     - ``prog_io_writenc_error``
    * - Precise load access fault on a ReadNC error, with the load run again
-     - ``prog_io_readnc_error`` (known failure)
+     - ``prog_io_readnc_error``
    * - Access fault of an atomic to the I/O region (causes 5 and 7)
-     - ``prog_amo_io`` (known failure)
+     - ``prog_amo_io``
 
 Reset
 ~~~~~
@@ -371,9 +371,6 @@ Atomics and I/O
      - Not covered: the predictor is not built.
    * - I/O loads and stores in program order, uncached, FIFO reads never repeated
      - ``prog_io_fifo``, ``prog_io_interrupt``, ``dir_io``
-
-Every test in this table fails today and is listed in ``dv/tests/known_failures.txt``, because the LSU does
-not execute atomics or I/O accesses yet. None of them has run against RTL that does.
 
 Build options
 ~~~~~~~~~~~~~

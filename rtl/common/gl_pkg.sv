@@ -516,8 +516,10 @@ package gl_pkg;
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
   endfunction
 
+  // A full queue puts its oldest store a whole queue before the boundary of a
+  // load dispatched then, so equal slots with different wrap bits mean older
   function automatic logic stq_older(input stq_ptr_t a, input stq_ptr_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   // ROB ids are compared against the ROB head

@@ -80,8 +80,9 @@ module gl_dc
     output logic o_snp_rsp_has_data,
     output line_data_t o_snp_rsp_data,
 
-    // A line left the L1
-    output line_left_t o_line_left
+    // A line left the L1, and a leaving line is in flight
+    output line_left_t o_line_left,
+    output logic o_line_leave_pending
 );
 
   // Fill beat
@@ -365,7 +366,8 @@ module gl_dc
       .o_snp_rsp_state(o_snp_rsp_state),
       .o_snp_rsp_has_data(o_snp_rsp_has_data),
       .o_snp_rsp_data(o_snp_rsp_data),
-      .o_line_left(o_line_left)
+      .o_line_left(o_line_left),
+      .o_leave_pending(o_line_leave_pending)
   );
 
   // Line state and replacement

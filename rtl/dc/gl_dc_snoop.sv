@@ -63,7 +63,8 @@ module gl_dc_snoop
     output line_state_e o_snp_rsp_state,
     output logic o_snp_rsp_has_data,
     output line_data_t o_snp_rsp_data,
-    output line_left_t o_line_left
+    output line_left_t o_line_left,
+    output logic o_leave_pending
 );
 
   localparam int HALF_DATA_WIDTH = HALF_BANKS * XLEN;
@@ -353,6 +354,12 @@ module gl_dc_snoop
     o_line_left.way   = out_r.way;
     o_line_left.line  = out_r.snoop ? snoop_line_r : {line_tag_r, out_r.set[SET_LOW_WIDTH-1:0]};
   end
+
+  // From a line's invalidation to its line_left event the line is in one of
+  // these stages. The load queue needs this to know the loads that were
+  // exposed when the line went.
+  assign o_leave_pending = sn1_valid_r || snoop_op_valid_r || (queue_valid_r != '0) ||
+      active_valid_r || finish_valid_r || out_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -17,6 +17,10 @@ module gl_ldq
     input ld_disp_t i_disp[DEC_LOADS],
     input stq_ptr_t i_disp_stq_ptr[DEC_LOADS],
 
+    // Store-set dependence of each dispatched load
+    input logic [DEC_LOADS-1:0] i_disp_st_wait,
+    input logic [STQ_IDX_WIDTH-1:0] i_disp_st_wait_idx[DEC_LOADS],
+
     // Load pipes
     input logic [LD_PIPES-1:0] i_ls0_valid,
     input logic [LD_PIPES-1:0] i_ls0_prefetch,
@@ -74,6 +78,13 @@ module gl_ldq
     input line_left_t i_line_left,
     output logic o_flush_req_valid,
     output rob_id_t o_flush_req_rob_id,
+
+    // Ordering events for store-set training and the counters
+    input logic i_line_leave_pending,
+    output logic o_violation_valid,
+    output logic [LDQ_IDX_WIDTH-1:0] o_violation_ldq_idx,
+    output logic [STQ_IDX_WIDTH-1:0] o_violation_stq_idx,
+    output logic o_exposed_flush,
 
     // Flush and commit
     input logic i_flush_valid,
@@ -269,6 +280,36 @@ module gl_ldq
     end
   end
 
+  // Store-set dependences, set at dispatch and cleared when the named store's
+  // address arrives. Atomics wait at the ROB head instead.
+  logic [LDQ_DEPTH-1:0] st_wait_r;
+  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[LDQ_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_wait_r <= '0;
+    end else begin
+      for (int i = 0; i < LDQ_DEPTH; i++) begin
+        if (i_st_addr_wake_valid && (st_wait_idx_r[i] == i_st_addr_wake_idx)) begin
+          st_wait_r[i] <= 1'b0;
+        end
+      end
+      for (int k = 0; k < DEC_LOADS; k++) begin
+        if (disp_fire[k]) begin
+          st_wait_r[disp_slot[k]] <= i_disp_st_wait[k] && (i_disp[k].atomic == ATOMIC_NONE);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        st_wait_idx_r[disp_slot[k]] <= i_disp_st_wait_idx[k];
+      end
+    end
+  end
+
   // LS3 per pipe
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_ls3
     gl_ldq_ls3 u_ls3 (
@@ -283,6 +324,8 @@ module gl_ldq
         .i_ls2(i_ls2[p]),
         .i_ls2_va_high(i_ls2_va_high[p]),
         .i_ls2_info(info_r[ls2_r[p].idx]),
+        .i_ls2_st_wait(st_wait_r[ls2_r[p].idx]),
+        .i_ls2_st_wait_idx(st_wait_idx_r[ls2_r[p].idx]),
         .i_dc(i_dc_ls3[p]),
         .i_stq_fwd(i_stq_fwd[p]),
         .i_sbuf_fwd(i_sbuf_fwd[p]),
@@ -407,6 +450,7 @@ module gl_ldq
       .i_tlb_wake(i_tlb_wake),
       .i_st_data_wake_valid(i_st_data_wake_valid),
       .i_st_data_wake_idx(i_st_data_wake_idx),
+      .i_st_addr_ready(~st_wait_r),
       .o_reason(wait_reason),
       .o_fault(wait_fault),
       .i_head(head_r.idx),
@@ -425,6 +469,7 @@ module gl_ldq
       .i_rst_n(i_rst_n),
       .i_st_search(i_st_search),
       .i_line_left(i_line_left),
+      .i_line_leave_pending(i_line_leave_pending),
       .o_line_prev_valid(line_prev_valid),
       .o_line_prev_line(line_prev_line),
       .i_ls2_live(ls2_translated),
@@ -443,15 +488,19 @@ module gl_ldq
       .i_stq_ptr(stq_ptr_r),
       .i_rob_id(entry_rob_id),
       .o_flush_req_valid(o_flush_req_valid),
-      .o_flush_req_rob_id(o_flush_req_rob_id)
+      .o_flush_req_rob_id(o_flush_req_rob_id),
+      .o_violation_valid(o_violation_valid),
+      .o_violation_ldq_idx(o_violation_ldq_idx),
+      .o_violation_stq_idx(o_violation_stq_idx),
+      .o_exposed_flush(o_exposed_flush)
   );
 
-  // Dispatch fields for atomics and predictor training, and the store-set
-  // address wake, are consumed by parts that are not built yet
+  // Dispatch fields for atomics and predictor training are consumed by parts
+  // that are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   always_comb begin
-    unused_inputs = i_st_addr_wake_valid ^ (^i_st_addr_wake_idx);
+    unused_inputs = 1'b0;
     for (int k = 0; k < DEC_LOADS; k++) begin
       unused_inputs = unused_inputs ^
           (^{i_disp[k].amo_op, i_disp[k].aq, i_disp[k].rl, i_disp[k].pc, i_disp[k].dec_tag});

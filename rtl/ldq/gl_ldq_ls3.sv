@@ -21,6 +21,10 @@ module gl_ldq_ls3
     input logic [XLEN-VA_WIDTH-1:0] i_ls2_va_high,
     input ldq_info_t i_ls2_info,
 
+    // Store-set dependence of the entry, read in LS2
+    input logic i_ls2_st_wait,
+    input logic [STQ_IDX_WIDTH-1:0] i_ls2_st_wait_idx,
+
     // Unit results in LS3
     input dc_ls3_t i_dc,
     input stq_fwd_t i_stq_fwd,
@@ -82,6 +86,8 @@ module gl_ldq_ls3
   exc_cause_e exc_cause_r;
   logic io_r;
   ldq_info_t info_r;
+  logic st_wait_r;
+  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r;
 
   logic kill_now;
   logic live;
@@ -129,6 +135,8 @@ module gl_ldq_ls3
     exc_cause_r <= i_ls2.exc_cause;
     io_r <= i_ls2.io;
     info_r <= i_ls2_info;
+    st_wait_r <= i_ls2_st_wait;
+    st_wait_idx_r <= i_ls2_st_wait_idx;
   end
 
   // Squash in this cycle
@@ -171,6 +179,10 @@ module gl_ldq_ls3
     end else if (stale_r || line_exposed || i_dc.fill_race) begin
       park = 1'b1;
       park_reason = WAIT_REPLAY;
+    end else if (st_wait_r) begin
+      park = 1'b1;
+      park_reason = WAIT_ST_ADDR;
+      park_id = wait_id_t'(st_wait_idx_r);
     end else if (i_stq_fwd.data_pending) begin
       park = 1'b1;
       park_reason = WAIT_ST_DATA;

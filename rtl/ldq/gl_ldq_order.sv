@@ -3,7 +3,8 @@
 // a line leaves the cache we look for loads that read it while an older load
 // was not yet performed. We ask the core to flush from the oldest such load,
 // one request at a time. Loads in LS2 when a store address arrives are not
-// flushed: they are marked stale and replay from LS3 instead.
+// flushed: they are marked stale and replay from LS3 instead. Each store-load
+// violation is also reported with its store and oldest load for training.
 module gl_ldq_order
   import gl_pkg::*;
   import gl_ldq_pkg::*;
@@ -14,6 +15,7 @@ module gl_ldq_order
     // Ordering events
     input st_search_t i_st_search,
     input line_left_t i_line_left,
+    input logic i_line_leave_pending,
     output logic o_line_prev_valid,
     output line_addr_t o_line_prev_line,
 
@@ -38,7 +40,13 @@ module gl_ldq_order
 
     // Flush request to the core
     output logic o_flush_req_valid,
-    output rob_id_t o_flush_req_rob_id
+    output rob_id_t o_flush_req_rob_id,
+
+    // Events for store-set training and the counters
+    output logic o_violation_valid,
+    output ldq_idx_t o_violation_ldq_idx,
+    output logic [STQ_IDX_WIDTH-1:0] o_violation_stq_idx,
+    output logic o_exposed_flush
 );
 
   localparam int DW_LINE_SHIFT = LINE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
@@ -129,9 +137,11 @@ module gl_ldq_order
     end
   end
 
-  // Loads younger than the oldest load not yet performed. We register the set
-  // to keep it off the request path; a set one cycle old can only be larger,
-  // because a performed load stays performed and new loads are not executed.
+  // Loads younger than the oldest load not yet performed. The line-left event
+  // comes some cycles after the line became invalid, and an older load may
+  // perform in between, so the set is accumulated for as long as the cache has
+  // a leaving line in flight. For the loads it keeps, the set only shrinks over
+  // time, so the accumulated set holds the one of the cycle the line left.
   always_comb begin
     oldest_unperformed = pick_oldest(i_valid & ~i_performed, i_head);
     boundary_age = oldest_unperformed.idx - i_head;
@@ -146,7 +156,8 @@ module gl_ldq_order
     if (!i_rst_n) begin
       behind_unperformed_r <= '0;
     end else begin
-      behind_unperformed_r <= behind_unperformed;
+      behind_unperformed_r <= behind_unperformed |
+          (i_line_leave_pending ? (behind_unperformed_r & ~i_free) : '0);
     end
   end
 
@@ -184,6 +195,32 @@ module gl_ldq_order
 
   assign o_flush_req_valid  = request_valid_r;
   assign o_flush_req_rob_id = request_rob_id_r;
+
+  // Training pair and counted events, a cycle later to stay off the request path
+  logic [LDQ_DEPTH-1:0] store_violations_r;
+  logic [STQ_IDX_WIDTH-1:0] violation_stq_idx_r;
+  logic exposed_r;
+  ldq_pick_t oldest_store_violation;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_violations_r <= '0;
+      exposed_r <= 1'b0;
+    end else begin
+      store_violations_r <= store_hits & i_valid & ~i_free;
+      exposed_r <= (line_hits & i_valid & ~i_free) != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    violation_stq_idx_r <= i_st_search.stq_ptr.idx;
+  end
+
+  assign oldest_store_violation = pick_oldest(store_violations_r, i_head);
+  assign o_violation_valid = oldest_store_violation.found;
+  assign o_violation_ldq_idx = oldest_store_violation.idx;
+  assign o_violation_stq_idx = violation_stq_idx_r;
+  assign o_exposed_flush = exposed_r;
 
   // Set and way of a leaving line matter to the store buffer only
   /* verilator lint_off UNUSEDSIGNAL */

@@ -32,6 +32,7 @@ module gl_ldq_replay
     input logic i_tlb_wake,
     input logic i_st_data_wake_valid,
     input logic [STQ_IDX_WIDTH-1:0] i_st_data_wake_idx,
+    input logic [LDQ_DEPTH-1:0] i_st_addr_ready,
 
     // Entry view
     output wait_reason_e o_reason[LDQ_DEPTH],
@@ -87,8 +88,8 @@ module gl_ldq_replay
 
   // Whether an event satisfies a wait reason
   function automatic logic wait_met(input wait_reason_e reason, input logic fill_hit,
-                                    input logic miss_wake, input logic tlb_wake,
-                                    input logic st_hit);
+                                    input logic miss_wake, input logic tlb_wake, input logic st_hit,
+                                    input logic st_addr_ready);
     case (reason)
       WAIT_REPLAY, WAIT_BANK: return 1'b1;
       WAIT_FILL: return fill_hit;
@@ -96,6 +97,7 @@ module gl_ldq_replay
       WAIT_MSHR_FULL: return miss_wake;
       WAIT_TLB: return tlb_wake;
       WAIT_ST_DATA: return st_hit;
+      WAIT_ST_ADDR: return st_addr_ready;
       default: return 1'b0;
     endcase
   endfunction
@@ -141,8 +143,14 @@ module gl_ldq_replay
         st_hit = st_hit || (st_wake_hist_valid_r[h] &&
                             (wait_id_t'(st_wake_hist_idx_r[h]) == i_park_id[p]));
       end
-      park_ready[p] =
-          wait_met(i_park_reason[p], fill_hit, miss_wake_recent, tlb_wake_recent, st_hit);
+      park_ready[p] = wait_met(
+        i_park_reason[p],
+        fill_hit,
+        miss_wake_recent,
+        tlb_wake_recent,
+        st_hit,
+        i_st_addr_ready[i_park_idx[p]]
+      );
       park_fault[p] = (i_park_reason[p] == WAIT_FILL) && fill_hit && i_fill_done.error;
     end
   end
@@ -156,7 +164,8 @@ module gl_ldq_replay
       st_hit = i_st_data_wake_valid && (wait_id_t'(i_st_data_wake_idx) == id_r[i]);
       reason_nxt[i] = reason_r[i];
       id_nxt[i] = id_r[i];
-      ready_nxt[i] = ready_r[i] || wait_met(reason_r[i], fill_hit, i_miss_wake, i_tlb_wake, st_hit);
+      ready_nxt[i] = ready_r[i] ||
+          wait_met(reason_r[i], fill_hit, i_miss_wake, i_tlb_wake, st_hit, i_st_addr_ready[i]);
       fault_nxt[i] = fault_r[i] || ((reason_r[i] == WAIT_FILL) && fill_hit && i_fill_done.error);
     end
 

@@ -407,6 +407,16 @@ module gl_lsu
   logic vpf_enable;
   logic mdp_enable;
 
+  // Store sets and ordering events
+  logic [DEC_LOADS-1:0] disp_st_wait;
+  logic [STQ_IDX_WIDTH-1:0] disp_st_wait_idx[DEC_LOADS];
+  logic [DEC_LOADS-1:0] mdp_ld_block;
+  logic violation_valid;
+  logic [LDQ_IDX_WIDTH-1:0] violation_ldq_idx;
+  logic [STQ_IDX_WIDTH-1:0] violation_stq_idx;
+  logic exposed_flush;
+  logic line_leave_pending;
+
   // Translation and address generation
   gl_agu #(
       .PMA_MEM_BASE(PMA_MEM_BASE),
@@ -489,6 +499,8 @@ module gl_lsu
       .i_disp_valid(i_disp_ld_valid),
       .i_disp(disp_ld),
       .i_disp_stq_ptr(disp_stq_ptr),
+      .i_disp_st_wait(disp_st_wait),
+      .i_disp_st_wait_idx(disp_st_wait_idx),
       .i_ls0_valid(ls0_valid),
       .i_ls0_prefetch(ls0_prefetch),
       .i_ls0_ldq_idx(ls0_ldq_idx),
@@ -535,6 +547,11 @@ module gl_lsu
       .i_line_left(line_left),
       .o_flush_req_valid(o_flush_req_valid),
       .o_flush_req_rob_id(o_flush_req_rob_id),
+      .i_line_leave_pending(line_leave_pending),
+      .o_violation_valid(violation_valid),
+      .o_violation_ldq_idx(violation_ldq_idx),
+      .o_violation_stq_idx(violation_stq_idx),
+      .o_exposed_flush(exposed_flush),
       .i_flush_valid(i_flush_valid),
       .i_flush_rob_id(i_flush_rob_id),
       .i_flush_inclusive(i_flush_inclusive),
@@ -597,6 +614,53 @@ module gl_lsu
   );
 
   assign o_st_cmpl_cause = st_cmpl_cause;
+
+  // Store-set predictor; without it loads never wait and violations still flush
+  if (MDP_EN) begin : g_mdp
+    gl_mdp u_mdp (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_enable(mdp_enable),
+        .i_dec_ld_valid(i_dec_ld_valid),
+        .i_dec_ld_pc(i_dec_ld_pc),
+        .i_dec_ld_tag(i_dec_ld_tag),
+        .i_dec_st_valid(i_dec_st_valid),
+        .i_dec_st_pc(i_dec_st_pc),
+        .i_dec_st_tag(i_dec_st_tag),
+        .o_ld_block(mdp_ld_block),
+        .i_disp_ld_valid(i_disp_ld_valid & {DEC_LOADS{ldq_disp_ready}}),
+        .i_disp_ld_pc(i_disp_ld_pc),
+        .i_disp_ld_tag(i_disp_ld_dec_tag),
+        .i_disp_ldq_idx(o_disp_ldq_idx),
+        .i_disp_st_valid(i_disp_st_valid && stq_disp_ready),
+        .i_disp_st_older(i_disp_st_older),
+        .i_disp_st_pc(i_disp_st_pc),
+        .i_disp_st_tag(i_disp_st_dec_tag),
+        .i_disp_stq_idx(o_disp_stq_idx),
+        .i_disp_st_rob_id(i_disp_st_rob_id),
+        .o_disp_ld_wait(disp_st_wait),
+        .o_disp_ld_wait_idx(disp_st_wait_idx),
+        .i_st_addr_wake_valid(st_addr_wake_valid),
+        .i_st_addr_wake_idx(st_addr_wake_idx),
+        .i_violation_valid(violation_valid),
+        .i_violation_ldq_idx(violation_ldq_idx),
+        .i_violation_stq_idx(violation_stq_idx),
+        .i_flush_valid(i_flush_valid),
+        .i_flush_rob_id(i_flush_rob_id),
+        .i_flush_inclusive(i_flush_inclusive),
+        .i_rob_head(i_rob_head)
+    );
+  end else begin : g_no_mdp
+    assign mdp_ld_block = '0;
+    assign disp_st_wait = '0;
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign disp_st_wait_idx[lane] = '0;
+    end
+
+    // The training pair has no user in this build
+    logic unused_violation;
+    assign unused_violation = ^{violation_ldq_idx, violation_stq_idx};
+  end
 
   // Committed store buffer
   gl_sbuf u_sbuf (
@@ -703,7 +767,8 @@ module gl_lsu
       .o_snp_rsp_state(dc_snp_rsp_state),
       .o_snp_rsp_has_data(dc_snp_rsp_has_data),
       .o_snp_rsp_data(dc_snp_rsp_data),
-      .o_line_left(line_left)
+      .o_line_left(line_left),
+      .o_line_leave_pending(line_leave_pending)
   );
 
   // Misses, write-backs and snoops
@@ -865,6 +930,8 @@ module gl_lsu
     end
     events[EVT_FILL_BYTES] = (fill.valid && !fill_no_data) ?
         EVENT_COUNT_WIDTH'(L2_DATA_WIDTH / 8) : '0;
+    events[EVT_VIOLATIONS] = EVENT_COUNT_WIDTH'(violation_valid);
+    events[EVT_EXPOSED_FLUSHES] = EVENT_COUNT_WIDTH'(exposed_flush);
   end
 
   // The store buffer's ownership error names the line; the MSHRs report the rest
@@ -925,7 +992,7 @@ module gl_lsu
   logic unused_inputs;
   assign unused_inputs = ^{i_dec_ld_valid, i_dec_ld_signed, i_dec_st_valid, i_dec_st_pc,
                            i_dec_st_tag, i_disp_st_dec_tag, vt_update, mshr_busy_count,
-                           vp_enable, vpf_enable, mdp_enable, ldq_empty, pf_ready, nc_ready, nc_rsp_valid, nc_rsp_error, nc_rsp_data};
+                           vp_enable, vpf_enable, mdp_enable, mdp_ld_block, ldq_empty, pf_ready, nc_ready, nc_rsp_valid, nc_rsp_error, nc_rsp_data};
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
     logic unused_lane;
     assign unused_lane = ^{i_dec_ld_pc[lane], i_dec_ld_size[lane], i_dec_ld_tag[lane]};

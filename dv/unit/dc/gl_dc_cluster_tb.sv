@@ -338,7 +338,8 @@ module gl_dc_cluster_tb
       .o_snp_rsp_state(snp_rsp_state),
       .o_snp_rsp_has_data(snp_rsp_has_data),
       .o_snp_rsp_data(snp_rsp_data),
-      .o_line_left(line_left)
+      .o_line_left(line_left),
+      .o_line_leave_pending()
   );
 
   gl_mshr u_mshr (

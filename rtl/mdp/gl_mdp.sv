@@ -1,0 +1,510 @@
+// Store-set dependence predictor. The SSIT maps a PC hash to a store-set id and
+// is read at decode for two loads and a store; the answer waits under the
+// decode tag until dispatch. The LFST names, for each set, the STQ slot of the
+// last dispatched store whose address is not known yet, and a load of that set
+// dispatched meanwhile is told to wait for that store. A violation reported by
+// the LDQ puts its store and load into one set with a read-modify-write of the
+// id rows, and every valid bit is cleared once per CLEAR_PERIOD cycles.
+module gl_mdp
+  import gl_pkg::*;
+  import gl_mdp_pkg::*;
+#(
+    parameter int CLEAR_PERIOD = 1 << 20
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    // Decode lookup
+    input logic [DEC_LOADS-1:0] i_dec_ld_valid,
+    input vaddr_t i_dec_ld_pc[DEC_LOADS],
+    input logic [DEC_TAG_WIDTH-1:0] i_dec_ld_tag[DEC_LOADS],
+    input logic i_dec_st_valid,
+    input vaddr_t i_dec_st_pc,
+    input logic [DEC_TAG_WIDTH-1:0] i_dec_st_tag,
+
+    // Value prediction gate, two cycles after the lookup
+    output logic [DEC_LOADS-1:0] o_ld_block,
+
+    // Dispatch, already qualified by the queues' ready outputs
+    input logic [DEC_LOADS-1:0] i_disp_ld_valid,
+    input vaddr_t i_disp_ld_pc[DEC_LOADS],
+    input logic [DEC_TAG_WIDTH-1:0] i_disp_ld_tag[DEC_LOADS],
+    input logic [LDQ_IDX_WIDTH-1:0] i_disp_ldq_idx[DEC_LOADS],
+    input logic i_disp_st_valid,
+    input logic [DEC_LOADS-1:0] i_disp_st_older,
+    input vaddr_t i_disp_st_pc,
+    input logic [DEC_TAG_WIDTH-1:0] i_disp_st_tag,
+    input logic [STQ_IDX_WIDTH-1:0] i_disp_stq_idx,
+    input rob_id_t i_disp_st_rob_id,
+    output logic [DEC_LOADS-1:0] o_disp_ld_wait,
+    output logic [STQ_IDX_WIDTH-1:0] o_disp_ld_wait_idx[DEC_LOADS],
+
+    // Store address known (translated or faulted)
+    input logic i_st_addr_wake_valid,
+    input logic [STQ_IDX_WIDTH-1:0] i_st_addr_wake_idx,
+
+    // Store-load violation found by the LDQ
+    input logic i_violation_valid,
+    input logic [LDQ_IDX_WIDTH-1:0] i_violation_ldq_idx,
+    input logic [STQ_IDX_WIDTH-1:0] i_violation_stq_idx,
+
+    // Flush
+    input logic i_flush_valid,
+    input rob_id_t i_flush_rob_id,
+    input logic i_flush_inclusive,
+    input rob_id_t i_rob_head
+);
+
+  localparam int CLEAR_WIDTH = $clog2(CLEAR_PERIOD);
+  localparam int LOAD_BANKS = 2;
+  localparam int LOAD_BANK_DEPTH = LDQ_DEPTH / LOAD_BANKS;
+  localparam int LOAD_BANK_ADDR_WIDTH = LDQ_IDX_WIDTH - 1;
+
+  // SSIT valid bits and the periodic clear
+  logic [SSIT_ENTRIES-1:0] ssit_valid_r;
+  logic [SSIT_ENTRIES-1:0] ssit_valid_nxt;
+  logic [CLEAR_WIDTH-1:0] clear_count_r;
+  logic clear_now;
+
+  // Id rows: one copy per decode lane and one for training
+  logic [SSIT_COPIES-1:0] row_re;
+  ssit_row_addr_t row_raddr[SSIT_COPIES];
+  ssit_row_t row_rdata[SSIT_COPIES];
+  logic row_we;
+  ssit_row_addr_t row_waddr;
+  ssit_row_t row_wdata;
+
+  // Decode lookups, lane STORE_LANE being the store
+  logic [LOOKUP_LANES-1:0] lookup_valid;
+  vaddr_t lookup_pc[LOOKUP_LANES];
+  logic [DEC_TAG_WIDTH-1:0] lookup_tag[LOOKUP_LANES];
+  ssit_index_t lookup_index[LOOKUP_LANES];
+  logic [LOOKUP_LANES-1:0] read_valid_r;
+  logic [LOOKUP_LANES-1:0] read_set_valid_r;
+  ssit_column_t read_column_r[LOOKUP_LANES];
+  logic [DEC_TAG_WIDTH-1:0] read_tag_r[LOOKUP_LANES];
+  store_set_t read_set[LOOKUP_LANES];
+  logic [DEC_LOADS-1:0] gate_valid_r;
+  ssid_t gate_ssid_r[DEC_LOADS];
+
+  // Decode-tag table
+  store_set_t tag_set_r[DEC_TAGS];
+
+  // LFST
+  logic [LFST_ENTRIES-1:0] lfst_valid_r;
+  logic [STQ_IDX_WIDTH-1:0] lfst_idx_r[LFST_ENTRIES];
+  rob_id_t lfst_rob_id_r[LFST_ENTRIES];
+  logic [LFST_ENTRIES-1:0] lfst_valid_nxt;
+
+  // Dispatch
+  logic disp_st_fire;
+  logic [DEC_LOADS-1:0] disp_ld_fire;
+  store_set_t disp_st_set;
+  store_set_t disp_ld_set[DEC_LOADS];
+
+  // Training
+  train_state_e train_state_r;
+  logic train_accept;
+  logic load_bank_r;
+  ssit_index_t store_index_rdata;
+  logic [SSIT_INDEX_WIDTH-1:0] load_index_rdata[LOAD_BANKS];
+  ssit_index_t train_store_index_r;
+  ssit_index_t train_load_index_r;
+  ssit_index_t train_store_index;
+  logic train_store_valid_r;
+  logic train_load_valid_r;
+  ssit_row_t train_store_row_r;
+  ssit_row_t train_load_row_r;
+  ssid_t train_store_id;
+  ssid_t train_load_id;
+  ssid_t train_id;
+  ssid_t alloc_ssid_r;
+  logic train_same_row;
+  logic set_store_valid;
+  logic set_load_valid;
+  ssit_index_t valid_read_index;
+  logic valid_read;
+
+  // Answer for a decode tag: a lookup still in its read stage, else the table
+  function automatic store_set_t set_for_tag(
+      input logic [DEC_TAG_WIDTH-1:0] tag, input logic [LOOKUP_LANES-1:0] lane_valid,
+      input logic [DEC_TAG_WIDTH-1:0] lane_tag[LOOKUP_LANES],
+      input store_set_t lane_set[LOOKUP_LANES], input store_set_t table_set[DEC_TAGS]);
+    store_set_t result;
+    result = table_set[tag];
+    for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      if (lane_valid[lane] && (lane_tag[lane] == tag)) begin
+        result = lane_set[lane];
+      end
+    end
+    return result;
+  endfunction
+
+  // Lookup lanes
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      lookup_valid[lane] = i_dec_ld_valid[lane];
+      lookup_pc[lane] = i_dec_ld_pc[lane];
+      lookup_tag[lane] = i_dec_ld_tag[lane];
+    end
+    lookup_valid[STORE_LANE] = i_dec_st_valid;
+    lookup_pc[STORE_LANE] = i_dec_st_pc;
+    lookup_tag[STORE_LANE] = i_dec_st_tag;
+    for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      lookup_index[lane] = ssit_index(lookup_pc[lane]);
+      row_re[lane] = lookup_valid[lane];
+      row_raddr[lane] = ssit_row(lookup_index[lane]);
+    end
+  end
+
+  // Id row copies, all written together
+  for (genvar copy = 0; copy < SSIT_COPIES; copy++) begin : g_ssit_copy
+    gl_ram_1r1w #(
+        .DEPTH(SSIT_ROWS),
+        .WIDTH(SSIT_ROW_WIDTH)
+    ) u_rows (
+        .i_clk  (i_clk),
+        .i_re   (row_re[copy]),
+        .i_raddr(row_raddr[copy]),
+        .o_rdata(row_rdata[copy]),
+        .i_we   (row_we),
+        .i_waddr(row_waddr),
+        .i_wdata(row_wdata)
+    );
+  end
+
+  // Read stage: valid bits are sampled in the lookup cycle, ids come from the macro
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= '0;
+      gate_valid_r <= '0;
+    end else begin
+      read_valid_r <= lookup_valid;
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        gate_valid_r[lane] <= read_valid_r[lane] && read_set_valid_r[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      read_set_valid_r[lane] <= ssit_valid_r[lookup_index[lane]];
+      read_column_r[lane] <= ssit_column(lookup_index[lane]);
+      read_tag_r[lane] <= lookup_tag[lane];
+    end
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      gate_ssid_r[lane] <= read_set[lane].ssid;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      read_set[lane].valid = read_set_valid_r[lane];
+      read_set[lane].ssid  = row_id(row_rdata[lane], read_column_r[lane]);
+    end
+  end
+
+  // Decode-tag table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int tag = 0; tag < DEC_TAGS; tag++) begin
+        tag_set_r[tag] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+        if (read_valid_r[lane]) begin
+          tag_set_r[read_tag_r[lane]] <= read_set[lane];
+        end
+      end
+    end
+  end
+
+  // Prediction gate, against the LFST as it stands at the start of this cycle
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      o_ld_block[lane] = i_enable && gate_valid_r[lane] && lfst_valid_r[gate_ssid_r[lane]];
+    end
+  end
+
+  // Dispatch. A dispatch in the cycle of a flush is dropped by the queues.
+  assign disp_st_fire = i_disp_st_valid && !i_flush_valid;
+  assign disp_st_set  = set_for_tag(i_disp_st_tag, read_valid_r, read_tag_r, read_set, tag_set_r);
+
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      logic  same_group;
+      logic  lfst_live;
+      ssid_t ssid;
+      disp_ld_fire[lane] = i_disp_ld_valid[lane] && !i_flush_valid;
+      disp_ld_set[lane] =
+          set_for_tag(i_disp_ld_tag[lane], read_valid_r, read_tag_r, read_set, tag_set_r);
+      ssid = disp_ld_set[lane].ssid;
+      same_group = i_disp_st_valid && i_disp_st_older[lane] && disp_st_set.valid &&
+          (disp_st_set.ssid == ssid);
+      // An address arriving in this cycle clears the entry too late for this read
+      lfst_live = lfst_valid_r[ssid] &&
+          !(i_st_addr_wake_valid && (lfst_idx_r[ssid] == i_st_addr_wake_idx));
+      o_disp_ld_wait[lane] = i_enable && disp_ld_set[lane].valid && (same_group || lfst_live);
+      o_disp_ld_wait_idx[lane] = same_group ? i_disp_stq_idx : lfst_idx_r[ssid];
+    end
+  end
+
+  // LFST: squash and address clear, then the dispatched store
+  always_comb begin
+    for (int entry = 0; entry < LFST_ENTRIES; entry++) begin
+      logic squashed;
+      logic resolved;
+      squashed = i_flush_valid && (rob_older(i_flush_rob_id, lfst_rob_id_r[entry], i_rob_head) ||
+                                   (i_flush_inclusive && (lfst_rob_id_r[entry] == i_flush_rob_id)));
+      resolved = i_st_addr_wake_valid && (lfst_idx_r[entry] == i_st_addr_wake_idx);
+      lfst_valid_nxt[entry] = lfst_valid_r[entry] && !squashed && !resolved;
+    end
+    if (disp_st_fire && disp_st_set.valid) begin
+      lfst_valid_nxt[disp_st_set.ssid] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lfst_valid_r <= '0;
+    end else begin
+      lfst_valid_r <= lfst_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (disp_st_fire && disp_st_set.valid) begin
+      lfst_idx_r[disp_st_set.ssid] <= i_disp_stq_idx;
+      lfst_rob_id_r[disp_st_set.ssid] <= i_disp_st_rob_id;
+    end
+  end
+
+  // SSIT index of every queued instruction, by slot, for training
+  logic [LOAD_BANKS-1:0] load_bank_we;
+  logic [LOAD_BANK_ADDR_WIDTH-1:0] load_bank_waddr[LOAD_BANKS];
+  logic [SSIT_INDEX_WIDTH-1:0] load_bank_wdata[LOAD_BANKS];
+
+  gl_ram_1r1w #(
+      .DEPTH(STQ_DEPTH),
+      .WIDTH(SSIT_INDEX_WIDTH)
+  ) u_store_index (
+      .i_clk  (i_clk),
+      .i_re   (train_accept),
+      .i_raddr(i_violation_stq_idx),
+      .o_rdata(store_index_rdata),
+      .i_we   (disp_st_fire),
+      .i_waddr(i_disp_stq_idx),
+      .i_wdata(ssit_index(i_disp_st_pc))
+  );
+
+  // The two load lanes take consecutive slots, so even and odd slots are kept
+  // in two banks and each bank sees at most one write per cycle
+  always_comb begin
+    for (int bank = 0; bank < LOAD_BANKS; bank++) begin
+      load_bank_we[bank] = 1'b0;
+      load_bank_waddr[bank] = '0;
+      load_bank_wdata[bank] = '0;
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        if (disp_ld_fire[lane] && (i_disp_ldq_idx[lane][0] == 1'(bank))) begin
+          load_bank_we[bank] = 1'b1;
+          load_bank_waddr[bank] = i_disp_ldq_idx[lane][LDQ_IDX_WIDTH-1:1];
+          load_bank_wdata[bank] = ssit_index(i_disp_ld_pc[lane]);
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < LOAD_BANKS; bank++) begin : g_load_index
+    gl_ram_1r1w #(
+        .DEPTH(LOAD_BANK_DEPTH),
+        .WIDTH(SSIT_INDEX_WIDTH)
+    ) u_load_index (
+        .i_clk  (i_clk),
+        .i_re   (train_accept),
+        .i_raddr(i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1]),
+        .o_rdata(load_index_rdata[bank]),
+        .i_we   (load_bank_we[bank]),
+        .i_waddr(load_bank_waddr[bank]),
+        .i_wdata(load_bank_wdata[bank])
+    );
+  end
+
+  // Training: slot tables, store row, load row, then one or two row writes.
+  // A violation that arrives while one is in progress is not trained.
+  assign train_accept = i_violation_valid && (train_state_r == TRAIN_IDLE);
+  assign train_store_index = (train_state_r == TRAIN_READ_STORE) ?
+      store_index_rdata : train_store_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_state_r <= TRAIN_IDLE;
+      alloc_ssid_r  <= '0;
+    end else begin
+      case (train_state_r)
+        TRAIN_IDLE: begin
+          if (train_accept) begin
+            train_state_r <= TRAIN_READ_STORE;
+          end
+        end
+        TRAIN_READ_STORE: train_state_r <= TRAIN_READ_LOAD;
+        TRAIN_READ_LOAD: train_state_r <= TRAIN_WRITE_STORE;
+        TRAIN_WRITE_STORE: begin
+          train_state_r <= train_same_row ? TRAIN_IDLE : TRAIN_WRITE_LOAD;
+          if (!train_store_valid_r && !train_load_valid_r) begin
+            alloc_ssid_r <= alloc_ssid_r + 1'b1;
+          end
+        end
+        default: train_state_r <= TRAIN_IDLE;
+      endcase
+    end
+  end
+
+  // One valid-bit read per cycle: the store's entry, then the load's
+  assign valid_read = (train_state_r == TRAIN_READ_STORE) || (train_state_r == TRAIN_READ_LOAD);
+  assign valid_read_index = (train_state_r == TRAIN_READ_STORE) ?
+      train_store_index : train_load_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (train_accept) begin
+      load_bank_r <= i_violation_ldq_idx[0];
+    end
+    if (train_state_r == TRAIN_READ_STORE) begin
+      train_store_index_r <= store_index_rdata;
+      train_load_index_r  <= load_index_rdata[load_bank_r];
+      train_store_valid_r <= ssit_valid_r[valid_read_index];
+    end
+    if (train_state_r == TRAIN_READ_LOAD) begin
+      train_store_row_r  <= row_rdata[TRAIN_COPY];
+      train_load_valid_r <= ssit_valid_r[valid_read_index];
+    end
+    if (train_state_r == TRAIN_WRITE_STORE) begin
+      train_load_row_r <=
+          row_with_id(row_rdata[TRAIN_COPY], ssit_column(train_load_index_r), train_id);
+    end
+  end
+
+  assign row_re[TRAIN_COPY] = valid_read;
+  assign row_raddr[TRAIN_COPY] = ssit_row(valid_read_index);
+
+  // New set if neither has one, the one set if one has, the smaller id if both
+  always_comb begin
+    train_store_id = row_id(train_store_row_r, ssit_column(train_store_index_r));
+    train_load_id  = row_id(row_rdata[TRAIN_COPY], ssit_column(train_load_index_r));
+    train_same_row = ssit_row(train_store_index_r) == ssit_row(train_load_index_r);
+    case ({
+      train_store_valid_r, train_load_valid_r
+    })
+      2'b11:   train_id = (train_store_id < train_load_id) ? train_store_id : train_load_id;
+      2'b10:   train_id = train_store_id;
+      2'b01:   train_id = train_load_id;
+      default: train_id = alloc_ssid_r;
+    endcase
+  end
+
+  // Row writes. With both entries in one row the row read last holds both.
+  always_comb begin
+    row_we = 1'b0;
+    row_waddr = ssit_row(train_store_index_r);
+    row_wdata = train_load_row_r;
+    set_store_valid = 1'b0;
+    set_load_valid = 1'b0;
+    if (train_state_r == TRAIN_WRITE_STORE) begin
+      row_we = 1'b1;
+      set_store_valid = 1'b1;
+      if (train_same_row) begin
+        row_wdata = row_with_id(
+          row_with_id(
+            row_rdata[TRAIN_COPY], ssit_column(train_load_index_r), train_id
+          ),
+          ssit_column(
+            train_store_index_r
+          ),
+          train_id
+        );
+        set_load_valid = 1'b1;
+      end else begin
+        row_wdata = row_with_id(train_store_row_r, ssit_column(train_store_index_r), train_id);
+      end
+    end else if (train_state_r == TRAIN_WRITE_LOAD) begin
+      row_we = 1'b1;
+      row_waddr = ssit_row(train_load_index_r);
+      set_load_valid = 1'b1;
+    end
+  end
+
+  // Periodic clear; a training write in the same cycle stands
+  assign clear_now = (clear_count_r == CLEAR_WIDTH'(CLEAR_PERIOD - 1));
+
+  always_comb begin
+    ssit_valid_nxt = clear_now ? '0 : ssit_valid_r;
+    if (set_store_valid) begin
+      ssit_valid_nxt[train_store_index_r] = 1'b1;
+    end
+    if (set_load_valid) begin
+      ssit_valid_nxt[train_load_index_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ssit_valid_r  <= '0;
+      clear_count_r <= '0;
+    end else begin
+      ssit_valid_r  <= ssit_valid_nxt;
+      clear_count_r <= clear_now ? '0 : clear_count_r + 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  if (CLEAR_PERIOD < 2) begin : g_bad_period
+    $error("gl_mdp: CLEAR_PERIOD must be at least 2");
+  end
+
+  // Live LFST entries name distinct STQ slots, because a slot is reused only
+  // after its store has resolved its address or been squashed
+  logic lfst_slots_distinct;
+  always_comb begin
+    lfst_slots_distinct = 1'b1;
+    for (int a = 0; a < LFST_ENTRIES; a++) begin
+      for (int b = a + 1; b < LFST_ENTRIES; b++) begin
+        if (lfst_valid_r[a] && lfst_valid_r[b] && (lfst_idx_r[a] == lfst_idx_r[b])) begin
+          lfst_slots_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_lfst_slots_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lfst_slots_distinct);
+  logic lookup_tags_clash;
+  always_comb begin
+    lookup_tags_clash = 1'b0;
+    for (int a = 0; a < LOOKUP_LANES; a++) begin
+      for (int b = a + 1; b < LOOKUP_LANES; b++) begin
+        if (lookup_valid[a] && lookup_valid[b] && (lookup_tag[a] == lookup_tag[b])) begin
+          lookup_tags_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_lookup_tags_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lookup_tags_clash);
+  a_disp_lanes_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_ld_valid[1] |-> i_disp_ld_valid[0]);
+  a_disp_load_slots_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &i_disp_ld_valid |-> i_disp_ldq_idx[0][0] != i_disp_ldq_idx[1][0]);
+  a_wait_only_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disp_ld_wait != '0 |-> i_enable);
+  a_one_write_per_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_we |-> (train_state_r == TRAIN_WRITE_STORE) || (train_state_r == TRAIN_WRITE_LOAD));
+  a_training_runs_through :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    train_accept |=> (train_state_r == TRAIN_READ_STORE) ##1 (train_state_r == TRAIN_READ_LOAD)
+    ##1 (train_state_r == TRAIN_WRITE_STORE));
+`endif
+
+endmodule

@@ -62,4 +62,5 @@ tb-tests: $(TB_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_
 
 # Closing summary of both benches and the measured targets
 test-summary:
-	@sh $(TESTS_DIR)/summary.sh $(TB_RESULTS) $(abspath $(BUILD_DIR))/unit_dc/logs
+	@sh $(TESTS_DIR)/summary.sh $(TB_RESULTS) $(abspath $(BUILD_DIR))/unit_dc/logs \
+	  $(abspath $(BUILD_DIR))/unit_mdp/logs

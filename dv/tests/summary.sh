@@ -1,16 +1,17 @@
 #!/bin/sh
 # Closing summary of make test: counts of both benches and the measured targets
 #
-# usage: summary.sh TB_RESULTS_DIR UNIT_DC_RESULTS_DIR
+# usage: summary.sh TB_RESULTS_DIR UNIT_DC_RESULTS_DIR [UNIT_RESULTS_DIR...]
 # Exit status 1 when a bench left no results, a test failed or a figure was not measured.
 set -u
 
-if [ $# -ne 2 ]; then
-  echo "usage: summary.sh TB_RESULTS_DIR UNIT_DC_RESULTS_DIR" >&2
+if [ $# -lt 2 ]; then
+  echo "usage: summary.sh TB_RESULTS_DIR UNIT_DC_RESULTS_DIR [UNIT_RESULTS_DIR...]" >&2
   exit 2
 fi
 tb=$1
 dc=$2
+shift 2
 status=0
 
 # Counts from the runner's TOTAL lines
@@ -91,12 +92,25 @@ comparison "fill bandwidth on the unit-stride stream" perf_fill_bw_unit "$(figur
 comparison "fill bandwidth on the unit-stride stream" "unit-dc bw_unit_stride:1" "$(unit_bandwidth bw_unit_stride:1)"
 echo "  The two 8-byte load pipes cap a unit-stride stream at 16 B/cycle (50%), as the specification notes."
 
+# Further unit benches, each named by its results directory
+others=""
+other_pass=0 other_fail=0 other_xfail=0 other_xpass=0
+for dir in "$@"; do
+  bench=$(basename "$(dirname "$dir")" | tr _ -)
+  other_total=$(total "$dir") || status=1
+  set -- $other_total
+  other_pass=$((other_pass + $2)) other_fail=$((other_fail + $3))
+  other_xfail=$((other_xfail + $4)) other_xpass=$((other_xpass + $5))
+  others="$others, $bench $2/$3/$4/$5"
+done
+
 set -- $tb_total
 tb_pass=$2 tb_fail=$3 tb_xfail=$4 tb_xpass=$5
 set -- $dc_total
 dc_pass=$2 dc_fail=$3 dc_xfail=$4 dc_xpass=$5
-[ $((tb_fail + dc_fail)) -eq 0 ] || status=1
-printf 'test: %d passed, %d failed, %d expected failures, %d unexpected passes (tb-tests %d/%d/%d/%d, unit-dc %d/%d/%d/%d)\n' \
-  $((tb_pass + dc_pass)) $((tb_fail + dc_fail)) $((tb_xfail + dc_xfail)) $((tb_xpass + dc_xpass)) \
-  "$tb_pass" "$tb_fail" "$tb_xfail" "$tb_xpass" "$dc_pass" "$dc_fail" "$dc_xfail" "$dc_xpass"
+[ $((tb_fail + dc_fail + other_fail)) -eq 0 ] || status=1
+printf 'test: %d passed, %d failed, %d expected failures, %d unexpected passes (tb-tests %d/%d/%d/%d, unit-dc %d/%d/%d/%d%s)\n' \
+  $((tb_pass + dc_pass + other_pass)) $((tb_fail + dc_fail + other_fail)) \
+  $((tb_xfail + dc_xfail + other_xfail)) $((tb_xpass + dc_xpass + other_xpass)) \
+  "$tb_pass" "$tb_fail" "$tb_xfail" "$tb_xpass" "$dc_pass" "$dc_fail" "$dc_xfail" "$dc_xpass" "$others"
 exit $status

@@ -1,0 +1,188 @@
+// Store-set rules of spec_ordering.rst, one cycle at a time
+#include "mdp_model.h"
+
+namespace mdp {
+
+unsigned ssit_index(uint64_t pc) { return static_cast<unsigned>(((pc >> 1) ^ (pc >> 11)) & 0x3ff); }
+
+static unsigned row_of(unsigned index) { return index / kRowIds; }
+
+void Model::reset() {
+  cycles_since_reset_ = 0;
+  ssit_valid_.fill(false);
+  for (auto &set : tag_set_) set = Set{};
+  for (auto &entry : lfst_) entry = Lfst{};
+  for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+    gate_next_[lane] = Gate{};
+    gate_now_[lane] = Gate{};
+  }
+  phase_ = 0;
+  alloc_id_ = 0;
+}
+
+bool Model::squashed(const Inputs &in, unsigned rob) {
+  if (!in.flush_valid) return false;
+  unsigned flush_age = (in.flush_rob - in.rob_head) & 0xff;
+  unsigned age = (rob - in.rob_head) & 0xff;
+  return flush_age < age || (in.flush_inclusive && rob == in.flush_rob);
+}
+
+Outputs Model::outputs(const Inputs &in) const {
+  Outputs out;
+  for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+    const Gate &gate = gate_now_[lane];
+    out.ld_block[lane] = in.enable && gate.valid && lfst_[gate.id].valid;
+  }
+
+  Set store_set = set_for_dispatch(in.disp_st_tag);
+  for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+    if (!in.disp_ld_valid[lane] || in.flush_valid) continue;
+    Set set = set_for_dispatch(in.disp_ld_tag[lane]);
+    if (!set.valid || !in.enable) continue;
+    bool group = in.disp_st_valid && in.disp_st_older[lane] && store_set.valid && store_set.id == set.id;
+    const Lfst &entry = lfst_[set.id];
+    bool live = entry.valid && !(in.wake_valid && entry.slot == in.wake_idx);
+    if (group) {
+      out.wait[lane] = true;
+      out.wait_idx[lane] = in.disp_stq_idx;
+    } else if (live) {
+      out.wait[lane] = true;
+      out.wait_idx[lane] = entry.slot;
+    }
+  }
+  return out;
+}
+
+void Model::step(const Inputs &in) {
+  Outputs out = outputs(in);
+  for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+    if (out.ld_block[lane]) stats_.blocks++;
+  }
+
+  // Lookups see the table as it stands at the start of their cycle
+  Set looked_up_ld[kLoadLanes];
+  for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+    unsigned index = ssit_index(in.dec_ld_pc[lane]);
+    looked_up_ld[lane] = Set{ssit_valid_[index], ssit_id_[index]};
+  }
+  unsigned st_index = ssit_index(in.dec_st_pc);
+  Set looked_up_st{ssit_valid_[st_index], ssit_id_[st_index]};
+
+  // Training reads and writes
+  bool train_write_store = false;
+  bool train_write_load = false;
+  if (phase_ == 1) {
+    train_store_set_ = Set{ssit_valid_[train_store_], ssit_id_[train_store_]};
+    phase_ = 2;
+  } else if (phase_ == 2) {
+    train_load_set_ = Set{ssit_valid_[train_load_], ssit_id_[train_load_]};
+    phase_ = 3;
+  } else if (phase_ == 3) {
+    const Set &s = train_store_set_;
+    const Set &l = train_load_set_;
+    if (s.valid && l.valid) {
+      train_id_ = s.id < l.id ? s.id : l.id;
+      stats_.trains_merge++;
+    } else if (s.valid) {
+      train_id_ = s.id;
+      stats_.trains_join++;
+    } else if (l.valid) {
+      train_id_ = l.id;
+      stats_.trains_join++;
+    } else {
+      train_id_ = static_cast<int>(alloc_id_);
+      alloc_id_ = (alloc_id_ + 1) % kLfstEntries;
+      stats_.trains_new++;
+    }
+    train_write_store = true;
+    if (row_of(train_store_) == row_of(train_load_)) {
+      train_write_load = true;
+      stats_.trains_same_row++;
+      phase_ = 0;
+    } else {
+      phase_ = 4;
+    }
+  } else if (phase_ == 4) {
+    train_write_load = true;
+    phase_ = 0;
+  }
+
+  // A new violation is taken only while no training runs
+  if (in.violation_valid) {
+    bool idle = (phase_ == 0) && !train_write_store && !train_write_load;
+    if (idle) {
+      train_store_ = store_index_[in.violation_stq_idx];
+      train_load_ = load_index_[in.violation_ldq_idx];
+      phase_ = 1;
+    } else {
+      stats_.trains_dropped++;
+    }
+  }
+
+  // Periodic clear, then the training writes of this cycle
+  if (cycles_since_reset_ % clear_period_ == clear_period_ - 1) {
+    ssit_valid_.fill(false);
+    stats_.clears++;
+  }
+  if (train_write_store) {
+    ssit_valid_[train_store_] = true;
+    ssit_id_[train_store_] = train_id_;
+  }
+  if (train_write_load) {
+    ssit_valid_[train_load_] = true;
+    ssit_id_[train_load_] = train_id_;
+  }
+
+  // Dispatch: slot tables, and the store's LFST entry after the clears below
+  Set store_set = set_for_dispatch(in.disp_st_tag);
+  bool store_fire = in.disp_st_valid && !in.flush_valid;
+  if (store_fire) store_index_[in.disp_stq_idx] = ssit_index(in.disp_st_pc);
+  for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+    if (in.disp_ld_valid[lane] && !in.flush_valid) {
+      load_index_[in.disp_ldq_idx[lane]] = ssit_index(in.disp_ld_pc[lane]);
+      if (out.wait[lane]) {
+        Set set = set_for_dispatch(in.disp_ld_tag[lane]);
+        bool group = in.disp_st_valid && in.disp_st_older[lane] && store_set.valid && store_set.id == set.id;
+        if (group) {
+          stats_.waits_group++;
+        } else {
+          stats_.waits_lfst++;
+        }
+      } else if (in.enable) {
+        Set set = set_for_dispatch(in.disp_ld_tag[lane]);
+        const Lfst &entry = lfst_[set.id];
+        if (set.valid && entry.valid && in.wake_valid && entry.slot == in.wake_idx) stats_.waits_masked_by_wake++;
+      }
+    }
+  }
+
+  for (auto &entry : lfst_) {
+    if (!entry.valid) continue;
+    if (squashed(in, entry.rob)) {
+      entry.valid = false;
+      stats_.lfst_squashed++;
+    } else if (in.wake_valid && entry.slot == in.wake_idx) {
+      entry.valid = false;
+      stats_.lfst_resolved++;
+    }
+  }
+  if (store_fire && store_set.valid) {
+    lfst_[store_set.id] = Lfst{true, in.disp_stq_idx, in.disp_st_rob};
+  }
+
+  // Decode-tag table, visible to dispatch from the next cycle
+  for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+    if (in.dec_ld_valid[lane]) tag_set_[in.dec_ld_tag[lane]] = looked_up_ld[lane];
+  }
+  if (in.dec_st_valid) tag_set_[in.dec_st_tag] = looked_up_st;
+
+  // Gate two cycles after the lookup
+  for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+    gate_now_[lane] = gate_next_[lane];
+    gate_next_[lane] = Gate{in.dec_ld_valid[lane] && looked_up_ld[lane].valid, looked_up_ld[lane].id};
+  }
+
+  cycles_since_reset_++;
+}
+
+}  // namespace mdp

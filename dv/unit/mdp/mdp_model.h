@@ -1,0 +1,138 @@
+// Cycle-level model of the store-set predictor's port behaviour
+#pragma once
+
+#include <array>
+#include <cstdint>
+
+namespace mdp {
+
+constexpr unsigned kLoadLanes = 2;
+constexpr unsigned kSsitEntries = 1024;
+constexpr unsigned kRowIds = 8;
+constexpr unsigned kLfstEntries = 64;
+constexpr unsigned kStqDepth = 48;
+constexpr unsigned kLdqDepth = 64;
+constexpr unsigned kDecTags = 32;
+
+// One cycle of inputs; only the fields behind a valid bit are read
+struct Inputs {
+  bool enable = true;
+
+  bool dec_ld_valid[kLoadLanes] = {};
+  uint64_t dec_ld_pc[kLoadLanes] = {};
+  unsigned dec_ld_tag[kLoadLanes] = {};
+  bool dec_st_valid = false;
+  uint64_t dec_st_pc = 0;
+  unsigned dec_st_tag = 0;
+
+  bool disp_ld_valid[kLoadLanes] = {};
+  uint64_t disp_ld_pc[kLoadLanes] = {};
+  unsigned disp_ld_tag[kLoadLanes] = {};
+  unsigned disp_ldq_idx[kLoadLanes] = {};
+  bool disp_st_valid = false;
+  bool disp_st_older[kLoadLanes] = {};
+  uint64_t disp_st_pc = 0;
+  unsigned disp_st_tag = 0;
+  unsigned disp_stq_idx = 0;
+  unsigned disp_st_rob = 0;
+
+  bool wake_valid = false;
+  unsigned wake_idx = 0;
+
+  bool violation_valid = false;
+  unsigned violation_ldq_idx = 0;
+  unsigned violation_stq_idx = 0;
+
+  bool flush_valid = false;
+  unsigned flush_rob = 0;
+  bool flush_inclusive = false;
+  unsigned rob_head = 0;
+};
+
+struct Outputs {
+  bool ld_block[kLoadLanes] = {};
+  bool wait[kLoadLanes] = {};
+  unsigned wait_idx[kLoadLanes] = {};
+};
+
+// Events the model saw, for the coverage checks of the tests
+struct Stats {
+  uint64_t waits_lfst = 0;
+  uint64_t waits_group = 0;
+  uint64_t waits_masked_by_wake = 0;
+  uint64_t blocks = 0;
+  uint64_t trains_new = 0;
+  uint64_t trains_join = 0;
+  uint64_t trains_merge = 0;
+  uint64_t trains_same_row = 0;
+  uint64_t trains_dropped = 0;
+  uint64_t lfst_squashed = 0;
+  uint64_t lfst_resolved = 0;
+  uint64_t clears = 0;
+};
+
+unsigned ssit_index(uint64_t pc);
+
+class Model {
+ public:
+  explicit Model(unsigned clear_period) : clear_period_(clear_period) { reset(); }
+
+  // Synchronous reset: the valid state goes, the id rows and slot tables stay
+  void reset();
+
+  // Outputs in the current cycle for these inputs
+  Outputs outputs(const Inputs &in) const;
+
+  // End of the cycle
+  void step(const Inputs &in);
+
+  bool entry_valid(uint64_t pc) const { return ssit_valid_[ssit_index(pc)]; }
+  int entry_id(uint64_t pc) const { return ssit_id_[ssit_index(pc)]; }
+  bool training() const { return phase_ != 0; }
+  const Stats &stats() const { return stats_; }
+
+ private:
+  struct Set {
+    bool valid = false;
+    int id = 0;
+  };
+  struct Lfst {
+    bool valid = false;
+    unsigned slot = 0;
+    unsigned rob = 0;
+  };
+  struct Gate {
+    bool valid = false;
+    int id = 0;
+  };
+
+  Set set_for_dispatch(unsigned tag) const { return tag_set_[tag]; }
+  static bool squashed(const Inputs &in, unsigned rob);
+
+  unsigned clear_period_;
+  uint64_t cycles_since_reset_ = 0;
+
+  std::array<bool, kSsitEntries> ssit_valid_{};
+  std::array<int, kSsitEntries> ssit_id_{};
+  std::array<Set, kDecTags> tag_set_{};
+  std::array<Lfst, kLfstEntries> lfst_{};
+  std::array<unsigned, kStqDepth> store_index_{};
+  std::array<unsigned, kLdqDepth> load_index_{};
+
+  // Gate pipeline: lookups of the last cycle and of the cycle before
+  Gate gate_next_[kLoadLanes];
+  Gate gate_now_[kLoadLanes];
+
+  // Training in progress: 0 idle, then 1 to 4 as in the specification
+  unsigned phase_ = 0;
+  unsigned train_store_ = 0;
+  unsigned train_load_ = 0;
+  Set train_store_set_;
+  Set train_load_set_;
+  int train_id_ = 0;
+  unsigned alloc_id_ = 0;
+
+  Stats stats_;
+};
+
+}  // namespace mdp

@@ -1,0 +1,773 @@
+// gl_mdp unit testbench: directed and random tests against mdp::Model
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgl_mdp.h"
+#include "mdp_model.h"
+#include "verilated.h"
+
+#ifndef MDP_CLEAR_PERIOD
+#error "MDP_CLEAR_PERIOD must match the CLEAR_PERIOD the bench was built with"
+#endif
+
+using mdp::Inputs;
+using mdp::kLoadLanes;
+using mdp::Outputs;
+
+namespace {
+
+constexpr unsigned kClearPeriod = MDP_CLEAR_PERIOD;
+constexpr uint64_t kCycleLimit = 200000;
+
+// Drives the DUT and the model with the same inputs and compares every output
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : model_(kClearPeriod) {
+    context_.randReset(2);
+    context_.randSeed(static_cast<int>(seed));
+    dut_ = std::make_unique<Vgl_mdp>(&context_);
+  }
+
+  ~Bench() { dut_->final(); }
+
+  Inputs in;
+  Outputs out;
+
+  uint64_t cycle() const { return cycle_; }
+  const mdp::Model &model() const { return model_; }
+  unsigned errors() const { return errors_; }
+
+  void fail(const std::string &what) {
+    if (errors_ < 20) std::printf("cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
+    errors_++;
+  }
+
+  void reset(unsigned cycles) {
+    for (unsigned c = 0; c < cycles; c++) {
+      in = Inputs{};
+      apply();
+      dut_->i_rst_n = 0;
+      dut_->eval();
+      clock();
+      model_.reset();
+      cycle_++;
+    }
+    dut_->i_rst_n = 1;
+    in = Inputs{};
+  }
+
+  // One cycle with the inputs in `in`: compare, clock, then clear the inputs
+  void tick() {
+    apply();
+    dut_->i_rst_n = 1;
+    dut_->eval();
+    read(out);
+    Outputs expected = model_.outputs(in);
+    for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+      if (out.ld_block[lane] != expected.ld_block[lane]) {
+        fail("o_ld_block[" + std::to_string(lane) + "] is " + std::to_string(out.ld_block[lane]) + ", model " +
+             std::to_string(expected.ld_block[lane]));
+      }
+      if (!in.disp_ld_valid[lane] || in.flush_valid) continue;
+      if (out.wait[lane] != expected.wait[lane]) {
+        fail("o_disp_ld_wait[" + std::to_string(lane) + "] is " + std::to_string(out.wait[lane]) + ", model " +
+             std::to_string(expected.wait[lane]));
+      } else if (out.wait[lane] && out.wait_idx[lane] != expected.wait_idx[lane]) {
+        fail("o_disp_ld_wait_idx[" + std::to_string(lane) + "] is " + std::to_string(out.wait_idx[lane]) +
+             ", model " + std::to_string(expected.wait_idx[lane]));
+      }
+    }
+    clock();
+    model_.step(in);
+    in = Inputs{};
+    in.enable = enable_;
+    cycle_++;
+    if (context_.gotFinish()) fail("an assertion stopped the simulation");
+  }
+
+  void idle(unsigned cycles) {
+    for (unsigned c = 0; c < cycles; c++) tick();
+  }
+
+  void set_enable(bool enable) {
+    enable_ = enable;
+    in.enable = enable;
+  }
+
+ private:
+  void apply() {
+    Vgl_mdp &d = *dut_;
+    d.i_enable = in.enable;
+    d.i_dec_ld_valid = 0;
+    d.i_disp_ld_valid = 0;
+    d.i_disp_st_older = 0;
+    for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+      d.i_dec_ld_valid |= in.dec_ld_valid[lane] << lane;
+      d.i_dec_ld_pc[lane] = in.dec_ld_pc[lane];
+      d.i_dec_ld_tag[lane] = in.dec_ld_tag[lane];
+      d.i_disp_ld_valid |= in.disp_ld_valid[lane] << lane;
+      d.i_disp_ld_pc[lane] = in.disp_ld_pc[lane];
+      d.i_disp_ld_tag[lane] = in.disp_ld_tag[lane];
+      d.i_disp_ldq_idx[lane] = in.disp_ldq_idx[lane];
+      d.i_disp_st_older |= in.disp_st_older[lane] << lane;
+    }
+    d.i_dec_st_valid = in.dec_st_valid;
+    d.i_dec_st_pc = in.dec_st_pc;
+    d.i_dec_st_tag = in.dec_st_tag;
+    d.i_disp_st_valid = in.disp_st_valid;
+    d.i_disp_st_pc = in.disp_st_pc;
+    d.i_disp_st_tag = in.disp_st_tag;
+    d.i_disp_stq_idx = in.disp_stq_idx;
+    d.i_disp_st_rob_id = in.disp_st_rob;
+    d.i_st_addr_wake_valid = in.wake_valid;
+    d.i_st_addr_wake_idx = in.wake_idx;
+    d.i_violation_valid = in.violation_valid;
+    d.i_violation_ldq_idx = in.violation_ldq_idx;
+    d.i_violation_stq_idx = in.violation_stq_idx;
+    d.i_flush_valid = in.flush_valid;
+    d.i_flush_rob_id = in.flush_rob;
+    d.i_flush_inclusive = in.flush_inclusive;
+    d.i_rob_head = in.rob_head;
+  }
+
+  void read(Outputs &o) {
+    for (unsigned lane = 0; lane < kLoadLanes; lane++) {
+      o.ld_block[lane] = (dut_->o_ld_block >> lane) & 1;
+      o.wait[lane] = (dut_->o_disp_ld_wait >> lane) & 1;
+      o.wait_idx[lane] = dut_->o_disp_ld_wait_idx[lane];
+    }
+  }
+
+  void clock() {
+    dut_->i_clk = 1;
+    dut_->eval();
+    context_.timeInc(1);
+    dut_->i_clk = 0;
+    dut_->eval();
+    context_.timeInc(1);
+  }
+
+  VerilatedContext context_;
+  std::unique_ptr<Vgl_mdp> dut_;
+  mdp::Model model_;
+  uint64_t cycle_ = 0;
+  unsigned errors_ = 0;
+  bool enable_ = true;
+};
+
+// A small in-order front end for the directed tests: decode tags, slots and
+// ROB ids handed out in program order
+struct Op {
+  bool store = false;
+  uint64_t pc = 0;
+  unsigned tag = 0;
+  unsigned slot = 0;
+  unsigned rob = 0;
+};
+
+class Front {
+ public:
+  explicit Front(Bench &bench) : b_(bench) {}
+
+  Op decode_load(uint64_t pc, unsigned lane = 0) {
+    Op op{false, pc, next_tag(), 0, 0};
+    b_.in.dec_ld_valid[lane] = true;
+    b_.in.dec_ld_pc[lane] = pc;
+    b_.in.dec_ld_tag[lane] = op.tag;
+    return op;
+  }
+
+  Op decode_store(uint64_t pc) {
+    Op op{true, pc, next_tag(), 0, 0};
+    b_.in.dec_st_valid = true;
+    b_.in.dec_st_pc = pc;
+    b_.in.dec_st_tag = op.tag;
+    return op;
+  }
+
+  void dispatch_store(Op &op) {
+    op.slot = stq_tail_;
+    op.rob = rob_++;
+    stq_tail_ = (stq_tail_ + 1) % mdp::kStqDepth;
+    b_.in.disp_st_valid = true;
+    b_.in.disp_st_pc = op.pc;
+    b_.in.disp_st_tag = op.tag;
+    b_.in.disp_stq_idx = op.slot;
+    b_.in.disp_st_rob = op.rob;
+  }
+
+  // Lane 1 only with lane 0 and after it; a store in the same group counts as
+  // older when asked
+  void dispatch_load(Op &op, unsigned lane = 0, bool store_older = false) {
+    op.slot = ldq_tail_;
+    op.rob = rob_++;
+    ldq_tail_ = (ldq_tail_ + 1) % mdp::kLdqDepth;
+    b_.in.disp_ld_valid[lane] = true;
+    b_.in.disp_ld_pc[lane] = op.pc;
+    b_.in.disp_ld_tag[lane] = op.tag;
+    b_.in.disp_ldq_idx[lane] = op.slot;
+    b_.in.disp_st_older[lane] = store_older;
+  }
+
+  void wake(const Op &store) {
+    b_.in.wake_valid = true;
+    b_.in.wake_idx = store.slot;
+  }
+
+  // Report a violation and let its training finish
+  void violate(const Op &store, const Op &load) {
+    b_.in.violation_valid = true;
+    b_.in.violation_stq_idx = store.slot;
+    b_.in.violation_ldq_idx = load.slot;
+    b_.tick();
+    b_.idle(5);
+  }
+
+  // Decode and dispatch a store and a load of these PCs, a cycle apart
+  void train_pair(uint64_t store_pc, uint64_t load_pc) {
+    Op s = decode_store(store_pc);
+    Op l = decode_load(load_pc);
+    b_.tick();
+    dispatch_store(s);
+    b_.tick();
+    dispatch_load(l);
+    b_.tick();
+    violate(s, l);
+    wake(s);
+    b_.tick();
+  }
+
+ private:
+  unsigned next_tag() {
+    unsigned tag = tag_;
+    tag_ = (tag_ + 1) % mdp::kDecTags;
+    return tag;
+  }
+
+  Bench &b_;
+  unsigned tag_ = 0;
+  unsigned rob_ = 0;
+  unsigned ldq_tail_ = 0;
+  unsigned stq_tail_ = 0;
+};
+
+struct Check {
+  Bench &b;
+  void expect(bool condition, const std::string &what) {
+    if (!condition) b.fail("expected " + what);
+  }
+  // The answer to the load dispatched in this lane in the last cycle
+  void expect_wait(unsigned lane, bool wait, unsigned slot, const std::string &what) {
+    if (b.out.wait[lane] != wait) {
+      b.fail("expected " + what + ": o_disp_ld_wait[" + std::to_string(lane) + "] " + std::to_string(wait));
+    } else if (wait && b.out.wait_idx[lane] != slot) {
+      b.fail("expected " + what + ": wait on slot " + std::to_string(slot) + ", seen " +
+             std::to_string(b.out.wait_idx[lane]));
+    }
+  }
+};
+
+// Store then load of one set: the load waits on the store's slot
+bool dispatch_and_expect(Bench &b, Front &f, uint64_t store_pc, uint64_t load_pc, bool wait, const std::string &what,
+                         Op *store_out = nullptr) {
+  Check c{b};
+  Op s = f.decode_store(store_pc);
+  Op l = f.decode_load(load_pc);
+  b.tick();
+  f.dispatch_store(s);
+  b.tick();
+  f.dispatch_load(l);
+  b.tick();
+  c.expect_wait(0, wait, s.slot, what);
+  if (store_out) {
+    *store_out = s;
+  } else {
+    f.wake(s);
+    b.tick();
+  }
+  return b.out.wait[0] == wait;
+}
+
+// PCs of the directed tests. Store A and loads A and B share id row 0, the
+// others sit in rows of their own.
+constexpr uint64_t kStoreA = 0x1000;
+constexpr uint64_t kLoadA = 0x1004;
+constexpr uint64_t kStoreB = 0x2400;
+constexpr uint64_t kLoadB = 0x3800;
+constexpr uint64_t kStoreC = 0x5a10;
+constexpr uint64_t kLoadC = 0x7c20;
+
+void test_alloc(Bench &b) {
+  Front f(b);
+  Check c{b};
+  dispatch_and_expect(b, f, kStoreA, kLoadA, false, "no wait before training");
+  f.train_pair(kStoreA, kLoadA);
+  c.expect(b.model().entry_valid(kStoreA) && b.model().entry_valid(kLoadA), "both entries valid after training");
+  c.expect(b.model().entry_id(kStoreA) == 0 && b.model().entry_id(kLoadA) == 0, "the first new set to be id 0");
+  dispatch_and_expect(b, f, kStoreA, kLoadA, true, "the load to wait after one violation");
+
+  // A pair in different rows takes the next id
+  f.train_pair(kStoreC, kLoadB);
+  c.expect(b.model().entry_id(kStoreC) == 1 && b.model().entry_id(kLoadB) == 1, "the second new set to be id 1");
+  dispatch_and_expect(b, f, kStoreC, kLoadB, true, "the second pair to wait");
+  dispatch_and_expect(b, f, kStoreA, kLoadB, false, "no wait across sets");
+}
+
+void test_merge(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);  // set 0
+  f.train_pair(kStoreB, kLoadB);  // set 1
+  f.train_pair(kStoreB, kLoadA);  // both valid: the smaller id, 0
+  c.expect(b.model().entry_id(kStoreB) == 0, "store B to move to set 0");
+  c.expect(b.model().entry_id(kLoadB) == 1, "load B to stay in set 1");
+  dispatch_and_expect(b, f, kStoreB, kLoadA, true, "load A to wait on store B after the merge");
+  dispatch_and_expect(b, f, kStoreB, kLoadB, false, "load B no longer to wait on store B");
+
+  // One side valid: the other joins its set
+  f.train_pair(kStoreC, kLoadB);
+  c.expect(b.model().entry_id(kStoreC) == 1, "store C to join set 1");
+  dispatch_and_expect(b, f, kStoreC, kLoadB, true, "load B to wait on store C");
+
+  // The last dispatched store of a set is the one waited on
+  Op s1 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s1);
+  Op s2 = f.decode_store(kStoreB);
+  b.tick();
+  f.dispatch_store(s2);
+  Op l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  b.tick();
+  c.expect_wait(0, true, s2.slot, "load A to wait on the later store of set 0");
+  f.wake(s1);
+  b.tick();
+  f.wake(s2);
+  b.tick();
+}
+
+void test_lfst(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);
+
+  // Cleared when the address arrives
+  Op s;
+  dispatch_and_expect(b, f, kStoreA, kLoadA, true, "a wait while the store has no address", &s);
+  f.wake(s);
+  b.tick();
+  Op l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait once the address arrived");
+
+  // An address arriving in the dispatch cycle clears the dependence too
+  dispatch_and_expect(b, f, kStoreA, kLoadA, true, "a wait", &s);
+  l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  f.wake(s);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait on a store whose address arrives in the same cycle");
+
+  // Cleared by a flush that squashes the store, kept by one that does not
+  dispatch_and_expect(b, f, kStoreA, kLoadA, true, "a wait", &s);
+  b.in.flush_valid = true;
+  b.in.flush_rob = s.rob;
+  b.in.flush_inclusive = false;
+  b.in.rob_head = s.rob;
+  b.tick();
+  l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  b.tick();
+  c.expect_wait(0, true, s.slot, "a wait on a store that a younger flush left");
+  b.in.flush_valid = true;
+  b.in.flush_rob = s.rob;
+  b.in.flush_inclusive = true;
+  b.in.rob_head = s.rob;
+  b.tick();
+  l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait on a squashed store");
+
+  // Same dispatch group: an older store is waited on, a younger one is not
+  Op s2 = f.decode_store(kStoreA);
+  Op l2 = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_store(s2);
+  f.dispatch_load(l2, 0, true);
+  b.tick();
+  c.expect_wait(0, true, s2.slot, "a wait on the older store of the same group");
+  f.wake(s2);
+  b.tick();
+  Op s3 = f.decode_store(kStoreA);
+  Op l3 = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_store(s3);
+  f.dispatch_load(l3, 0, false);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait on the younger store of the same group");
+  f.wake(s3);
+  b.tick();
+
+  // Both load lanes of one group
+  Op s4 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s4);
+  Op la = f.decode_load(kLoadA, 0);
+  Op lb = f.decode_load(kLoadB, 1);
+  b.tick();
+  b.tick();
+  f.dispatch_load(la, 0);
+  f.dispatch_load(lb, 1);
+  b.tick();
+  c.expect_wait(0, true, s4.slot, "lane 0 to wait");
+  c.expect_wait(1, false, 0, "lane 1 of another set not to wait");
+  f.wake(s4);
+  b.tick();
+}
+
+void test_clear(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);
+  c.expect(b.model().entry_valid(kLoadA), "trained entry");
+  // Step to the cycle before the clear takes effect
+  uint64_t period = kClearPeriod;
+  // The first cycle after reset is cycle 3 of the bench
+  while ((b.cycle() - 3) % period != period - 2) b.tick();
+  Op s = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s);
+  Op before = f.decode_load(kLoadA);  // decoded in the last cycle of the period
+  b.tick();
+  Op after = f.decode_load(kLoadA, 1);  // decoded in the first cycle of the next
+  b.tick();
+  f.dispatch_load(before, 0);
+  f.dispatch_load(after, 1);
+  b.tick();
+  c.expect_wait(0, true, s.slot, "a lookup before the clear to keep its set");
+  c.expect_wait(1, false, 0, "a lookup after the clear to find no set");
+  f.wake(s);
+  b.tick();
+  c.expect(!b.model().entry_valid(kStoreA) && !b.model().entry_valid(kLoadA), "the clear to empty the table");
+}
+
+void test_gate(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);
+
+  // No live store: no block
+  f.decode_load(kLoadA);
+  b.tick();
+  b.tick();
+  b.tick();
+  c.expect(!b.out.ld_block[0], "no block without a live store");
+
+  // The store dispatched in D+1 is seen in D+2
+  Op s = f.decode_store(kStoreA);
+  b.tick();
+  f.decode_load(kLoadA, 1);
+  b.tick();
+  f.dispatch_store(s);
+  b.tick();
+  b.tick();
+  c.expect(b.out.ld_block[1], "block in D+2 for the load of a live set");
+  b.tick();
+  c.expect(!b.out.ld_block[1], "the block only in D+2");
+
+  // Disabled at run time: no block and no wait
+  b.set_enable(false);
+  f.decode_load(kLoadA);
+  b.tick();
+  b.tick();
+  b.tick();
+  c.expect(!b.out.ld_block[0], "no block while disabled");
+  b.set_enable(true);
+  f.wake(s);
+  b.tick();
+
+  // The lookup of another set is not blocked
+  Op s2 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s2);
+  f.decode_load(kLoadC);
+  b.tick();
+  b.tick();
+  b.tick();
+  c.expect(!b.out.ld_block[0], "no block for an untrained load");
+  f.wake(s2);
+  b.tick();
+}
+
+void test_disable(Bench &b) {
+  Front f(b);
+  Check c{b};
+  b.set_enable(false);
+  f.train_pair(kStoreA, kLoadA);
+  dispatch_and_expect(b, f, kStoreA, kLoadA, false, "no wait while disabled");
+  b.set_enable(true);
+  dispatch_and_expect(b, f, kStoreA, kLoadA, true, "training done while disabled to count once enabled");
+}
+
+// Random traffic with flushes, violations, enable changes and resets
+void test_random(Bench &b, uint64_t seed, bool with_resets) {
+  std::mt19937_64 rng(seed);
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
+  auto pick = [&](size_t n) { return static_cast<size_t>(rng() % n); };
+
+  // Few PCs so that sets form and merge. Several share row 0, and load 0x1c0806
+  // and store 0x1c0004 share one entry.
+  const std::vector<uint64_t> load_pcs = {0x1004, 0x1008, 0x100c, 0x3800, 0x7c20, 0x9002, 0x1c0806, 0x44a0, 0x52c8, 0x6060};
+  const std::vector<uint64_t> store_pcs = {0x1000, 0x2400, 0x5a10, 0x100e, 0x1c0004, 0x8888};
+
+  struct Inst {
+    bool store;
+    uint64_t pc;
+    unsigned tag;
+    uint64_t decoded;
+    unsigned slot = 0;
+    unsigned rob = 0;
+    bool addressed = false;
+  };
+  std::deque<Inst> front;            // decoded, not yet dispatched, program order
+  std::deque<Inst> window;           // dispatched, program order
+  unsigned tag = 0, rob = 0, ldq_tail = 0, stq_tail = 0, ldq_count = 0, stq_count = 0;
+  const uint64_t cycles = 30000;
+
+  for (uint64_t n = 0; n < cycles && b.errors() == 0; n++) {
+    Inputs &in = b.in;
+    if (with_resets && chance(0.0005)) {
+      b.reset(1 + pick(3));
+      front.clear();
+      window.clear();
+      ldq_tail = stq_tail = ldq_count = stq_count = 0;
+      continue;
+    }
+    if (chance(0.002)) b.set_enable(!in.enable);
+    unsigned head = window.empty() ? rob : window.front().rob;
+    in.rob_head = head & 0xff;
+
+    // Decode up to two loads and a store, in a random program order
+    if (front.size() < 12 && chance(0.7)) {
+      unsigned loads = 0;
+      bool store = false;
+      unsigned count = 1 + pick(3);
+      for (unsigned k = 0; k < count; k++) {
+        bool is_store = !store && (loads == 2 || chance(0.4));
+        if (!is_store && loads == 2) break;
+        Inst inst{is_store, is_store ? store_pcs[pick(store_pcs.size())] : load_pcs[pick(load_pcs.size())], tag,
+                  b.cycle()};
+        tag = (tag + 1) % mdp::kDecTags;
+        if (is_store) {
+          in.dec_st_valid = true;
+          in.dec_st_pc = inst.pc;
+          in.dec_st_tag = inst.tag;
+          store = true;
+        } else {
+          in.dec_ld_valid[loads] = true;
+          in.dec_ld_pc[loads] = inst.pc;
+          in.dec_ld_tag[loads] = inst.tag;
+          loads++;
+        }
+        front.push_back(inst);
+      }
+    }
+
+    // Flush from a random dispatched instruction
+    bool flush = !window.empty() && chance(0.01);
+    bool flush_inclusive = chance(0.5);
+    size_t flush_at = 0;
+    if (flush) {
+      flush_at = pick(window.size());
+      in.flush_valid = true;
+      in.flush_rob = window[flush_at].rob & 0xff;
+      in.flush_inclusive = flush_inclusive;
+    }
+
+    // Dispatch in program order from instructions decoded at least a cycle ago
+    std::vector<Inst> group;
+    unsigned group_loads = 0;
+    bool group_store = false;
+    if (chance(0.8)) {
+      for (size_t k = 0; k < front.size() && group.size() < 3; k++) {
+        Inst inst = front[k];
+        if (inst.decoded + 1 + pick(2) > b.cycle()) break;
+        if (inst.store && (group_store || stq_count + 1 > mdp::kStqDepth)) break;
+        if (!inst.store && (group_loads == 2 || ldq_count + group_loads + 1 > mdp::kLdqDepth)) break;
+        if (inst.store) group_store = true;
+        if (!inst.store) group_loads++;
+        group.push_back(inst);
+      }
+    }
+    unsigned lane = 0;
+    for (Inst &inst : group) {
+      inst.rob = rob++;
+      if (inst.store) {
+        inst.slot = stq_tail;
+        in.disp_st_valid = true;
+        in.disp_st_pc = inst.pc;
+        in.disp_st_tag = inst.tag;
+        in.disp_stq_idx = inst.slot;
+        in.disp_st_rob = inst.rob & 0xff;
+      } else {
+        inst.slot = (ldq_tail + lane) % mdp::kLdqDepth;
+        in.disp_ld_valid[lane] = true;
+        in.disp_ld_pc[lane] = inst.pc;
+        in.disp_ld_tag[lane] = inst.tag;
+        in.disp_ldq_idx[lane] = inst.slot;
+        lane++;
+      }
+    }
+    // Older-store bits: a load is younger than the group's store if it follows it
+    lane = 0;
+    bool store_seen = false;
+    for (Inst &inst : group) {
+      if (inst.store) {
+        store_seen = true;
+      } else {
+        in.disp_st_older[lane++] = store_seen;
+      }
+    }
+
+    // Addresses, one per cycle, for stores still without one
+    std::vector<size_t> unaddressed;
+    for (size_t k = 0; k < window.size(); k++) {
+      if (window[k].store && !window[k].addressed) unaddressed.push_back(k);
+    }
+    if (!unaddressed.empty() && chance(0.3)) {
+      size_t k = unaddressed[pick(unaddressed.size())];
+      in.wake_valid = true;
+      in.wake_idx = window[k].slot;
+      window[k].addressed = true;
+    }
+
+    // Violations between a dispatched store and a dispatched load
+    std::vector<size_t> stores, loads;
+    for (size_t k = 0; k < window.size(); k++) (window[k].store ? stores : loads).push_back(k);
+    if (!stores.empty() && !loads.empty() && chance(0.05)) {
+      in.violation_valid = true;
+      in.violation_stq_idx = window[stores[pick(stores.size())]].slot;
+      in.violation_ldq_idx = window[loads[pick(loads.size())]].slot;
+    }
+
+    b.tick();
+
+    // A flush drops this cycle's group, everything decoded and the squashed
+    // part of the window, and the queue tails move back
+    if (flush) {
+      size_t first = flush_at + (flush_inclusive ? 0 : 1);
+      bool tail_set_ld = false, tail_set_st = false;
+      for (size_t k = first; k < window.size(); k++) {
+        Inst &inst = window[k];
+        if (inst.store) {
+          if (!tail_set_st) stq_tail = inst.slot;
+          tail_set_st = true;
+          stq_count--;
+        } else {
+          if (!tail_set_ld) ldq_tail = inst.slot;
+          tail_set_ld = true;
+          ldq_count--;
+        }
+      }
+      window.erase(window.begin() + static_cast<long>(first), window.end());
+      front.clear();
+    } else {
+      for (Inst &inst : group) {
+        if (inst.store) {
+          stq_tail = (stq_tail + 1) % mdp::kStqDepth;
+          stq_count++;
+        } else {
+          ldq_tail = (ldq_tail + 1) % mdp::kLdqDepth;
+          ldq_count++;
+        }
+        window.push_back(inst);
+        front.pop_front();
+      }
+    }
+
+    // Retire from the head: loads at random, stores once they have an address
+    while (!window.empty() && chance(0.5)) {
+      Inst &head_inst = window.front();
+      if (head_inst.store && !head_inst.addressed) break;
+      if (head_inst.store) {
+        stq_count--;
+      } else {
+        ldq_count--;
+      }
+      window.pop_front();
+    }
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string test = "random";
+  uint64_t seed = 1;
+  for (int k = 1; k < argc; k++) {
+    if (!std::strcmp(argv[k], "--test") && k + 1 < argc) test = argv[++k];
+    if (!std::strcmp(argv[k], "--seed") && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
+  }
+  Verilated::commandArgs(argc, argv);
+  std::string name = test + ":" + std::to_string(seed);
+
+  Bench bench(seed);
+  bench.reset(3);
+  std::map<std::string, std::function<void()>> tests = {
+      {"alloc", [&] { test_alloc(bench); }},
+      {"merge", [&] { test_merge(bench); }},
+      {"lfst", [&] { test_lfst(bench); }},
+      {"clear", [&] { test_clear(bench); }},
+      {"gate", [&] { test_gate(bench); }},
+      {"disable", [&] { test_disable(bench); }},
+      {"random", [&] { test_random(bench, seed, false); }},
+      {"random_reset", [&] { test_random(bench, seed, true); }},
+  };
+  auto found = tests.find(test);
+  if (found == tests.end()) {
+    std::printf("FAIL %s: no such test\n", name.c_str());
+    return 1;
+  }
+  found->second();
+
+  const mdp::Stats &s = bench.model().stats();
+  std::printf("%s: %llu cycles, waits %llu (group %llu), blocks %llu, sets new %llu joined %llu merged %llu "
+              "(same row %llu, dropped %llu), LFST cleared by address %llu and squash %llu, table clears %llu\n",
+              name.c_str(), static_cast<unsigned long long>(bench.cycle()),
+              static_cast<unsigned long long>(s.waits_lfst + s.waits_group),
+              static_cast<unsigned long long>(s.waits_group), static_cast<unsigned long long>(s.blocks),
+              static_cast<unsigned long long>(s.trains_new), static_cast<unsigned long long>(s.trains_join),
+              static_cast<unsigned long long>(s.trains_merge), static_cast<unsigned long long>(s.trains_same_row),
+              static_cast<unsigned long long>(s.trains_dropped), static_cast<unsigned long long>(s.lfst_resolved),
+              static_cast<unsigned long long>(s.lfst_squashed), static_cast<unsigned long long>(s.clears));
+  if (bench.errors() == 0 && test.rfind("random", 0) == 0) {
+    // A random run must reach every rule it is meant to test
+    if (s.waits_lfst == 0 || s.waits_group == 0 || s.blocks == 0 || s.trains_new == 0 || s.trains_join == 0 ||
+        s.trains_merge == 0 || s.trains_same_row == 0 || s.lfst_resolved == 0 || s.lfst_squashed == 0 ||
+        s.clears == 0) {
+      bench.fail("a random run that missed one of the rules above");
+    }
+  }
+  if (bench.cycle() > kCycleLimit) bench.fail("cycle limit exceeded");
+  if (bench.errors() != 0) {
+    std::printf("FAIL %s: %u mismatches\n", name.c_str(), bench.errors());
+    return 1;
+  }
+  std::printf("PASS %s\n", name.c_str());
+  return 0;
+}

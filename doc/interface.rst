@@ -74,6 +74,12 @@ prediction whose value-table entry hit, whose access fits in one doubleword and 
 predictor names no store in flight. A load dispatched before its prediction arrives gets no prediction,
 and dispatch is never held for one. The predictor is not built yet, so ``o_pred_valid`` is always low.
 
+The store-set answer of a lookup is kept under its decode tag until dispatch (``spec_ordering.rst``). A
+load or store must be looked up with its decode tag at least one cycle before it is dispatched, and the tag
+must not be used for another lookup in between. An instruction dispatched without that lookup is handled
+with whatever set its tag last held. This can make a load wait for an older store, or not wait, and
+nothing else.
+
 Dispatch
 --------
 
@@ -627,6 +633,15 @@ Where requests meet
    * - Store-load and load-load checks in one cycle
      - The flush request names the oldest load that either check found, or keeps naming an older one
        already requested.
+   * - Load dispatch and the address of the store that its set names, in one cycle
+     - The load does not wait for that store.
+   * - Two store-load violations closer together than their training takes
+     - Both flush. The first is trained and the second is not (``spec_ordering.rst``).
+   * - Store-set training and a lookup of one of its entries
+     - The lookup sees the entry as it stood at the start of its cycle, so a lookup in the cycle of the
+       training write finds the old entry.
+   * - Periodic clear of the store sets and a training write in one cycle
+     - The training write stands.
    * - Prefetch fill and store or snoop
      - A value-table fill is dropped if a snoop, eviction, committed store, AMO or SC touched its
        doubleword after the prefetch read it (predictor not built yet).

@@ -7,10 +7,10 @@ make every such load legal. The store-load check catches a load that missed the 
 and the exposed-load check catches a load whose value another hart may have overwritten before an older
 load was performed. Atomics and I/O accesses do not speculate at all. They run at the ROB head.
 
-Both checks are built in gl_ldq and drive ``o_flush_req_valid``. Store sets, atomics, the LR reservation
-with its snoop hold-off and I/O accesses are specified here but not built yet. The top-level testbench
-issues a load only after every older store has its address, so the store-load check is not exercised
-there yet (``test_plan.rst``).
+Both checks are built in gl_ldq and drive ``o_flush_req_valid``, and store sets (gl_mdp) hold back the
+loads that have conflicted before. Atomics, the LR reservation with its snoop hold-off and I/O accesses are
+specified here but not built yet. The top-level testbench issues a load only after every older store has
+its address, so the store-load check and store sets are not exercised there yet (``test_plan.rst``).
 
 Where a load's bytes come from
 ------------------------------
@@ -32,7 +32,9 @@ Store-load check
 
 When a store's physical address arrives in the STQ in cycle a, the STQ searches the LDQ in the next cycle
 (s = a+1) with the store's position (including its wrap bit), doubleword address and byte mask. A load is
-younger than the store when the store lies before the load's STQ boundary. In s the search is compared with
+younger than the store when the store lies before the load's STQ boundary. A store a whole queue (48 slots)
+before the boundary lies before it too, which happens when the STQ was full at the load's dispatch and its
+oldest store gets its address late. In s the search is compared with
 every younger load that has completed with data, and with the operation in LS3 in s. A younger one whose
 doubleword matches and whose byte mask overlaps the store's is flagged. The operation in LS3 is flagged
 whether it completes or parks, to keep its outcome off this path, and a parked load flagged in this way gets
@@ -51,8 +53,8 @@ A flagged load is flushed and executed again:
 
 #. the LSU raises a flush request naming the load (``interface.rst``),
 #. the core flushes from the load, inclusive, and dispatches it again,
-#. once store sets are built, the store-set predictor trains on the store and the load, and the
-   violation counter counts one.
+#. the store sets are trained on the store and the oldest load that its search flagged (below), and the
+   violation counter counts one for the search.
 
 Exposed-load check
 ------------------
@@ -78,9 +80,17 @@ flushed.
 The cache raises the line-left event in cycle e at least two cycles after the last cycle in which the line
 was valid, so every load that hit the line has reached LS3 by then. The LDQ compares the event in e+1 with
 its completed loads, and the operation in LS3 in e+1 that read the line replays instead of completing
-(``spec_pipeline.rst``). The set of loads behind the oldest unperformed load is registered, so the
-compare in e+1 uses the set of cycle e. That set can only be larger than the current one, because a
-performed load stays performed, so the delay errs toward an extra flush and never misses one.
+(``spec_pipeline.rst``).
+
+The event can come long after the line became invalid, because a snoop waits for the cache's line engine
+and an eviction waits in the eviction queue behind others. An older load may perform in that time, and
+the set of loads behind the oldest unperformed load would then miss the loads it must flush. So the LDQ
+keeps the union of every cycle's set for as long as gl_dc reports a leaving line in flight
+(``o_line_leave_pending``, high from the snoop's compare cycle or the cycle after the eviction's
+allocation until the line-left event). For the loads it holds, the set only shrinks over time, because a
+performed load stays performed. The union therefore contains the set of the cycle in which the line became
+invalid, and the loads it adds can only cause extra flushes. The compare in e+1 uses the union registered
+in e, and entries freed by commit or flush leave it.
 
 The two checks flag loads independently. The flush request names the oldest flagged load and changes only
 to an older one (``interface.rst``).
@@ -100,7 +110,8 @@ carries data across address spaces or privilege levels.
 Store sets
 ----------
 
-Store sets keep a load from running ahead of a store that it has conflicted with before.
+Store sets keep a load from running ahead of a store that it has conflicted with before. gl_mdp holds two
+tables.
 
 .. list-table::
    :header-rows: 1
@@ -109,30 +120,99 @@ Store sets keep a load from running ahead of a store that it has conflicted with
    * - Table
      - Contents
    * - SSIT
-     - 1,024 entries indexed by a hash of the PC. Each has a valid bit in flops and a 6-bit store-set id
-       (SSID). The ids sit in three regfile-macro copies, one per decode lane (two loads and one store).
+     - 1,024 entries indexed by PC[10:1] XOR PC[20:11]. Each has a valid bit in flops and a 6-bit
+       store-set id (SSID). The ids sit eight to a row in 128 x 48-bit regfile macros, entry i in row
+       i[9:3] and column i[2:0]. There are four copies of the rows, one for each decode lane (two loads
+       and a store) and one that training reads, and every write goes to all four.
    * - LFST
-     - 64 entries, one per SSID, each a valid bit and the STQ slot of the last dispatched store of the set.
+     - 64 entries, one per SSID, each a valid bit and the STQ slot and ROB id of the last dispatched store
+       of the set whose address is not known yet. An entry with its valid bit set is live.
 
-The SSIT is read at decode for up to two loads and one store, and the result waits under the decode tag
-until dispatch. At dispatch a store of a valid set writes its STQ slot into the set's LFST entry. A load of
-a valid set whose LFST entry is live depends on the store it names. Within one dispatch group a store
-older than the load counts as dispatched first.
+Reset clears the SSIT valid bits, the LFST, the answers kept for dispatch and any training in progress.
+The id rows keep their contents, but an id is never used behind a clear valid bit.
 
-A load with a dependence parks with WAIT_ST_ADDR in LS3 while that store has no address, and it wakes when
-the address arrives or the store is squashed. A store clears its LFST entry, if the entry still names it,
-when its address is written or when it is squashed.
+Decode and dispatch
+~~~~~~~~~~~~~~~~~~~
 
-On a store-load violation both instructions join one set:
+A lookup in decode cycle D sees the SSIT as it stands at the start of D. Its answer (valid bit and SSID)
+is kept under the lookup's decode tag and is used by a dispatch in D+1 or later. A dispatch in D itself
+would find the answer of an earlier lookup with that tag, so the core dispatches an instruction at least
+one cycle after its lookup.
 
-* if neither has a valid SSIT entry, both get a new SSID from a rotating counter,
+At dispatch:
+
+* a store of a valid set writes its STQ slot and ROB id into the set's LFST entry, which makes it live,
+* a load of a valid set depends on the store that the set's live LFST entry names, if there is one,
+* a store dispatched in the same group and older than the load (``i_disp_st_older``) counts as dispatched
+  first, so a load of the same set depends on it, while a younger store of the group does not count,
+* an atomic takes no dependence, because it waits at the ROB head anyway.
+
+The dependence is kept in the load's LDQ entry as an STQ slot. The LFST is written only at dispatch, so a
+load only ever depends on a store older than itself, and a waiting load cannot hold back the store it
+waits for.
+
+A store's LFST entry is cleared when the store's address arrives (the STQ's address-wake event, which
+comes one cycle after the address is written, for a translated address or a fault but not for a DTLB
+miss), or when a flush squashes the store. A load dispatched in the cycle of that address wake does not
+depend on the store.
+
+Waiting
+~~~~~~~
+
+A load with a dependence goes through the pipe when the core issues it, like any other. If the dependence
+is still there when the load leaves LS2, it parks in LS3 with WAIT_ST_ADDR and the STQ slot, without
+writing back (row 7 of the LS3 outcome in ``spec_pipeline.rst``). The address-wake event of that slot
+clears the entry's dependence, and the load is ready for replay once it is clear, also when the event came
+while the load was still in the pipe. The replay sees the store in the forwarding match, so the pair cannot
+violate again. To the core, a waiting load is one that cancelled its wakeup (``o_wb_cancel``) and writes
+back later, like a load that waits for store data.
+
+Training
+~~~~~~~~
+
+A store-load violation trains the store whose search found it and the oldest load that the search flagged.
+The LDQ reports their STQ and LDQ slots one cycle after the search, and gl_mdp keeps the SSIT index of
+every queued store and load by slot, written at dispatch. Both instructions then join one set:
+
+* if neither has a valid SSIT entry, both get a new SSID from a counter that starts at 0 after reset, counts
+  up by one for every new set and wraps at 64,
 * if one has, the other joins its set,
 * if both have, both take the smaller SSID.
 
-Every 2^20 cycles all SSIT valid bits are cleared, so stale dependences do not hold loads back for ever. The
-LFST is not cleared and empties as its stores execute.
+The macros have no write mask, so training reads the id rows and writes them back. For a violation reported
+in cycle v, it reads the store's entry in v+1 and the load's in v+2. It writes both at the end of v+3 when
+they share a row, or else the store's at the end of v+3 and the load's at the end of v+4. Each entry's
+valid bit is set with its row write. A violation reported in cycles v+1 to v+3, or in v+4 when there are
+two writes, is not trained. Violations are rare, and the next violation of that pair trains it.
 
-A load that depends on a store in flight is never given a value prediction (``spec_predictor.rst``).
+For example, a store at PC 0x1000 (index 0x002) and a load at PC 0x1004 (index 0x000) violate while neither
+has a set. Both entries are in row 0, so both get SSID 0 at the end of v+3. The next time the store is
+dispatched it makes LFST entry 0 live, and the load that follows it waits for the store's address. If a
+store at PC 0x2400 (index 0x204) with SSID 1 later violates with the same load, the store moves to SSID 0,
+and the load then waits for whichever of the two stores was dispatched last.
+
+Periodic clear
+~~~~~~~~~~~~~~
+
+All SSIT valid bits are cleared at the end of every cycle n with n mod 2^20 = 2^20 - 1, where n counts from
+0 in the first cycle after reset. A lookup in that cycle still sees the old entries, and a lookup in the
+next cycle finds none. A training write in the same cycle stands. The LFST is not cleared and empties as
+its stores resolve. The period is the ``CLEAR_PERIOD`` parameter of gl_mdp, which only the unit testbench
+changes (to 256).
+
+What the core sees
+~~~~~~~~~~~~~~~~~~
+
+Store sets have no port of their own. The core sees loads that wait for an older store's address and
+write back later, fewer flush requests from repeated violations, the violation counter, and predictions
+withheld from loads that depend on a store in flight. For the last, gl_mdp tells the address table in cycle
+D+2 whether the load looked up in D is blocked. It is blocked when its SSIT entry was valid at the lookup
+and the LFST entry of its set is live at the start of D+2. The address table then gives no prediction for
+that lookup (``spec_predictor.rst``).
+
+Clearing bit 2 of CTRL makes gl_mdp name no dependence and block no prediction. Its tables still train and
+clear, so a load can wait again as soon as the bit is set. In a build without ``MDP_EN`` there is no
+gl_mdp, loads never wait, and violations still flush and are counted.
 
 Atomics
 -------

@@ -167,9 +167,10 @@ an STQ index. When its event arrives it becomes ready for replay.
        older store while the load was in LS1 or LS2, or MISS_RETRY.
      - The next cycle.
    * - WAIT_ST_ADDR
-     - The store-set predictor names an older store whose address is not known (not built, because
-       gl_mdp is not).
-     - That store's address arriving, or the store being squashed.
+     - The load's entry still depends on an older store named by the store sets at dispatch
+       (``spec_ordering.rst``).
+     - The STQ's address-wake event for that slot, which clears the dependence, also when it came
+       while the load was in the pipe.
    * - WAIT_ST_DATA
      - The youngest older store that writes one of the load's bytes has no data yet.
      - Data arriving for that STQ index.
@@ -257,7 +258,7 @@ In LS3 the first matching row decides what happens to the load.
        (``spec_ordering.rst``), its line left the cache in the previous cycle, or a fill race.
      - Park WAIT_REPLAY.
    * - 7
-     - Store-set wait (``spec_ordering.rst``, not built).
+     - Store-set dependence still in the entry when the load left LS2 (``spec_ordering.rst``).
      - Park WAIT_ST_ADDR.
    * - 8
      - STQ data pending.

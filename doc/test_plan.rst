@@ -260,14 +260,43 @@ Ordering
 Predictor and store sets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-None of the predictor, prefetch or store-set cover points is covered, because ``gl_at``, ``gl_vt``,
-``gl_vpf`` and ``gl_mdp`` are not built. The core model already uses every prediction that arrives and
-checks its timing, the flush-younger rule and that no instruction that consumed a wrong value commits.
-The points waiting for these units are: a store committing to a predicted address before verification, a
-snoop racing a prefetch fill, a predicted load that faults or crosses a line, several instances of one load
-in flight across a flush, a flush with prefetches outstanding, the value table cleared by a satp change,
-SFENCE.VMA or privilege change (DR-8), the prefix-sum kernel (DR-4), the tight one-load loop (DR-11), the
-coverage and accuracy figures on the strided kernels, and store-set training and waiting.
+None of the predictor or prefetch cover points is covered, because ``gl_at``, ``gl_vt`` and ``gl_vpf`` are
+not built. The core model already uses every prediction that arrives and checks its timing, the
+flush-younger rule and that no instruction that consumed a wrong value commits. The points waiting for
+these units are: a store committing to a predicted address before verification, a snoop racing a prefetch
+fill, a predicted load that faults or crosses a line, several instances of one load in flight across a
+flush, a flush with prefetches outstanding, the value table cleared by a satp change, SFENCE.VMA or
+privilege change (DR-8), the prefix-sum kernel (DR-4), the tight one-load loop (DR-11), and the coverage
+and accuracy figures on the strided kernels.
+
+Store sets are tested by the gl_mdp unit bench (``make unit-mdp``, ``dv/unit/mdp``). It drives gl_mdp's
+ports from C++ and compares every output in every cycle with a C++ model of the rules in
+``spec_ordering.rst``. The bench is built with a clear period of 256 cycles. At the top level no store-load
+violation happens yet, because the core model issues a load only after every older store's address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Tests
+   * - A violation with no sets makes a new set, and the load waits for that store next time
+     - ``alloc``
+   * - A violation joins a set, or merges two sets into the smaller id
+     - ``merge``, ``random``
+   * - LFST set at store dispatch, cleared by the address and by a flush that squashes the store, the
+       same-group older store, an address arriving in the dispatch cycle
+     - ``lfst``, ``random``
+   * - The STQ slot named for a waiting load
+     - ``alloc``, ``merge``, ``lfst``, and every wait in ``random``
+   * - Periodic clear, in the last cycle of the period and the first of the next
+     - ``clear``, ``random``
+   * - Prediction gate in D+2, and no gate or wait while disabled
+     - ``gate``, ``disable``
+   * - Violations during training, entries sharing a row or an entry, reset in mid-traffic
+     - ``random``, ``random_reset``
+   * - A load that violates once and then waits, at the top level, and a build without ``MDP_EN``
+     - Not covered yet (core model policy above).
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~
@@ -289,5 +318,5 @@ Build options
 ~~~~~~~~~~~~~
 
 All eight combinations of ``VP_EN``, ``VPF_EN`` and ``MDP_EN`` are linted by ``make lint``. Only the default
-build runs the tests. The options select no RTL yet, because the units they remove are not built, so the
-other seven builds would run the same model.
+build runs the tests. Of the options, only ``MDP_EN`` selects RTL yet (gl_mdp), because the units that the
+others remove are not built.

@@ -10,8 +10,8 @@ private L2, and a 32-entry DTLB. The design is SystemVerilog for one clock near 
                   |                |               |                 |                  |
                   v                v               v                 v                  v
    +---------------------------------------------------------------------------------------+
-   |  (gl_at, gl_vt, gl_vpf,   +---------+    +---------+        +---------+              |
-   |   gl_mdp: not built)      | gl_ldq  |<-->| gl_agu  |<------>| gl_stq  |              |
+   |  gl_mdp (store sets)      +---------+    +---------+        +---------+              |
+   |  (gl_at, gl_vt, gl_vpf)   | gl_ldq  |<-->| gl_agu  |<------>| gl_stq  |              |
    |                           | 64 ent. |    | LS0/LS1 |        | 48 ent. |              |
    |                           +----+----+    | DTLB 32 |        +----+----+              |
    |                                |  LS3    +----+----+             | commit            |
@@ -46,6 +46,9 @@ Built and running at the top level:
   forwarded data, prediction verification, and the store-load and load-load ordering checks that raise
   flush requests.
 - A 48-entry store queue with byte-mask forwarding from several older stores and partial overlaps.
+- A store-set dependence predictor (1,024-entry SSIT, 64-entry LFST) that makes loads wait for the
+  address of a store they conflicted with before, trains on store-load violations, clears itself every
+  2^20 cycles and withholds value predictions from loads that depend on a store in flight.
 - A 16-line store buffer that coalesces by physical line, forwards to loads, and drains doublewords into
   the cache with read-merge-write, line pinning, ownership requests, a watermark and an age limit.
 - A 64 KiB, 4-way, 64-byte-line VIPT data cache with eight data banks of one-port macros, three tag
@@ -60,7 +63,6 @@ Not built yet (the top level drives their outputs idle, and `doc/` specifies the
 
 - The load value predictor: address table, value table and value prefetch engine. `o_pred_valid` is
   always low.
-- The store-set dependence predictor. Loads never wait on predicted store dependences.
 - Atomics (LR, SC, AMO) and I/O accesses, which execute at the ROB head. They are dispatched and park
   in the queues, and never complete.
 
@@ -77,7 +79,7 @@ calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PA
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the eight builds |
 | `make elab` | Yosys reads the design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Programs built and traced, the cache-cluster unit bench and the top-level test list |
+| `make test` | Programs built and traced, the cache-cluster and store-set unit benches and the top-level test list |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
@@ -118,17 +120,17 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
   The margin over 80% is small: the stream is bound by the MSHR busy time of about 37 cycles.
 - Two loads and one store per cycle reach 1.874 loads and 0.937 stores per cycle
   (`perf_bank_stream`). No change has been tried for this yet.
-- The violation and exposed-load counters read zero, because the load queue does not report those
-  events to the register block yet.
-- Atomics, I/O accesses, the value predictor, the value prefetch engine and the store-set predictor are
-  not built (`prog_atomics`, `dir_io`).
+- Atomics, I/O accesses, the value predictor and the value prefetch engine are not built
+  (`prog_atomics`, `dir_io`).
 - Until the ordering checks are verified at the top level, the core model issues a load only after every
-  older store's address is known. This is a testbench policy, not a mode of the design.
+  older store's address is known. This is a testbench policy, not a mode of the design. No store-load
+  violation happens at the top level, so store-set training and waiting are tested only by the gl_mdp
+  unit bench (`make unit-mdp`).
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant
   table has three survivors (m21, m31, m39) that need new tests, and the table was first run before it
   was committed (`dv/mutants/README.md`).
-- Only the default build runs the tests. The other seven builds are linted, and they differ only in
-  units that are not built yet.
+- Only the default build runs the tests. The other seven builds are linted. They differ in gl_mdp, which
+  the builds without `MDP_EN` leave out, and in units that are not built yet.
 - Timing at 425 MHz is not met after synthesis (`make synth`, worst setup slack -730 ps). Almost every
   failing path is the LS3 miss allocation, which runs from the load queue through the MSHR allocator,
   the cache's victim choice and back to the load queue's replay state in one cycle. The victim choice

@@ -583,7 +583,8 @@ Where requests meet
        part only if its address reached the STQ before the load's LS1 cycle. If the address reaches the
        STQ while a younger overlapping load is in LS2, in the cycle that load completes with data, or
        later, the LSU requests a flush from that load. A load in LS2 that then parks may get a needless
-       flush. A load in LS1 at that time is not flushed. It replays and sees the store.
+       flush, unless it parks on a store-set dependence. A load in LS1 at that time is not flushed. It
+       replays and sees the store.
    * - Load and younger store
      - Never forwarded. The load reads memory as if the store did not exist.
    * - Load and fill of its line

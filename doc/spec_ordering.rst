@@ -38,7 +38,9 @@ oldest store gets its address late. In s the search is compared with
 every younger load that has completed with data, and with the operation in LS3 in s. A younger one whose
 doubleword matches and whose byte mask overlaps the store's is flagged. The operation in LS3 is flagged
 whether it completes or parks, to keep its outcome off this path, and a parked load flagged in this way gets
-a needless flush.
+a needless flush. An operation that still had a store-set dependence in LS2 always parks, and it is not
+flagged. Store sets make such a load meet its store's search in LS3 often, because the two tend to issue
+together, and flushing it would undo the wait.
 
 A load sees a store in its forwarding match only if the store's address arrived before the load's LS1
 cycle (``spec_store.rst``). An operation in LS2 in s, or in LS2 in s+1, may have made its match without the

@@ -284,6 +284,7 @@ module gl_ldq
   // address arrives. Atomics wait at the ROB head instead.
   logic [LDQ_DEPTH-1:0] st_wait_r;
   logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[LDQ_DEPTH];
+  logic [LD_PIPES-1:0] ls2_st_wait;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -310,6 +311,12 @@ module gl_ldq
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls2_st_wait[p] = st_wait_r[ls2_r[p].idx];
+    end
+  end
+
   // LS3 per pipe
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_ls3
     gl_ldq_ls3 u_ls3 (
@@ -324,7 +331,7 @@ module gl_ldq
         .i_ls2(i_ls2[p]),
         .i_ls2_va_high(i_ls2_va_high[p]),
         .i_ls2_info(info_r[ls2_r[p].idx]),
-        .i_ls2_st_wait(st_wait_r[ls2_r[p].idx]),
+        .i_ls2_st_wait(ls2_st_wait[p]),
         .i_ls2_st_wait_idx(st_wait_idx_r[ls2_r[p].idx]),
         .i_dc(i_dc_ls3[p]),
         .i_stq_fwd(i_stq_fwd[p]),
@@ -473,6 +480,7 @@ module gl_ldq
       .o_line_prev_valid(line_prev_valid),
       .o_line_prev_line(line_prev_line),
       .i_ls2_live(ls2_translated),
+      .i_ls2_st_wait(ls2_st_wait),
       .i_ls2_dw(ls2_dw),
       .i_ls2_mask(ls2_mask),
       .i_ls2_stq_ptr(ls2_stq_ptr),

@@ -21,6 +21,7 @@ module gl_ldq_order
 
     // Translated ops in LS2, and LS3
     input logic [LD_PIPES-1:0] i_ls2_live,
+    input logic [LD_PIPES-1:0] i_ls2_st_wait,
     input dw_addr_t i_ls2_dw[LD_PIPES],
     input byte_mask_t i_ls2_mask[LD_PIPES],
     input stq_ptr_t i_ls2_stq_ptr[LD_PIPES],
@@ -55,6 +56,7 @@ module gl_ldq_order
   logic line_prev_valid_r;
   line_addr_t line_prev_line_r;
   logic [LD_PIPES-1:0] ls3_live_r;
+  logic [LD_PIPES-1:0] ls3_st_wait_r;
   dw_addr_t ls3_dw_r[LD_PIPES];
   byte_mask_t ls3_mask_r[LD_PIPES];
   stq_ptr_t ls3_stq_ptr_r[LD_PIPES];
@@ -89,10 +91,12 @@ module gl_ldq_order
       search_prev_r.valid <= 1'b0;
       line_prev_valid_r <= 1'b0;
       ls3_live_r <= '0;
+      ls3_st_wait_r <= '0;
     end else begin
       search_prev_r.valid <= i_st_search.valid;
       line_prev_valid_r <= i_line_left.valid;
       ls3_live_r <= i_ls2_live;
+      ls3_st_wait_r <= i_ls2_st_wait;
     end
   end
 
@@ -123,7 +127,9 @@ module gl_ldq_order
 
   // Store-load: loads that took data, and the op in LS3 whether it finishes or
   // not. Its outcome is left out to keep this path short; an op that parks
-  // gets a needless flush, which is rare and harmless.
+  // gets a needless flush, which is rare and harmless. An op that still had a
+  // store-set dependence in LS2 always parks, and is left out because store
+  // sets make its LS3 meet the store's search often.
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       store_hits[i] = i_exec[i] && store_exposes(i_st_search, i_dw[i], i_mask[i], i_stq_ptr[i]);
@@ -131,7 +137,7 @@ module gl_ldq_order
     for (int p = 0; p < LD_PIPES; p++) begin
       logic exposed;
       exposed = store_exposes(i_st_search, ls3_dw_r[p], ls3_mask_r[p], ls3_stq_ptr_r[p]);
-      if (ls3_live_r[p] && exposed) begin
+      if (ls3_live_r[p] && !ls3_st_wait_r[p] && exposed) begin
         store_hits[i_ls3_idx[p]] = 1'b1;
       end
     end

@@ -193,6 +193,12 @@ line was valid, so every load that hit the line has reached LS3 first. It is use
 * the store buffer, whose pinned line or S way may have gone,
 * the LR reservation, which a snoop or eviction of its line clears.
 
+The event can come many cycles after the line became invalid, because a snoop waits for the line engine
+and an eviction waits in the eviction queue. The cache therefore also raises ``o_line_leave_pending``
+from the compare cycle of every snoop, and from the cycle after every eviction's allocation, until that
+snoop or eviction has been through the line engine and its event, if any, has been raised. The LDQ uses
+it to keep the loads that a leaving line may expose (``spec_ordering.rst``).
+
 MSHRs
 -----
 

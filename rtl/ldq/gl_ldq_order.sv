@@ -3,7 +3,8 @@
 // a line leaves the cache we look for loads that read it while an older load
 // was not yet performed. We ask the core to flush from the oldest such load,
 // one request at a time. Loads in LS2 when a store address arrives are not
-// flushed: they are marked stale and replay from LS3 instead.
+// flushed: they are marked stale and replay from LS3 instead. Each store-load
+// violation is also reported with its store and oldest load for training.
 module gl_ldq_order
   import gl_pkg::*;
   import gl_ldq_pkg::*;
@@ -14,11 +15,13 @@ module gl_ldq_order
     // Ordering events
     input st_search_t i_st_search,
     input line_left_t i_line_left,
+    input logic i_line_leave_pending,
     output logic o_line_prev_valid,
     output line_addr_t o_line_prev_line,
 
     // Translated ops in LS2, and LS3
     input logic [LD_PIPES-1:0] i_ls2_live,
+    input logic [LD_PIPES-1:0] i_ls2_st_wait,
     input dw_addr_t i_ls2_dw[LD_PIPES],
     input byte_mask_t i_ls2_mask[LD_PIPES],
     input stq_ptr_t i_ls2_stq_ptr[LD_PIPES],
@@ -38,7 +41,13 @@ module gl_ldq_order
 
     // Flush request to the core
     output logic o_flush_req_valid,
-    output rob_id_t o_flush_req_rob_id
+    output rob_id_t o_flush_req_rob_id,
+
+    // Events for store-set training and the counters
+    output logic o_violation_valid,
+    output ldq_idx_t o_violation_ldq_idx,
+    output logic [STQ_IDX_WIDTH-1:0] o_violation_stq_idx,
+    output logic o_exposed_flush
 );
 
   localparam int DW_LINE_SHIFT = LINE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
@@ -47,6 +56,7 @@ module gl_ldq_order
   logic line_prev_valid_r;
   line_addr_t line_prev_line_r;
   logic [LD_PIPES-1:0] ls3_live_r;
+  logic [LD_PIPES-1:0] ls3_st_wait_r;
   dw_addr_t ls3_dw_r[LD_PIPES];
   byte_mask_t ls3_mask_r[LD_PIPES];
   stq_ptr_t ls3_stq_ptr_r[LD_PIPES];
@@ -81,10 +91,12 @@ module gl_ldq_order
       search_prev_r.valid <= 1'b0;
       line_prev_valid_r <= 1'b0;
       ls3_live_r <= '0;
+      ls3_st_wait_r <= '0;
     end else begin
       search_prev_r.valid <= i_st_search.valid;
       line_prev_valid_r <= i_line_left.valid;
       ls3_live_r <= i_ls2_live;
+      ls3_st_wait_r <= i_ls2_st_wait;
     end
   end
 
@@ -115,7 +127,9 @@ module gl_ldq_order
 
   // Store-load: loads that took data, and the op in LS3 whether it finishes or
   // not. Its outcome is left out to keep this path short; an op that parks
-  // gets a needless flush, which is rare and harmless.
+  // gets a needless flush, which is rare and harmless. An op that still had a
+  // store-set dependence in LS2 always parks, and is left out because store
+  // sets make its LS3 meet the store's search often.
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       store_hits[i] = i_exec[i] && store_exposes(i_st_search, i_dw[i], i_mask[i], i_stq_ptr[i]);
@@ -123,15 +137,17 @@ module gl_ldq_order
     for (int p = 0; p < LD_PIPES; p++) begin
       logic exposed;
       exposed = store_exposes(i_st_search, ls3_dw_r[p], ls3_mask_r[p], ls3_stq_ptr_r[p]);
-      if (ls3_live_r[p] && exposed) begin
+      if (ls3_live_r[p] && !ls3_st_wait_r[p] && exposed) begin
         store_hits[i_ls3_idx[p]] = 1'b1;
       end
     end
   end
 
-  // Loads younger than the oldest load not yet performed. We register the set
-  // to keep it off the request path; a set one cycle old can only be larger,
-  // because a performed load stays performed and new loads are not executed.
+  // Loads younger than the oldest load not yet performed. The line-left event
+  // comes some cycles after the line became invalid, and an older load may
+  // perform in between, so the set is accumulated for as long as the cache has
+  // a leaving line in flight. For the loads it keeps, the set only shrinks over
+  // time, so the accumulated set holds the one of the cycle the line left.
   always_comb begin
     oldest_unperformed = pick_oldest(i_valid & ~i_performed, i_head);
     boundary_age = oldest_unperformed.idx - i_head;
@@ -146,7 +162,8 @@ module gl_ldq_order
     if (!i_rst_n) begin
       behind_unperformed_r <= '0;
     end else begin
-      behind_unperformed_r <= behind_unperformed;
+      behind_unperformed_r <= behind_unperformed |
+          (i_line_leave_pending ? (behind_unperformed_r & ~i_free) : '0);
     end
   end
 
@@ -184,6 +201,32 @@ module gl_ldq_order
 
   assign o_flush_req_valid  = request_valid_r;
   assign o_flush_req_rob_id = request_rob_id_r;
+
+  // Training pair and counted events, a cycle later to stay off the request path
+  logic [LDQ_DEPTH-1:0] store_violations_r;
+  logic [STQ_IDX_WIDTH-1:0] violation_stq_idx_r;
+  logic exposed_r;
+  ldq_pick_t oldest_store_violation;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_violations_r <= '0;
+      exposed_r <= 1'b0;
+    end else begin
+      store_violations_r <= store_hits & i_valid & ~i_free;
+      exposed_r <= (line_hits & i_valid & ~i_free) != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    violation_stq_idx_r <= i_st_search.stq_ptr.idx;
+  end
+
+  assign oldest_store_violation = pick_oldest(store_violations_r, i_head);
+  assign o_violation_valid = oldest_store_violation.found;
+  assign o_violation_ldq_idx = oldest_store_violation.idx;
+  assign o_violation_stq_idx = violation_stq_idx_r;
+  assign o_exposed_flush = exposed_r;
 
   // Set and way of a leaving line matter to the store buffer only
   /* verilator lint_off UNUSEDSIGNAL */

@@ -20,5 +20,5 @@ yet (see the specification's section on what is built).
 
 * `Protocol models <protocol_models.rst>`_: the Rumur models of the L2 link and the load pipeline, and
   the rules they found
-* `Test plan <test_plan.rst>`_: testbenches, testbench policy and cover points
+* `Test plan <test_plan.rst>`_: testbenches, the RVWMO checker and cover points
 * `Design review <design_review.rst>`_: faults found in the architecture and their fixes

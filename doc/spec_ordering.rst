@@ -8,9 +8,7 @@ and the exposed-load check catches a load whose value another hart may have over
 load was performed. Atomics and I/O accesses do not speculate at all. They run at the ROB head.
 
 Both checks are built in gl_ldq and drive ``o_flush_req_valid``. Store sets, atomics, the LR reservation
-with its snoop hold-off and I/O accesses are specified here but not built yet. The top-level testbench
-issues a load only after every older store has its address, so the store-load check is not exercised
-there yet (``test_plan.rst``).
+with its snoop hold-off and I/O accesses are specified here but not built yet.
 
 Where a load's bytes come from
 ------------------------------

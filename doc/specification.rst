@@ -117,12 +117,6 @@ flush counters read zero as well, because gl_ldq does not yet tell the register 
 a flush request. The store buffer has two known weaknesses on ownership errors, described in
 ``spec_store.rst``.
 
-The top-level testbench issues a load only after the address of every older store is known. This is a
-policy of the testbench, not a mode of the design. It means the store-load check is not exercised at the
-top level, and so far it has run only in a stand-alone bench of gl_ldq that is not part of ``make test``.
-The load-load check is stimulated at the top level by snoops and evictions, but no test checks yet that a
-required flush happens.
-
 Addresses and geometry
 ----------------------
 
@@ -360,4 +354,4 @@ Further documents
 * ``spec_translation.rst``: DTLB, walks and permissions
 * ``protocol_models.rst``: the Rumur models of the link protocol and the load pipeline, and the rules
   they found
-* ``test_plan.rst``: the testbenches, the testbench policy and the cover points
+* ``test_plan.rst``: the testbenches, the RVWMO checker and the cover points

@@ -31,20 +31,155 @@ measured target next to its requirement, and says when a figure is below its tar
 A subset runs with ``make tb-tests TB_TESTS="dir_smoke prog_misaligned"``. Logs are in
 ``$(BUILD_DIR)/tests`` and ``$(BUILD_DIR)/unit_dc/logs``.
 
-Testbench policy
-----------------
+Core model
+----------
 
-The store-load and load-load ordering checks are built in ``gl_ldq``, but the core model issues a load
-only after the address of every older store has been sent. This is a policy of the testbench, not a mode
-of the design. It keeps the store-load check from being exercised at the top level, and so far that check
-has run only in a stand-alone bench of ``gl_ldq`` that is not part of ``make test``. The load-load check
-is reached at the top level through snoops and evictions. The policy is dropped once a top-level test
-verifies the store-load check.
+Loads issue as soon as their base register is ready. With ``--early-loads P`` a load is allowed, with
+probability P, to issue ahead of older stores whose addresses have not been sent, and the others wait for
+those addresses. P defaults to 0.5 in trace runs and in the ``random`` and ``alias`` directed lists, and
+to 0 in the other directed lists, whose figures and corner cases assume in-order addresses. So loads
+overtake stores at random, violations happen, and the store-load check runs at the top level.
+
+The core model honours every flush request. A load that ``o_flush_req_rob_id`` names is not committed in
+that cycle, and the core flushes from it, inclusive, one to four cycles later and executes it again. Each
+new request is counted once: as a violation when an older store that overlaps the load sent its address in
+the cycle before the load issued or later, and as an exposed-load flush otherwise. The result line of a
+trace run prints both counts (``violations=``, ``exposed=``), and ``--target violations>=1`` or
+``--target exposed>=1`` fails a run in which they do not happen. The register block's two counters
+are read and printed, not checked, because gl_ldq does not report these events to it yet.
 
 The page-fault handler of the core model maps the page and then executes SFENCE.VMA for the faulting
 address, once the store path is empty, before it executes the instruction again. The LSU may keep the fault
 of a walk until an SFENCE.VMA, as the RISC-V privileged specification allows without Svvptc. A page that
 faults again after its SFENCE.VMA fails the test.
+
+Second hart and RVWMO checker
+-----------------------------
+
+The second hart is an agent in the L2 model. The original agent (``--agent``) takes lines and gives them
+back unchanged. The writing agent changes the data that the program reads, so a load may legally return
+a value that QEMU never saw, and the loads of the doublewords it writes are decided by an RVWMO checker
+instead of the exact comparison with the trace.
+
+With ``--agent-write`` the agent chooses up to 16 lines (``--agent-lines``) that the program reads,
+preferring lines it also writes. About every ``--agent-period`` cycles it takes one of them, in half the
+cases the one most recently granted to the L1. It also takes a line in the cycles right after its grant
+whenever other fills are still outstanding, because younger loads of that line may then have completed
+ahead of older loads that wait for their fills, which is what the exposed-load check must catch. In 70% of
+the steps it takes the line unique and writes one to three doublewords with fresh values (their top bytes
+are 0xa6a6), otherwise it only snoops, shared in one of five cases. A line touched by an access that crosses a
+doubleword or by an atomic is never chosen, because the core model emulates the first with byte accesses
+and the second runs at the ROB head, both outside the checker. With ``--agent-litmus NAME`` the agent
+instead repeats a script on the doublewords ``litmus_x`` and ``litmus_y`` of a litmus program, waiting up to
+``--agent-gap`` cycles between steps. The agent's writes go into the L2's memory in the cycle in which the
+line is granted to it, and the L2's order of writes is the coherence order.
+
+Own stores
+~~~~~~~~~~
+
+A store of this hart cannot be seen by the L2 until it is written into the L1 under E or M. The harness
+does not see that write, so the agent only writes a doubleword when every own store to it committed
+before a cycle in which ``o_store_path_empty`` was high. Such a store was in the cache under ownership
+before the agent's snoop, which takes it along, so it comes before the agent's write. A store that commits
+later cannot be written before the agent lets the line go, so it comes after. The checker therefore puts
+each own store into the coherence order of its doubleword at its commit. The price is that the agent holds
+back writes to doublewords with recent stores while the store path stays busy. The result line of every
+trace run reports how many.
+
+How a load is decided
+~~~~~~~~~~~~~~~~~~~~~
+
+The checker sees every committed instruction in program order. It gives each load a place in the global
+memory order, counted as the number of agent writes before it. The value of a doubleword at place n is
+its initial value overwritten, in coherence order, by every own store older than the load and by the
+first n agent writes. The load takes the earliest place that gives its value and is no earlier than:
+
+* the place of every load before a FENCE whose predecessor and successor sets both hold r,
+* the place of the load that produced its base register, through any chain of register operations, also
+  when that load's value was predicted (address dependency),
+* just after the agent write that an earlier load of the same byte returned, unless an own store to that
+  byte came between them (read-read coherence),
+* just after every agent write to the doubleword that ended more than two cycles before the load issued.
+
+The place must also come before the first agent write to the doubleword after the load's writeback. When
+no place fits, the run fails with the value seen and the values the allowed places give. Every bound is a
+lower bound set by earlier loads, so the earliest place is the best choice for every later load, and the
+checker accepts a value only when some global memory order gives it. Write-read coherence is part of the
+value rule, and read-write coherence follows from the time bounds, because a store commits after the
+older load wrote back.
+
+When the agent reads a doubleword (the store-buffering and load-buffering tests), the value it finds must
+hold every own store committed before the last cycle with an empty store path, and may hold any later
+committed one, in program order.
+
+The checker refuses some values that RVWMO allows. The two time bounds, and the rule that an agent read
+sees the stores written under ownership, describe what an invalidation protocol must deliver, not RVWMO:
+a load that returns a value overwritten before it issued, or one written after its writeback, fails
+although some order would allow it. The checker does not cover the ordering rules of atomics and acquire
+or release bits, which are not built, nor a load ordered behind a store that depends on an earlier load.
+The dependents of a watched load use the trace's value in the core model, because QEMU ran without the
+agent. RVWMO dependencies are syntactic, so their ordering is still checked, but a dependent's address
+does not follow the agent's value. The pointer test masks the version bits that the agent adds, so there
+the address is the same either way.
+
+Every other load is compared exactly with the reference model. At the end of the run the reference
+model takes the coherence-last value of every doubleword that the checker holds before it is compared
+with the L2's memory.
+
+Ordering tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it runs
+   * - ``lit_mp``, ``lit_mp_fence``
+     - Message passing: the agent writes x and then y, the program reads y and then x, without and
+       with FENCE r,r.
+   * - ``lit_mp_ptr``
+     - Message passing through a pointer in y to x, with the version in its low six bits. The read of x
+       depends on the read of y through its address. Once the predictor produces predictions the read of
+       y is predicted, until then it runs without one.
+   * - ``lit_corr``
+     - Two reads of x in a row, and a word read of its upper half, while the agent writes x.
+   * - ``lit_sb``, ``lit_sb_tight``
+     - Store buffering with FENCE rw,rw: the program writes x and reads y, the agent writes y and reads
+       x, with up to 40 and up to 6 cycles between its steps.
+   * - ``lit_lb``
+     - Load buffering: the program reads x and writes y from it, the agent reads y and writes x.
+   * - ``rnd_*``
+     - The strided kernels and ``prefix_sum``, ``spill_reload``, ``forward_partial``, ``mixed_sizes`` and
+       ``pointer_chase``, with the writing agent on 256 lines every 25 cycles, loads issued early and in
+       shuffled order (``--issue-shuffle 0.5``), and L2 responses delayed by up to 40 cycles in 30% of
+       the cases, so that fills return out of order. Every run must have exposed-load flushes. The
+       kernels in which a load reads a doubleword stored a few instructions before (``prefix_sum``,
+       ``spill_reload``, ``forward_partial``) must also have violations. The strided kernels store an
+       array and read it back a pass later, and ``mixed_sizes`` computes its store and load addresses
+       from one chain, so they have no store that a load can overtake. Every run must also return agent
+       values, except ``spill_reload`` and the ``stride_scale`` kernels, which store in every iteration:
+       the store path never empties, so the agent holds back its writes to the doublewords they stored
+       (``Own stores`` above).
+   * - ``ss_once``, ``ss_once_mdp0``
+     - A store whose address comes twelve ALU operations late, then a load of its doubleword, 200 times.
+       With store sets the load violates once and then waits, so the run must have exactly one
+       violation. Without them (``--tb mdp0``) it must have at least 150.
+   * - ``ss_merge``
+     - Two stores and two loads in one loop body whose addresses change in three phases, so that two
+       store sets form and then merge. Exactly three violations are allowed.
+   * - ``ss_late_0`` to ``ss_late_100``, ``ss_late_mdp0``
+     - A store whose address comes from a load, and a load of its doubleword behind it, with loads issued
+       early at rates 0, 0.25, 0.5, 0.75 and 1. At most one violation is allowed with store sets, and
+       none at rate 0.
+   * - ``ss_clear``
+     - ``ss_once`` with a 90-cycle ALU, 1,000 times, so that it runs past the periodic clear at
+       2\ :sup:`20` cycles and must violate exactly twice. It takes about 140 s, so it sits in
+       ``dv/tests/long_tests.list`` and runs only with ``make tb-tests TB_LIST=dv/tests/long_tests.list``,
+       not in ``make test``.
+
+The tests that end in ``_mdp0`` run on a second harness built from
+``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f`` (``--tb mdp0`` in ``tests.list``) and check that BUILD reads 3.
 
 Cover points
 ------------
@@ -247,27 +382,28 @@ Ordering
      - ``dir_smoke``, ``dir_random``, ``dir_bank_stream``, ``dir_ownership_error``
    * - Stores to different lines drain in any order, bytes of one line in program order
      - Every run with stores (final memory compare)
-   * - Store-load violation flushes the load, and a load in LS2 replays instead
-     - Not covered at the top level: the core model does not issue a load ahead of an older store
-       address (testbench policy above). Run only in the stand-alone ``gl_ldq`` bench.
+   * - Store-load violation flushes the load and the load executes again
+     - ``ss_once_mdp0``, ``ss_late_mdp0``, ``rnd_prefix_sum``, ``rnd_spill_reload``, counted by the core
+       model. A load in LS2 that replays instead is stimulated by the same runs, and no counter confirms it.
    * - A line leaving the cache flushes exposed younger loads
-     - Not covered. The LSU already raises flush requests in ``prog_spill_reload_agent`` and
-       ``prog_page_cross_sv48``, and the core model carries them out, but no test checks that a required
-       flush happens.
-   * - Second-hart litmus outcomes against the RVWMO-legal set (DR-7)
-     - Not covered: the agent gives lines back unchanged, so only the snoop traffic is tested.
+     - ``lit_mp``, ``lit_mp_ptr`` and every ``rnd_*`` run, counted by the core model, with the RVWMO
+       checker deciding that no required flush was missed
+   * - Second-hart litmus outcomes against the RVWMO-legal set
+     - ``lit_mp``, ``lit_mp_fence``, ``lit_mp_ptr``, ``lit_corr``, ``lit_sb``, ``lit_lb``. The acquire
+       AMO and LR of DR-7 wait for atomics.
 
 Predictor and store sets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-None of the predictor, prefetch or store-set cover points is covered, because ``gl_at``, ``gl_vt``,
-``gl_vpf`` and ``gl_mdp`` are not built. The core model already uses every prediction that arrives and
+None of the predictor or prefetch cover points is covered, because ``gl_at``, ``gl_vt`` and ``gl_vpf``
+are not built. The store-set tests (``ss_once``, ``ss_merge``, ``ss_late_*``) are written and wait for
+``gl_mdp``, listed as known failures until it lands. The core model already uses every prediction that arrives and
 checks its timing, the flush-younger rule and that no instruction that consumed a wrong value commits.
 The points waiting for these units are: a store committing to a predicted address before verification, a
 snoop racing a prefetch fill, a predicted load that faults or crosses a line, several instances of one load
 in flight across a flush, a flush with prefetches outstanding, the value table cleared by a satp change,
 SFENCE.VMA or privilege change (DR-8), the prefix-sum kernel (DR-4), the tight one-load loop (DR-11), the
-coverage and accuracy figures on the strided kernels, and store-set training and waiting.
+coverage and accuracy figures on the strided kernels, and a predicted pointer in ``lit_mp_ptr``.
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~
@@ -288,6 +424,6 @@ Atomics and I/O
 Build options
 ~~~~~~~~~~~~~
 
-All eight combinations of ``VP_EN``, ``VPF_EN`` and ``MDP_EN`` are linted by ``make lint``. Only the default
-build runs the tests. The options select no RTL yet, because the units they remove are not built, so the
-other seven builds would run the same model.
+All eight combinations of ``VP_EN``, ``VPF_EN`` and ``MDP_EN`` are linted by ``make lint``. The default
+build runs every test, and the build without ``MDP_EN`` runs the ``_mdp0`` tests on a harness of its own.
+The other six builds run no test.

@@ -147,6 +147,8 @@ bool CoreModel::fetch_next(Uop &uop) {
   uop.seq = next_seq_++;
   uop.expected = uop.rec.rd_value;
   uop.expected_known = uop.rec.rd_value_known;
+  uop.early = chance(config_.early_load_rate);
+  uop.watched = uop.kind == Kind::trace && uop.rec.cls == InstClass::load && watched_load && watched_load(uop.rec);
   return true;
 }
 
@@ -229,6 +231,10 @@ void CoreModel::source_value(uint64_t producer_seq, bool &tainted, int64_t &erro
   error = 0;
   const Uop *producer = find_seq(producer_seq);
   if (producer_seq == 0 || producer == nullptr) return;
+  if (producer->watched) {
+    tainted = producer->tainted;
+    return;
+  }
   if (is_load_like(*producer)) {
     if (producer->wb_seen && producer->expected_known)
       error = static_cast<int64_t>(producer->wb_value - producer->expected);
@@ -489,7 +495,8 @@ void CoreModel::choose_commit(const LsuOutputs &now, LsuInputs &in) {
     const Uop &uop = rob_[i];
     bool flush_point = std::any_of(pending_flushes_.begin(), pending_flushes_.end(),
                                    [&](const PendingFlush &p) { return p.seq == uop.seq; });
-    if (flush_point || uop.exc) break;
+    bool requested = now.flush_req_valid && now.flush_req_rob_id == uop.rob_id;
+    if (flush_point || requested || uop.exc) break;
 
     InstClass cls = uop.rec.cls;
     if (cls == InstClass::fence || cls == InstClass::fence_i) {
@@ -519,7 +526,8 @@ void CoreModel::check_commit(Uop &uop) {
   if (uop.tainted)
     fail("instruction at " + hex(rec.pc) + " commits after consuming a wrong predicted value");
 
-  if (is_load_like(uop) && has_dest(uop) && uop.expected_known) {
+  // a watched load is left to the RVWMO checker behind on_commit
+  if (is_load_like(uop) && has_dest(uop) && uop.expected_known && !uop.watched) {
     bool good;
     if (uop.kind == Kind::trace && accept_load && rec.cls == InstClass::load)
       good = accept_load(uop.position.trace, rec, uop.wb_value);
@@ -536,6 +544,18 @@ void CoreModel::check_commit(Uop &uop) {
   if (uop.pred_used && has_dest(uop) && uop.pred_value != uop.wb_value && !uop.flush_younger)
     fail("wrong prediction " + hex(uop.pred_value) + " at pc " + hex(rec.pc) +
          " completed without flush-younger, value " + hex(uop.wb_value));
+
+  if (on_commit) {
+    CommitEvent event;
+    event.handler = uop.kind != Kind::trace;
+    event.record = &rec;
+    event.value = uop.wb_value;
+    event.issue_cycle = uop.issue_cycle;
+    event.wb_cycle = uop.wb_cycle;
+    event.commit_cycle = cycle_;
+    std::string refused = on_commit(event);
+    if (!refused.empty()) fail(refused);
+  }
 
   stats_.committed++;
   if (is_load_like(uop)) stats_.committed_loads++;
@@ -558,8 +578,7 @@ void CoreModel::choose_issue(LsuInputs &in) {
   for (Uop &uop : rob_) {
     if (!uop.dispatched || uop.dispatch_cycle >= cycle_) break;
     bool plain_load = is_load_like(uop) && !is_atomic(uop);
-    if (plain_load && !uop.issued && source_ready(uop.src1) &&
-        !(config_.loads_wait_for_store_addresses && older_store_waiting))
+    if (plain_load && !uop.issued && source_ready(uop.src1) && (uop.early || !older_store_waiting))
       candidates.push_back(&uop);
     if (is_store_like(uop) && !(uop.addr_sent && uop.addr_cycle < cycle_)) older_store_waiting = true;
   }
@@ -956,6 +975,7 @@ void CoreModel::sample_writeback(const LsuOutputs &out) {
     if (uop->completed) fail("writeback after completion, ROB id " + std::to_string(uop->rob_id));
     uop->wb_seen = true;
     uop->wb_value = out.wb_data[pipe];
+    uop->wb_cycle = cycle_;
     uop->ready_cycle = std::min(uop->ready_cycle, cycle_ + 1);
   }
 }
@@ -1048,9 +1068,24 @@ void CoreModel::sample_completion(const LsuOutputs &out) {
       if (!known) {
         uint64_t delay = std::uniform_int_distribution<uint64_t>(0, config_.flush_response_max)(random_);
         pending_flushes_.push_back({uop->seq, true, cycle_ + 1 + delay, FlushCause::lsu_request});
+        count_flush_request(*uop);
       }
     }
   }
+}
+
+// A request for a load that an older overlapping store reached the STQ too late for (address
+// issued in the cycle before the load or later) counts as a violation, any other as exposed
+void CoreModel::count_flush_request(const Uop &load) {
+  for (const Uop &older : rob_) {
+    if (older.seq == load.seq) break;
+    if (!is_store_like(older) || !older.addr_sent || older.addr_cycle + 1 < load.issue_cycle) continue;
+    if (older.rec.addr < load.rec.addr + load.rec.size && load.rec.addr < older.rec.addr + older.rec.size) {
+      stats_.violations++;
+      return;
+    }
+  }
+  stats_.exposed_flushes++;
 }
 
 std::string CoreModel::summary() const {
@@ -1067,6 +1102,7 @@ std::string CoreModel::summary() const {
        << ", misaligned emulated " << s.misaligned_emulated << ", page faults " << s.page_faults << " ("
        << s.store_page_faults << " store), sfences " << s.sfences << ", access faults " << s.access_faults
        << ", cancels " << s.wb_cancels << ", late flush requests " << s.late_flush_requests << "\n";
+  text << "flush requests: violations " << s.violations << " exposed " << s.exposed_flushes << "\n";
   return text.str();
 }
 

@@ -179,9 +179,9 @@ struct CoreConfig {
   double issue_shuffle_rate = 0.0;
   double use_prediction_rate = 1.0;
 
-  // Loads wait until every older store address has been sent, because the
-  // LSU's store-load ordering check may be absent
-  bool loads_wait_for_store_addresses = true;
+  // Chance that a load issues as soon as its base is ready, ahead of older
+  // store addresses, instead of waiting for them
+  double early_load_rate = 0.0;
 
   // translation and privilege, held constant
   uint64_t satp = 0;
@@ -221,6 +221,18 @@ struct CoreStats {
   uint64_t loads_issued = 0;
   uint64_t wb_cancels = 0;
   uint64_t late_flush_requests = 0;
+  uint64_t violations = 0;
+  uint64_t exposed_flushes = 0;
+};
+
+// One committed instruction, in program order
+struct CommitEvent {
+  bool handler = false;  // part of a misaligned-access emulation
+  const TraceRecord *record = nullptr;
+  uint64_t value = 0;
+  uint64_t issue_cycle = 0;
+  uint64_t wb_cycle = 0;
+  uint64_t commit_cycle = 0;
 };
 
 class CoreModel {
@@ -253,6 +265,13 @@ class CoreModel {
 
   // Committed load value; the default compares with the trace
   std::function<bool(size_t trace_index, const TraceRecord &record, uint64_t value)> accept_load;
+
+  // Loads whose value the second hart may change. Their value is left to on_commit, and their
+  // dependents go on with the trace's value
+  std::function<bool(const TraceRecord &record)> watched_load;
+
+  // Every committed instruction; a non-empty answer fails the run
+  std::function<std::string(const CommitEvent &event)> on_commit;
 
  private:
   enum class Kind : uint8_t { trace, byte_load, byte_store, merge };
@@ -313,6 +332,9 @@ class CoreModel {
 
     uint64_t expected = 0;
     bool expected_known = false;
+    bool early = false;
+    bool watched = false;
+    uint64_t wb_cycle = 0;
   };
 
   struct PendingFlush {
@@ -373,6 +395,7 @@ class CoreModel {
   void choose_decode(LsuInputs &in);
   void sample_writeback(const LsuOutputs &out);
   void sample_completion(const LsuOutputs &out);
+  void count_flush_request(const Uop &load);
 
   const Program &program_;
   CoreConfig config_;

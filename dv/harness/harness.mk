@@ -9,6 +9,10 @@ VERILATOR ?= verilator
 TB_FILELIST ?= rtl/gl_lsu.f
 TB_BUILD := $(abspath $(BUILD_DIR))/tb
 TB_BIN := $(TB_BUILD)/tb_top
+# A second harness on the build without the store-set predictor; a test picks it with --tb mdp0
+TB_MDP0_FILELIST ?= rtl/builds/gl_lsu_vp1_vpf1_mdp0.f
+TB_MDP0_BUILD := $(abspath $(BUILD_DIR))/tb_mdp0
+TB_MDP0_BIN := $(TB_MDP0_BUILD)/tb_top
 TB_LIST ?= $(TESTS_DIR)/tests.list
 TB_RESULTS := $(abspath $(BUILD_DIR))/tests
 KNOWN_FAILURES ?= $(TESTS_DIR)/known_failures.txt
@@ -26,7 +30,7 @@ endif
 TB_PROGRAMS := $(shell awk '!/^\#/ && NF >= 3 && $$2 != "-" { print $$2 }' $(TB_LIST) 2>/dev/null | sort -u)
 
 TB_SOURCES := $(addprefix $(HARNESS_DIR)/,tb_top.cpp l2_model.cpp tlb_model.cpp ref_model.cpp scoreboard.cpp trace.cpp \
-  core_model.cpp)
+  core_model.cpp agent.cpp rvwmo.cpp)
 TB_HEADERS := $(wildcard $(HARNESS_DIR)/*.h)
 TB_RTL := $(shell cd $(HARNESS_ROOT) && find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
@@ -38,25 +42,33 @@ TB_VERILATOR_FLAGS := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
   --assert --x-assign unique --x-initial unique -O2 \
   -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-std=c++17 -DGL_HAVE_CORE_MODEL" -MAKEFLAGS "$(TB_OPT)" \
-  -Mdir $(TB_BUILD) -o tb_top
+  -o tb_top
 
 .PHONY: harness tb-tests test-summary
 
-harness: $(TB_BIN)
+harness: $(TB_BIN) $(TB_MDP0_BIN)
 
 $(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
 	@mkdir -p $(TB_BUILD)
-	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -f $(TB_FILELIST) -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_BUILD) -f $(TB_FILELIST) \
+	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+
+$(TB_MDP0_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
+	@mkdir -p $(TB_MDP0_BUILD)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_MDP0_BUILD) -f $(TB_MDP0_FILELIST) \
+	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
 
 # One line per test in tests.list: name, program (- for a directed test), seed, options. The runner
 # prints XFAIL for a failing test listed in known_failures.txt and fails on any other failure
-tb-tests: $(TB_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
+tb-tests: $(TB_BIN) $(TB_MDP0_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
 	@awk -v bin=$(TB_BIN) -v dir=$(abspath $(BUILD_DIR)) -v only=" $(TB_TESTS) " ' \
 	  /^#/ || NF < 3 { next } \
 	  only != "  " && index(only, " " $$1 " ") == 0 { next } \
 	  { files = $$2 == "-" ? "" : " --elf " dir "/" $$2 ".elf --log " dir "/" $$2 ".log"; \
-	    options = ""; for (i = 4; i <= NF; i++) options = options " " $$i; \
-	    print $$1, bin " --name " $$1 " --seed " $$3 files options \
+	    harness = bin; options = ""; \
+	    for (i = 4; i <= NF; i++) \
+	      if ($$i == "--tb") harness = dir "/tb_" $$(++i) "/tb_top"; else options = options " " $$i; \
+	    print $$1, harness " --name " $$1 " --seed " $$3 files options \
 	      " +verilator+rand+reset+2 +verilator+seed+" $$3 }' $(TB_LIST) | \
 	  sh $(RUN_TESTS) tb-tests $(TB_RESULTS) $(KNOWN_FAILURES) $(TB_JOBS) $(TB_TIMEOUT)
 

@@ -173,6 +173,11 @@ LineState L2Model::l1_state(uint64_t line_addr) const {
   return entry ? entry->state : LineState::I;
 }
 
+uint64_t L2Model::l1_grant_cycle(uint64_t line_addr) const {
+  const DirEntry *entry = find_dir(line_addr);
+  return entry && entry->state != LineState::I ? entry->grant_cycle : 0;
+}
+
 size_t L2Model::l1_lines() const {
   size_t count = 0;
   for (const auto &entry : dir_)

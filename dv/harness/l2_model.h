@@ -276,6 +276,9 @@ class L2Model {
   bool flush_done() const;
   LineState l1_state(uint64_t line_addr) const;
   size_t l1_lines() const;
+  unsigned fills_outstanding() const { return fills_outstanding_; }
+  // Cycle of the grant under which the L1 holds a line, 0 when it does not
+  uint64_t l1_grant_cycle(uint64_t line_addr) const;
 
   // Fill error on line_addr sent to the LSU in [from, to]
   bool fill_error_between(uint64_t line_addr, uint64_t from, uint64_t to) const;

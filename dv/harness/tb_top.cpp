@@ -15,9 +15,11 @@
 #include <vector>
 
 #include "Vgl_lsu.h"
+#include "agent.h"
 #include "core_model.h"
 #include "l2_model.h"
 #include "ref_model.h"
+#include "rvwmo.h"
 #include "scoreboard.h"
 #include "tlb_model.h"
 #include "trace.h"
@@ -72,6 +74,10 @@ struct Options {
   bool agent = false;
   unsigned agent_period = 200;
   bool agent_written_lines = false;
+  bool agent_write = false;
+  unsigned agent_lines = 16;
+  std::string litmus;
+  unsigned litmus_gap = 6;
 
   // Core side
   double flush_rate = 0;
@@ -81,6 +87,10 @@ struct Options {
   unsigned reset_cycles = 6;
   uint64_t max_cycles = 3'000'000;
   uint64_t watchdog = 5000;
+  double early_loads = -1;  // below 0: 0.5 in trace runs and random directed lists, else 0
+  double issue_shuffle = 0;
+  unsigned alu_latency = 1;
+  int build_bits = -1;
 
   // Translation
   std::string satp = "bare";
@@ -113,14 +123,17 @@ struct Options {
                "          --error-req REQ --error-at OP:N[:REQ] --error-line OP:LINE_PA --delay-rate P --delay-max N\n"
                "          --beat-gap\n"
                "          --grant-shared P --grant-modified P\n"
-               "  agent:  --agent --agent-period N --agent-written\n"
+               "  agent:  --agent --agent-period N --agent-written --agent-write --agent-lines N\n"
+               "          --agent-litmus mp|mp_fence|mp_ptr|corr|sb|lb --agent-gap N\n"
                "  core:   --flush-rate P --backpressure P --window N --reset-at CYCLE --reset-cycles N\n"
-               "          --max-cycles N --watchdog N\n"
+               "          --max-cycles N --watchdog N --early-loads P --issue-shuffle P --alu-latency N\n"
+               "          --build-bits N\n"
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
-               "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use)\n");
+               "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
+               "          exposed, agent_values)\n");
   std::exit(2);
 }
 
@@ -157,7 +170,7 @@ Options parse(int argc, char **argv) {
     std::string value;
     size_t equals = key.find('=');
     bool flag_only = key == "agent" || key == "beat-gap" || key == "clear-a" || key == "clear-d" ||
-                     key == "agent-written" || key == "verbose";
+                     key == "agent-written" || key == "agent-write" || key == "verbose";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -208,6 +221,14 @@ Options parse(int argc, char **argv) {
       else if (key == "agent") options.agent = true;
       else if (key == "agent-period") options.agent_period = unsigned(parse_number(value));
       else if (key == "agent-written") options.agent_written_lines = true;
+      else if (key == "agent-write") options.agent_write = true;
+      else if (key == "agent-lines") options.agent_lines = unsigned(parse_number(value));
+      else if (key == "agent-litmus") options.litmus = value;
+      else if (key == "agent-gap") options.litmus_gap = unsigned(parse_number(value));
+      else if (key == "early-loads") options.early_loads = std::stod(value);
+      else if (key == "alu-latency") options.alu_latency = unsigned(parse_number(value));
+      else if (key == "issue-shuffle") options.issue_shuffle = std::stod(value);
+      else if (key == "build-bits") options.build_bits = int(parse_number(value));
       else if (key == "flush-rate") options.flush_rate = std::stod(value);
       else if (key == "backpressure") options.backpressure = std::stod(value);
       else if (key == "window") options.window = unsigned(parse_number(value));
@@ -256,6 +277,10 @@ Options parse(int argc, char **argv) {
   }
   if (options.elf.empty() == options.directed.empty()) usage("give either --elf/--log or --directed");
   if (!options.elf.empty() && options.log.empty()) usage("--elf needs --log");
+  if ((options.agent_write || !options.litmus.empty()) && (options.elf.empty() || options.reset_at))
+    usage("--agent-write and --agent-litmus need a trace run without --reset-at");
+  if (options.early_loads < 0)
+    options.early_loads = !options.elf.empty() || options.directed == "random" || options.directed == "alias" ? 0.5 : 0;
   for (double &rate : options.error_rates)
     if (rate == 0) rate = options.error_rate;
   return options;
@@ -484,6 +509,8 @@ class Driver {
   virtual bool hung() const { return false; }
   virtual uint64_t loads_committed() const = 0;
   virtual uint64_t stores_committed() const = 0;
+  virtual uint64_t violations() const { return 0; }
+  virtual uint64_t exposed() const { return 0; }
   virtual std::string summary() const = 0;
 };
 
@@ -498,6 +525,8 @@ class CoreDriver : public Driver {
   bool done() const override { return core_.done(); }
   uint64_t loads_committed() const override { return core_.stats().committed_loads; }
   uint64_t stores_committed() const override { return core_.stats().committed_stores; }
+  uint64_t violations() const override { return core_.stats().violations; }
+  uint64_t exposed() const override { return core_.stats().exposed_flushes; }
   std::string summary() const override { return core_.summary(); }
 
  private:
@@ -519,6 +548,7 @@ struct DirectedConfig {
   unsigned window = 48;
   double flush_rate = 0;
   double hold_rate = 0;
+  double early_rate = 0;
   unsigned flush_gap = 1;
   uint64_t watchdog = 5000;
   uint64_t seed = 1;
@@ -658,6 +688,7 @@ class DirectedCore : public Driver {
   struct Entry {
     size_t op = 0;
     bool load = false;
+    bool early = false;
     bool dispatched = false;
     uint8_t rob = 0;
     uint8_t ptag = 0;
@@ -755,6 +786,7 @@ class DirectedCore : public Driver {
       Entry fresh;
       fresh.op = window_[i].op;
       fresh.load = window_[i].load;
+      fresh.early = window_[i].early;
       window_[i] = fresh;
     }
     for (auto it = checks_.begin(); it != checks_.end();)
@@ -825,6 +857,9 @@ class DirectedCore : public Driver {
     scoreboard_.set_cycle(cycle_);
     for (Entry &entry : window_) {
       if (!entry.dispatched || !entry.completed || entry.exc) break;
+      // a load named by a flush request is flushed, never committed
+      bool requested = (now.flush_req_valid && now.flush_req_rob_id == entry.rob) || flush_request_ == int(entry.rob);
+      if (entry.load && requested) break;
       const MemAccess &access = ops_[entry.op].access;
       Observed observed;
       observed.dispatch_cycle = entry.dispatch_cycle;
@@ -909,7 +944,7 @@ class DirectedCore : public Driver {
       if (!entry.dispatched) break;
       if (!entry.load || entry.issued) continue;
       if (decided_.load[0] == int(i) || decided_.load[1] == int(i)) continue;
-      if (!older_store_addresses_known(i)) break;
+      if (!entry.early && !older_store_addresses_known(i)) break;
       const DirectedOp &op = ops_[entry.op];
       uint64_t base = 0;
       int64_t imm = 0;
@@ -951,6 +986,7 @@ class DirectedCore : public Driver {
       Entry entry;
       entry.op = next_op_++;
       entry.load = op.access.kind == AccessKind::load;
+      entry.early = roll(config_.early_rate);
       window_.push_back(entry);
     }
     if (roll(config_.hold_rate)) return;
@@ -1086,7 +1122,9 @@ enum RegAddr : uint16_t {
   REG_STORES = 0x108,
   REG_HITS = 0x110,
   REG_MISSES = 0x118,
-  REG_FILL_BYTES = 0x120
+  REG_FILL_BYTES = 0x120,
+  REG_VIOLATIONS = 0x160,
+  REG_EXPOSED = 0x168
 };
 
 // Directed tests: each builds its op list and names the VA range it touches
@@ -1314,6 +1352,84 @@ std::vector<uint64_t> agent_lines(const std::vector<MemAccess> &accesses, const 
   return lines;
 }
 
+// Lines the writing agent may change: read by the program, those it also writes first, and never
+// touched by an access that crosses a doubleword or by an atomic, because the core emulates or
+// runs those without the checker
+std::vector<uint64_t> writer_lines(const Program &program, const RefModel &ref, unsigned count, std::mt19937_64 &rng) {
+  std::set<uint64_t> read, written, excluded;
+  for (const TraceRecord &record : program.trace) {
+    if (!record.is_memory()) continue;
+    Translation translation = ref.translate(record.addr, false);
+    if (translation.cause != CAUSE_NONE || translation.region != Pma::Kind::memory) continue;
+    uint64_t line = line_of(translation.pa);
+    bool odd = (record.addr % 8) + record.size > 8 || record.cls == InstClass::amo || record.cls == InstClass::lr ||
+               record.cls == InstClass::sc;
+    if (odd) excluded.insert(line);
+    else if (record.cls == InstClass::load) read.insert(line);
+    else written.insert(line);
+  }
+  std::vector<uint64_t> both, only_read;
+  for (uint64_t line : read) {
+    if (excluded.count(line)) continue;
+    (written.count(line) ? both : only_read).push_back(line);
+  }
+  std::shuffle(both.begin(), both.end(), rng);
+  std::shuffle(only_read.begin(), only_read.end(), rng);
+  std::vector<uint64_t> lines;
+  for (auto *list : {&both, &only_read})
+    for (uint64_t line : *list)
+      if (lines.size() < count) lines.push_back(line);
+  return lines;
+}
+
+// Litmus tests: the program names litmus_x and litmus_y; the agent's side is a script repeated
+// round after round
+std::vector<AgentStep> litmus_script(const std::string &name, unsigned gap, uint64_t x_va, uint64_t x_pa, uint64_t y_pa,
+                                     std::vector<std::pair<uint64_t, bool>> &doublewords) {
+  constexpr uint64_t DATA = 0xda7a'0000'0000'0000ull;
+  auto write = [gap](uint64_t pa, std::function<uint64_t(uint64_t)> value) {
+    AgentStep step;
+    step.line = line_of(pa);
+    step.writes.push_back({pa, std::move(value)});
+    step.gap = gap;
+    return step;
+  };
+  auto read = [gap](uint64_t pa) {
+    AgentStep step;
+    step.line = line_of(pa);
+    step.unique = false;
+    step.reads.push_back(pa);
+    step.gap = gap;
+    return step;
+  };
+  auto data = [](uint64_t round) { return DATA | round; };
+  auto flag = [](uint64_t round) { return round; };
+  // A pointer to x with a version in its low six bits, which the program masks off
+  auto pointer = [x_va](uint64_t round) { return x_va | (1 + round % 63); };
+
+  if (name == "mp" || name == "mp_fence") {
+    doublewords = {{x_pa, true}, {y_pa, true}};
+    return {write(x_pa, data), write(y_pa, flag)};
+  }
+  if (name == "mp_ptr") {
+    doublewords = {{x_pa, true}, {y_pa, true}};
+    return {write(x_pa, data), write(y_pa, pointer)};
+  }
+  if (name == "corr") {
+    doublewords = {{x_pa, true}};
+    return {write(x_pa, data)};
+  }
+  if (name == "sb") {
+    doublewords = {{x_pa, false}, {y_pa, true}};
+    return {write(y_pa, data), read(x_pa)};
+  }
+  if (name == "lb") {
+    doublewords = {{x_pa, true}, {y_pa, false}};
+    return {read(y_pa), write(x_pa, data)};
+  }
+  usage("unknown litmus test " + name);
+}
+
 double figure(const std::string &name, double cycles, double loads, double fill_bw, double load_to_use, bool &known) {
   known = true;
   if (name == "lpc") return cycles ? loads / cycles : 0;
@@ -1472,7 +1588,38 @@ int main(int argc, char **argv) {
   PhysMemory initial = memory;
   ref.reset(initial);
 
-  if (options.agent) {
+  // Every committed load of a trace run goes through the RVWMO checker, which also holds the
+  // doublewords that the writing agent changes or reads
+  RvwmoChecker checker;
+  if (options.agent_write || !options.litmus.empty()) {
+    std::vector<uint64_t> lines;
+    std::vector<AgentStep> script;
+    if (options.litmus.empty()) {
+      lines = writer_lines(program, ref, options.agent_lines, rng);
+      for (uint64_t line : lines)
+        for (uint64_t pa = line << LINE_SHIFT; pa < (line + 1) << LINE_SHIFT; pa += 8)
+          checker.add(pa, initial.read(pa, 8), true);
+    } else {
+      std::vector<std::pair<uint64_t, bool>> doublewords;
+      uint64_t x_va = 0, y_va = 0;
+      try {
+        x_va = program.symbol("litmus_x");
+        y_va = program.symbol("litmus_y");
+      } catch (const std::exception &error) {
+        std::printf("FAIL %s: litmus symbols: %s\n", options.name.c_str(), error.what());
+        return 1;
+      }
+      script = litmus_script(options.litmus, options.litmus_gap, x_va, ref.translate(x_va, false).pa, ref.translate(y_va, false).pa,
+                             doublewords);
+      for (auto &doubleword : doublewords) checker.add(doubleword.first, initial.read(doubleword.first, 8), doubleword.second);
+    }
+    WriterAgentConfig writer_config;
+    writer_config.period = options.agent_period;
+    writer_config.seed = options.seed * 31 + 7;
+    auto writer = std::make_unique<WriterAgent>(writer_config, checker, failures, lines);
+    writer->set_script(std::move(script));
+    l2.set_agent(std::move(writer));
+  } else if (options.agent) {
     SnoopAgentConfig agent_config;
     agent_config.period = options.agent_period;
     agent_config.seed = options.seed * 31 + 5;
@@ -1492,6 +1639,7 @@ int main(int argc, char **argv) {
   scoreboard.set_fill_error_window(options.watchdog * 4);
 
   std::unique_ptr<Driver> driver;
+  CoreModel *core_model = nullptr;
   try {
     if (traced) {
 #ifdef GL_HAVE_CORE_MODEL
@@ -1505,6 +1653,9 @@ int main(int argc, char **argv) {
       core_config.store_data_hold_rate = options.backpressure;
       core_config.commit_stall_rate = options.backpressure;
       core_config.watchdog_cycles = options.watchdog;
+      core_config.early_load_rate = options.early_loads;
+      core_config.alu_latency = options.alu_latency;
+      core_config.issue_shuffle_rate = options.issue_shuffle;
       core_config.satp = privilege.satp;
       core_config.priv = uint8_t(privilege.priv);
       core_config.sum = privilege.sum;
@@ -1520,6 +1671,19 @@ int main(int argc, char **argv) {
       };
       core->core().on_page_fault = [&scoreboard](uint64_t vaddr, bool store) { return scoreboard.page_fault(vaddr, store); };
       core->core().on_sfence = [&scoreboard](uint64_t vaddr) { scoreboard.sfence(vaddr); };
+      core->core().watched_load = [&checker, &ref](const TraceRecord &record) {
+        Translation translation = ref.translate(record.addr, false, false);
+        return translation.cause == CAUSE_NONE && checker.watched(translation.pa);
+      };
+      core->core().on_commit = [&checker, &ref](const CommitEvent &event) {
+        uint64_t pa = 0;
+        if (event.record->is_memory()) {
+          Translation translation = ref.translate(event.record->addr, false, false);
+          pa = translation.cause == CAUSE_NONE ? translation.pa : 0;
+        }
+        return checker.commit(event, pa);
+      };
+      core_model = &core->core();
       core->core().on_access_fault = [&scoreboard](const TraceRecord &record, unsigned cause, uint64_t tval) {
         return scoreboard.access_fault(record, cause, tval, 0);
       };
@@ -1532,6 +1696,7 @@ int main(int argc, char **argv) {
       directed_config.window = options.window;
       directed_config.flush_rate = options.flush_rate;
       directed_config.hold_rate = options.backpressure;
+      directed_config.early_rate = options.early_loads;
       directed_config.watchdog = options.watchdog;
       directed_config.seed = options.seed;
       directed_config.privilege = privilege;
@@ -1694,6 +1859,11 @@ int main(int argc, char **argv) {
       }
     }
 
+    // A store committed before a cycle in which the store path is empty is in the L1 under ownership
+    if (core_model && !in_reset) {
+      checker.set_time(core_model->cycle());
+      if (settled.store_path_empty) checker.store_path_empty();
+    }
     try {
       if (!in_reset) driver->sample_outputs(settled);
     } catch (const std::exception &error) {
@@ -1709,6 +1879,7 @@ int main(int argc, char **argv) {
       failures.fail(cycle, "rtl", "assertion or $error in the RTL (see the message above)");
     }
     tlb.set_satp(in.satp);
+    if (core_model) checker.set_time(core_model->cycle());
     l2.clock(link);
     tlb.clock(walk_port);
     cycle++;
@@ -1749,8 +1920,8 @@ int main(int argc, char **argv) {
         if (l2.flush_done() && l2.idle()) {
           phase = Phase::registers;
           phase_start = cycle;
-          reads = {REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD, REG_LOADS, REG_STORES,
-                   REG_HITS,       REG_MISSES,   REG_FILL_BYTES};
+          reads = {REG_ERR_STATUS, REG_ERR_ADDR,   REG_ERR_INFO,   REG_BUILD,     REG_LOADS,  REG_STORES,
+                   REG_HITS,       REG_MISSES,     REG_FILL_BYTES, REG_VIOLATIONS, REG_EXPOSED};
         } else if (cycle > phase_start + options.watchdog + 16 * flush_lines) {
           failures.fail(cycle, "end", "final snoops not answered: " + std::to_string(l2.l1_lines()) + " of " +
                                           std::to_string(flush_lines) + " lines still listed for the L1");
@@ -1792,9 +1963,15 @@ int main(int argc, char **argv) {
   if (abort_reason.empty()) {
     scoreboard.set_cycle(cycle);
     scoreboard.finish_trace();
-    scoreboard.check_memory(lost_lines, &initial);
     scoreboard.check_trace_image();
+    // Doublewords the agent wrote end with the last write of the coherence order
+    for (uint64_t dw : checker.doublewords())
+      for (unsigned byte = 0; byte < 8; byte++) ref.write_physical(dw + byte, 1, checker.final_byte(dw + byte));
+    scoreboard.check_memory(lost_lines, &initial);
     scoreboard.check_io();
+    if (options.build_bits >= 0 && values[REG_BUILD] != uint64_t(options.build_bits))
+      failures.fail(cycle, "registers", "BUILD reads " + hex(values[REG_BUILD]) + ", expected " +
+                                            hex(uint64_t(options.build_bits)));
 
     uint64_t status = values[REG_ERR_STATUS];
     if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
@@ -1850,6 +2027,12 @@ int main(int argc, char **argv) {
       known = window_end != 0;
       value = target.figure == "lpc_window" ? lpc_window : spc_window;
     }
+    if (target.figure == "violations" || target.figure == "exposed" || target.figure == "agent_values") {
+      known = core_model != nullptr;
+      value = target.figure == "violations" ? double(driver->violations())
+              : target.figure == "exposed"  ? double(driver->exposed())
+                                            : double(checker.stats().agent_values);
+    }
     if (!known) {
       failures.fail(cycle, "target", "figure " + target.figure + " was not measured");
       continue;
@@ -1862,6 +2045,9 @@ int main(int argc, char **argv) {
 
   std::printf("%s\n", driver->summary().c_str());
   std::printf("%s\n", l2.summary().c_str());
+  if (core_model)
+    std::printf("%s; registers: violations %" PRIu64 " exposed-load flushes %" PRIu64 "\n", checker.summary().c_str(),
+                values[REG_VIOLATIONS], values[REG_EXPOSED]);
   std::printf("tlb: %" PRIu64 " walks, %" PRIu64 " page faults, %" PRIu64 " out of order; scoreboard: %" PRIu64
               " loads checked, %" PRIu64 " lines compared; registers: loads %" PRIu64 " stores %" PRIu64 " hits %" PRIu64
               " misses %" PRIu64 " fill bytes %" PRIu64 " build %" PRIu64 "\n",
@@ -1885,6 +2071,11 @@ int main(int argc, char **argv) {
                 cycles, loads, cycles ? double(loads) / double(cycles) : 0.0, windows.c_str(), fill_bw,
                 100.0 * fill_bw / 32.0, use.c_str(), chain.count());
   std::string figures = text;
+  if (core_model) {
+    std::snprintf(text, sizeof text, " violations=%" PRIu64 " exposed=%" PRIu64 " agent_values=%" PRIu64,
+                  driver->violations(), driver->exposed(), checker.stats().agent_values);
+    figures += text;
+  }
   if (failures.failed()) {
     std::printf("FAIL %s %s: %" PRIu64 " failures, first: %s\n", options.name.c_str(), figures.c_str(), failures.count(),
                 failures.first().c_str());

@@ -91,6 +91,14 @@ comparison "fill bandwidth on the unit-stride stream" perf_fill_bw_unit "$(figur
 comparison "fill bandwidth on the unit-stride stream" "unit-dc bw_unit_stride:1" "$(unit_bandwidth bw_unit_stride:1)"
 echo "  The two 8-byte load pipes cap a unit-stride stream at 16 B/cycle (50%), as the specification notes."
 
+# Flush requests of the ordering checks, as the core model counted them in trace runs
+awk '{ for (i = 4; i <= NF; i++) {
+         if (index($i, "violations=") == 1) { v += substr($i, 12); runs++ }
+         if (index($i, "exposed=") == 1) e += substr($i, 9)
+       } }
+     END { printf "Ordering flushes: %d store-load violations and %d exposed-load flushes in %d trace runs\n", v, e, runs }' \
+  "$tb/results.txt" 2>/dev/null
+
 set -- $tb_total
 tb_pass=$2 tb_fail=$3 tb_xfail=$4 tb_xpass=$5
 set -- $dc_total

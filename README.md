@@ -84,6 +84,11 @@ Spike is not served by the package registries used here, so QEMU user mode (`qem
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
 the harness replays. The test programs are the project's own and live in `dv/tests/cases/`.
 
+The core model issues loads ahead of older store addresses and carries out the LSU's flush requests. A
+second hart in the L2 model writes and reads the data that the programs use, and an RVWMO checker decides
+every committed load of a trace run from the L2's order of writes (`doc/test_plan.rst`). A second harness,
+built without the store-set predictor, runs the tests that end in `_mdp0`.
+
 ## Results
 
 Figures measured by `make test` on the default build. Each is compared with the requirement it serves.
@@ -121,9 +126,13 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - The violation and exposed-load counters read zero, because the load queue does not report those
   events to the register block yet.
 - Atomics, I/O accesses, the value predictor, the value prefetch engine and the store-set predictor are
-  not built (`prog_atomics`, `dir_io`).
-- Until the ordering checks are verified at the top level, the core model issues a load only after every
-  older store's address is known. This is a testbench policy, not a mode of the design.
+  not built (`prog_atomics`, `dir_io`). The store-set tests (`ss_once`, `ss_merge`, `ss_late_25` to
+  `ss_late_100`) fail until the store-set predictor lands.
+- A committed store makes no progress while the second hart reads its line every few cycles
+  (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
+  written. Nothing in the specification bounds the time a store takes to drain.
+- The periodic clear of the store-set table needs 2^20 cycles, about 140 s of simulation, so its test
+  (`ss_clear`) sits in `dv/tests/long_tests.list` outside `make test` and has not been run.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant
   table has three survivors (m21, m31, m39) that need new tests, and the table was first run before it
   was committed (`dv/mutants/README.md`).

@@ -32,8 +32,9 @@ run that covers the case; where that test has not landed yet, it says so.
      - The line is pinned from the drain lookup to its last write, each write re-checks the line state,
        a byte is cleared only once written under M or E, and ownership is requested again if the line
        left.
-     - Unit bench ``dr2_snoop_between_writes``. The second-hart agent of the top-level tests snoops but
-       does not write yet.
+     - Unit bench ``dr2_snoop_between_writes``. The ``rnd_*`` runs stimulate it at the top level, where
+       the second hart takes and writes lines that the program stores to and the final memory is
+       compared, but no counter confirms a snoop between two drain writes.
    * - DR-3
      - An AMO or SC writes counter C while the value table holds the old value of C, and the next
        prediction returns data older than the last committed store.

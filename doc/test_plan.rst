@@ -116,7 +116,9 @@ The checker refuses some values that RVWMO allows. The two time bounds, and the 
 sees the stores written under ownership, describe what an invalidation protocol must deliver, not RVWMO:
 a load that returns a value overwritten before it issued, or one written after its writeback, fails
 although some order would allow it. The checker does not cover the ordering rules of atomics and acquire
-or release bits, which are not built, nor a load ordered behind a store that depends on an earlier load.
+or release bits, which are not built, nor a load ordered behind a store that depends on an earlier load
+(a dependency through memory), so it can accept a value that only such a rule forbids. The byte loads
+that emulate a misaligned load do not carry the address dependency of the instruction they replace.
 The dependents of a watched load use the trace's value in the core model, because QEMU ran without the
 agent. RVWMO dependencies are syntactic, so their ordering is still checked, but a dependent's address
 does not follow the agent's value. The pointer test masks the version bits that the agent adds, so there
@@ -174,9 +176,10 @@ Ordering tests
        none at rate 0.
    * - ``ss_clear``
      - ``ss_once`` with a 90-cycle ALU, 1,000 times, so that it runs past the periodic clear at
-       2\ :sup:`20` cycles and must violate exactly twice. It takes about 140 s, so it sits in
-       ``dv/tests/long_tests.list`` and runs only with ``make tb-tests TB_LIST=dv/tests/long_tests.list``,
-       not in ``make test``.
+       2\ :sup:`20` cycles and must violate exactly twice. A million cycles take minutes in the
+       harness, so it sits in ``dv/tests/long_tests.list`` and runs only with
+       ``make tb-tests TB_LIST=dv/tests/long_tests.list``, not in ``make test``. It has not been run yet,
+       because it can only pass once ``gl_mdp`` lands.
 
 The tests that end in ``_mdp0`` run on a second harness built from
 ``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f`` (``--tb mdp0`` in ``tests.list``) and check that BUILD reads 3.

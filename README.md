@@ -102,9 +102,10 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 90 tests: 86 passed, none failed unexpectedly, and 4 are expected failures listed in
-`dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
-loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
+`make test` ran 133 tests: 122 passed, none failed unexpectedly, and 11 are expected failures listed in
+`dv/tests/known_failures.txt`. Its trace runs counted 11,171 store-load violations and 5,951 exposed-load
+flushes, and the RVWMO checker accepted every committed load. `make lint` is clean on all eight builds
+and `make elab` finds no latch, loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives
 95,894 um2 in all, of which 30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 40,109,
@@ -131,8 +132,8 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - A committed store makes no progress while the second hart reads its line every few cycles
   (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
   written. Nothing in the specification bounds the time a store takes to drain.
-- The periodic clear of the store-set table needs 2^20 cycles, about 140 s of simulation, so its test
-  (`ss_clear`) sits in `dv/tests/long_tests.list` outside `make test` and has not been run.
+- The periodic clear of the store-set table needs 2^20 cycles, which take minutes in the harness, so its
+  test (`ss_clear`) sits in `dv/tests/long_tests.list` outside `make test`. It has not been run.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant
   table has three survivors (m21, m31, m39) that need new tests, and the table was first run before it
   was committed (`dv/mutants/README.md`).

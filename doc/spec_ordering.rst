@@ -8,8 +8,7 @@ and the exposed-load check catches a load whose value another hart may have over
 load was performed. Atomics and I/O accesses do not speculate at all. They run at the ROB head.
 
 Both checks are built in gl_ldq and drive ``o_flush_req_valid``, and store sets (gl_mdp) hold back the
-loads that have conflicted before. The top-level testbench issues a load only after every older store has
-its address, so the store-load check and store sets are not exercised there yet (``test_plan.rst``).
+loads that have conflicted before.
 
 Where a load's bytes come from
 ------------------------------

@@ -179,9 +179,9 @@ struct CoreConfig {
   double issue_shuffle_rate = 0.0;
   double use_prediction_rate = 1.0;
 
-  // Loads wait until every older store address has been sent, because the
-  // LSU's store-load ordering check may be absent
-  bool loads_wait_for_store_addresses = true;
+  // Chance that a load issues as soon as its base is ready, ahead of older
+  // store addresses, instead of waiting for them
+  double early_load_rate = 0.0;
 
   // translation and privilege, held constant
   uint64_t satp = 0;
@@ -234,6 +234,18 @@ struct CoreStats {
   uint64_t older_value_retries = 0;
   uint64_t sc_retries = 0;
   uint64_t skipped_faults = 0;
+  uint64_t violations = 0;
+  uint64_t exposed_flushes = 0;
+};
+
+// One committed instruction, in program order
+struct CommitEvent {
+  bool handler = false;  // part of a misaligned-access emulation
+  const TraceRecord *record = nullptr;
+  uint64_t value = 0;
+  uint64_t issue_cycle = 0;
+  uint64_t wb_cycle = 0;
+  uint64_t commit_cycle = 0;
 };
 
 class CoreModel {
@@ -284,6 +296,12 @@ class CoreModel {
 
   // Empty when the interrupt sweep reached the head accesses before, in and after their start
   std::string interrupt_coverage_gap() const;
+  // Loads whose value the second hart may change. Their value is left to on_commit, and their
+  // dependents go on with the trace's value
+  std::function<bool(const TraceRecord &record)> watched_load;
+
+  // Every committed instruction; a non-empty answer fails the run
+  std::function<std::string(const CommitEvent &event)> on_commit;
 
  private:
   enum class Kind : uint8_t { trace, byte_load, byte_store, merge };
@@ -345,6 +363,9 @@ class CoreModel {
 
     uint64_t expected = 0;
     bool expected_known = false;
+    bool early = false;
+    bool watched = false;
+    uint64_t wb_cycle = 0;
   };
 
   struct PendingFlush {
@@ -408,6 +429,7 @@ class CoreModel {
   void choose_decode(LsuInputs &in);
   void sample_writeback(const LsuOutputs &out);
   void sample_completion(const LsuOutputs &out);
+  void count_flush_request(const Uop &load);
 
   const Program &program_;
   CoreConfig config_;

@@ -87,6 +87,11 @@ Spike is not served by the package registries used here, so QEMU user mode (`qem
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
 the harness replays. The test programs are the project's own and live in `dv/tests/cases/`.
 
+The core model issues loads ahead of older store addresses and carries out the LSU's flush requests. A
+second hart in the L2 model writes and reads the data that the programs use, and an RVWMO checker decides
+every committed load of a trace run from the L2's order of writes (`doc/test_plan.rst`). A second harness,
+built without the store-set predictor, runs the tests that end in `_mdp0`.
+
 ## Results
 
 Figures measured by `make test` on the default build. Each is compared with the requirement it serves.
@@ -100,9 +105,10 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 105 tests: 87 passed, none failed unexpectedly, and 18 are expected failures listed in
-`dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
-loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
+`make test` ran 133 tests: 122 passed, none failed unexpectedly, and 11 are expected failures listed in
+`dv/tests/known_failures.txt`. Its trace runs counted 11,171 store-load violations and 5,951 exposed-load
+flushes, and the RVWMO checker accepted every committed load. `make lint` is clean on all eight builds
+and `make elab` finds no latch, loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives
 95,894 um2 in all, of which 30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 40,109,
@@ -122,13 +128,14 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - Two loads and one store per cycle reach 1.874 loads and 0.937 stores per cycle
   (`perf_bank_stream`). No change has been tried for this yet.
 - The value predictor and the value prefetch engine are not built.
-- Atomics and I/O accesses are run by `prog_atomics` and `dir_io` only, without a second hart, flushes
-  around the start of an access or injected NC errors. An ownership error on an atomic under translation
-  reports the physical address as its exception value, because the STQ keeps no virtual address.
-- Until the ordering checks are verified at the top level, the core model issues a load only after every
-  older store's address is known. This is a testbench policy, not a mode of the design. No store-load
-  violation happens at the top level, so store-set training and waiting are tested only by the gl_mdp
-  unit bench (`make unit-mdp`).
+- Atomics and I/O accesses run without flushes around the start of an access from the second hart's
+  random traffic. An ownership error on an atomic under translation reports the physical address as its
+  exception value, because the STQ keeps no virtual address.
+- A committed store makes no progress while the second hart reads its line every few cycles
+  (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
+  written. Nothing in the specification bounds the time a store takes to drain.
+- The periodic clear of the store-set table needs 2^20 cycles, which take minutes in the harness, so its
+  test (`ss_clear`) sits in `dv/tests/long_tests.list` outside `make test`. It has not been run.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant
   table has three survivors (m21, m31, m39) that need new tests, and the table was first run before it
   was committed (`dv/mutants/README.md`).

@@ -138,8 +138,8 @@ run that covers the case; where that test has not landed yet, it says so.
        lock release from the other hart never gets ownership.
      - high
      - The hold-off is not started or restarted while a snoop to the reserved line waits.
-     - The Rumur load-pipe model (configuration pipe_lr, ``make model``). The hold-off is built; the
-       RTL test of the spin loop against the agent's store is not written yet.
+     - The Rumur load-pipe model (configuration pipe_lr, ``make model``) and the top-level tests
+       ``prog_lr_spin`` and ``prog_acquire_litmus`` with the hold-off check (``make test``).
    * - R2-5
      - The L2 answers a store buffer's ReadUnique with an error. The line can never be written under M
        or E, so the store buffer never empties and every FENCE waits forever.

@@ -233,7 +233,9 @@ Writeback
 A load issued in cycle t raises ``o_wakeup_valid`` on its pipe in t+1 if it has a destination, also when the
 core used a prediction for it. An atomic raises no wakeup, and neither does the replay that completes a load
 with the access fault of a failed fill. An atomic or I/O load with a destination writes back, without a
-wakeup, in the cycle of its ``o_head_cmpl_valid``, on a pipe that has no wakeup to resolve in that cycle. In t+3 after a wakeup exactly one of ``o_wb_valid`` and
+wakeup, in the cycle of its ``o_head_cmpl_valid``, on a pipe that has no wakeup to resolve in that
+cycle. The completion waits for that pipe, so the writeback is never later than the completion. An
+access that completes with an exception does not write back. In t+3 after a wakeup exactly one of ``o_wb_valid`` and
 ``o_wb_cancel`` is high on that pipe, and ``o_wb_ptag`` names the load's destination in both cases. A
 cancelled load writes back later, on either pipe, when its replay completes. Its replay raises its own
 wakeup, and a writeback is valid also without a wakeup. A dependent of a load that writes back in t+3 can
@@ -276,7 +278,7 @@ Completion
    * - ``o_head_started``, ``o_head_started_rob_id``
      - out
      - 1, 8
-     - The access at the ROB head has taken its first irreversible step.
+     - One-cycle pulse. The access at the ROB head will take its first irreversible step.
 
 A store completes three cycles after the later of its address arriving in the STQ and its data being taken
 on the store-data port. The address arrives two cycles after ``i_st_issue_valid`` is taken, or two cycles
@@ -296,10 +298,12 @@ The exception value (tval) is the whole 64-bit effective address, including an a
 or above the 48-bit range. Exceptions are precise. The core takes the trap when the instruction reaches the
 ROB head and flushes it with an inclusive flush. ``o_head_started`` is a one-cycle pulse, at least one
 cycle before the first irreversible step of an access at the head (the write of an AMO or SC, the ReadNC
-of an I/O load). From ``o_head_started`` until the matching completion the core must not flush that
-instruction, because the access cannot be undone, so an interrupt waits for the completion. A flush in the
-same cycle as ``o_head_started`` or earlier cancels the access, which starts again when the instruction
-is back at the head. An SC without a reservation also raises ``o_head_started``.
+of an I/O load). It is raised once for each start. From ``o_head_started`` until the matching completion
+the core must not flush that instruction, because the access cannot be undone, so an interrupt waits for
+the completion. A flush in the same cycle as ``o_head_started`` or earlier cancels the access, which
+starts again, with a new pulse, when the instruction is back at the head. An access whose line is taken
+away after its start looks the line up again without a new pulse. An SC without a reservation also
+raises ``o_head_started``.
 
 Flush
 -----
@@ -649,18 +653,27 @@ Where requests meet
      - A pipe operation of a squashed load never writes back or completes, also if its slot was
        dispatched again.
    * - Load and an older AMO or SC to overlapping bytes
-     - The load never forwards from it. It waits until the atomic has completed and then reads the
-       cache, which holds the atomic's result. A load that executed before the atomic's address reached
-       the STQ is flushed by the store-load check. An LR does not hold loads.
+     - The load never forwards from it, also once the atomic's data has arrived. Its wakeup, if any,
+       is cancelled (``o_wb_cancel``), and it waits until the atomic has completed and then reads the
+       cache, which holds the value the atomic left (the old value after a failed SC). It writes back
+       after the atomic's ``o_head_cmpl_valid``. A load that executed before the atomic's address reached the STQ is
+       flushed by the store-load check. An LR does not hold loads.
    * - Access at the ROB head and the store path
      - An atomic or I/O load starts only when every older store has left the STQ, the store buffer and
        its I/O store queue are empty and no WriteNC is outstanding. I/O stores reach the device in commit
        order, one WriteNC at a time, and an I/O load goes after every older I/O store.
    * - LR and a snoop to its line
      - For 64 cycles after an LR sets its reservation, a snoop to that line waits, and so do the snoops
-       behind it. An LR does not start the hold-off while a snoop to its line is waiting, and the
-       hold-off ends when the reservation is cleared. A snoop invalidation or eviction of the line clears
-       the reservation, so a later SC fails.
+       behind it. The 64 cycles start in the second cycle after the LR's bank read is granted, which
+       is at the earliest the third cycle after its ``o_head_started``. An LR neither starts nor
+       restarts the hold-off while a snoop to its line is waiting, and a hold-off already running on the
+       line then runs to its end. The hold-off ends when the reservation is cleared, which every SC does
+       as it completes (from the cycle after its ``o_head_cmpl_valid``). A snoop invalidation or
+       eviction of the line clears the reservation, so a later SC fails.
+   * - Atomic and a snoop to its line
+     - From the atomic's ownership fill, or from the lookup that finds its line in E or M, until an AMO
+       or SC has written the line or an LR has read it, a snoop to the line waits, and so do the snoops
+       behind it. This takes a few cycles and keeps a contended atomic from losing its line for ever.
    * - SC and a snoop or eviction of its line
      - The SC writes only if the reservation is set when it is about to write and the write finds the
        line in E or M. A write refused for the line state makes the SC take ownership and check the

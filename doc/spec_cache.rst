@@ -366,4 +366,5 @@ Snoops are taken one at a time, in arrival order, from the snoop buffer of gl_l2
 against the write-back buffer and otherwise looked up in the cache, and the answer goes out on the data
 channel ahead of any write-back beat. A snoop waits while a write-back entry in its set has no tag yet,
 and no victim is taken from the snooped set until the cache has answered. Snoops never wait behind
-requests. The one other delay is the LR hold-off (``spec_ordering.rst``).
+requests. The other delays are the LR hold-off and the head hold of an atomic on its line
+(``spec_ordering.rst``).

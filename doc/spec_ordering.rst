@@ -153,7 +153,9 @@ starts at the earliest two cycles after it reaches the head.
 #. The line is looked up on the write-side tag copy. Unless it is held in E or M, ownership is requested
    with ReadUnique, or with Upgrade of a pinned S copy, under the withdrawal rules of the drain
    (``spec_store.rst``), and the line is looked up again after the fill. LR asks for ownership too, so
-   that its SC needs no upgrade. A line found in E or M is pinned until the atomic is done.
+   that its SC needs no upgrade. A line found in E or M is pinned until the atomic is done. From the
+   ownership fill, or from the lookup that finds the line in E or M, a snoop to the line waits in the
+   check stage (the head hold, see below).
 #. ``o_head_started`` is raised for one cycle. A flush in that cycle or earlier cancels the atomic, and
    nothing irreversible has happened yet. A lookup already granted is still answered before the head
    port goes idle.
@@ -168,8 +170,9 @@ starts at the earliest two cycles after it reaches the head.
    doubleword and the byte mask of the access.
 #. The old value (AMO and LR) or the SC result (0 on success, 1 on failure) is written back on a load
    pipe whose LS3 has no wakeup to resolve, and the atomic completes on ``o_head_cmpl_valid`` in the same
-   cycle. The LDQ entry is marked performed and the STQ entry is marked done. An error on the ownership
-   fill completes the atomic with an access fault instead, and nothing is written.
+   cycle. The completion waits for the writeback, so the writeback never comes after it. The LDQ entry
+   is marked performed and the STQ entry is marked done. An error on the ownership fill completes the
+   atomic with an access fault instead, and nothing is written.
 
 An SC that finds no reservation for its line when it reaches the head raises ``o_head_started`` and
 completes with 1 without looking the line up. In ``prog_atomics``, whose lines stay in the cache, 2,913
@@ -180,10 +183,13 @@ by the exposed-load check, and its release side is met because the store path is
 starts. At commit the atomic leaves the LDQ and the STQ, and it does not enter the store buffer.
 
 A younger load that overlaps an AMO or SC in the STQ cannot forward from it, because the value written is
-not the store data. The STQ reports such an atomic as a store whose data is pending, so the load parks
-with WAIT_ST_DATA on its index. When the atomic completes, the STQ drops it from forwarding and sends a
-data wake for its index in the next cycle in which no store data arrives, and the load replays and reads
-the cache. An LR takes no part in forwarding.
+not the store data. The STQ reports such an atomic as a store whose data is pending, also after the
+atomic's data has arrived, so the load parks with WAIT_ST_DATA on its index. When the atomic completes,
+the STQ drops it from forwarding and sends a data wake for its index in the next cycle in which no store
+data arrives, and the load replays and reads the cache. The load therefore gets the value that the
+atomic left in memory (the old value for an SC that failed), and it writes back after the atomic's
+``o_head_cmpl_valid``. A load that executed before the atomic's address reached the STQ is flushed by
+the store-load check. An LR takes no part in forwarding.
 
 LR reservation
 ~~~~~~~~~~~~~~
@@ -194,13 +200,37 @@ succeeds only if the reservation is set for its line when it is about to write.
 
 When an LR sets the reservation it also starts a hold-off of 64 cycles, during which gl_mshr keeps a
 snoop to that line in its check stage (``i_resv_hold``, ``i_resv_line``), so that a constrained LR/SC
-loop gets through. The hold-off is not started if a snoop to the line is already in the check stage at
-that time, so a spin loop on LR cannot keep another hart's snoop out for ever: the snoop waits at most
-one hold-off. A held snoop keeps the snoops behind it waiting too. The hold-off ends early when the
-reservation is cleared.
+loop gets through. The LR sets the reservation in the cycle after its bank read is granted, and the 64
+cycles are counted from the next cycle. Without a wait for the bank, the first held cycle is the third
+after ``o_head_started`` and the last is the 66th.
+
+While a snoop to the line is in the check stage, an LR neither starts nor restarts the hold-off. A
+hold-off that an earlier LR started on the same line keeps counting down and is not cut short, so a
+spin loop on LR holds another hart's snoop for at most one hold-off. A held snoop keeps the snoops
+behind it waiting too.
+
+The hold-off ends early when the reservation is cleared. Every SC clears it as it completes, whether it
+succeeds or fails and whatever its line, so from the cycle after the SC's ``o_head_cmpl_valid`` no snoop
+is held by the hold-off. A line-left event for the reserved line clears it too.
 
 A snoop to the line that waits in the link buffer behind a snoop to another line is not yet in the check
 stage, so an LR in that time may still start a hold-off. The snoop then waits one more hold-off at most.
+
+Head hold
+~~~~~~~~~
+
+An atomic also holds snoops to its own line for the few cycles between getting the line and using it.
+The hold starts with the ownership fill of the atomic, or with the lookup that finds the line in E or M,
+and ends when an AMO or SC has written the doubleword, when an LR has read it, or when the atomic is
+cancelled or has to ask for ownership again. It uses the same check-stage stall as the hold-off
+(``i_head_hold``, ``i_head_line``), but it does not depend on waiting snoops.
+
+We need it because the L2 may send a snoop for the line right after our GrantAck, when another hart has
+asked for the line in the meantime. Without the hold such a snoop takes the line before the lookup after
+the fill has pinned it, the atomic asks for ownership again, and under steady contention it never gets
+to run (``prog_amo_ops_agent``). The hold lasts the atomic's own steps from the lookup to the write,
+about eight cycles plus short waits for the lookup and bank ports, where the head access goes ahead of
+loads. For an LR the hold-off takes over in the next cycle, unless a snoop to the line is waiting.
 
 I/O accesses
 ------------

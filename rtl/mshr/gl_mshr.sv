@@ -81,9 +81,11 @@ module gl_mshr
     input logic i_snp_rsp_has_data,
     input line_data_t i_snp_rsp_data,
 
-    // LR reservation hold-off
+    // LR reservation hold-off and head hold
     input logic i_resv_hold,
     input line_addr_t i_resv_line,
+    input logic i_head_hold,
+    input line_addr_t i_head_line,
     output logic o_snoop_check_valid,
     output line_addr_t o_snoop_check_line,
 
@@ -426,6 +428,8 @@ module gl_mshr
       .o_snp_msg_ready(o_snp_msg_ready),
       .i_resv_hold(i_resv_hold),
       .i_resv_line(i_resv_line),
+      .i_head_hold(i_head_hold),
+      .i_head_line(i_head_line),
       .o_wbb_line(snoop_wbb_line),
       .o_wbb_set(snoop_wbb_set),
       .i_wbb_hit(snoop_wbb_hit),

@@ -16,9 +16,11 @@ module gl_mshr_snoop
     input l2_snp_t i_snp_msg,
     output logic o_snp_msg_ready,
 
-    // LR reservation hold-off
+    // LR reservation hold-off and head hold
     input logic i_resv_hold,
     input line_addr_t i_resv_line,
+    input logic i_head_hold,
+    input line_addr_t i_head_line,
 
     // Write-back buffer check
     output line_addr_t o_wbb_line,
@@ -78,7 +80,8 @@ module gl_mshr_snoop
   logic from_wbb_hit;
   logic from_cache;
 
-  assign held = i_resv_hold && (i_resv_line == snoop_r.line);
+  assign held = (i_resv_hold && (i_resv_line == snoop_r.line)) ||
+      (i_head_hold && (i_head_line == snoop_r.line));
   assign o_snp_msg_ready = (state_r == SNOOP_IDLE);
   assign take = i_snp_msg_valid && o_snp_msg_ready;
   assign o_wbb_line = snoop_r.line;

@@ -106,11 +106,13 @@ module gl_sbuf
     input logic i_nc_rsp_error,
     input xlen_t i_nc_rsp_data,
 
-    // LR reservation and snoop hold-off
+    // Snoop hold-off and head hold
     input logic i_snoop_check_valid,
     input line_addr_t i_snoop_check_line,
     output logic o_resv_hold,
     output line_addr_t o_resv_line,
+    output logic o_head_hold,
+    output line_addr_t o_head_line,
 
     // Imprecise error on an ownership request
     output logic   o_err_valid,
@@ -767,6 +769,8 @@ module gl_sbuf
       .i_snoop_check_line(i_snoop_check_line),
       .o_resv_hold(o_resv_hold),
       .o_resv_line(o_resv_line),
+      .o_head_hold(o_head_hold),
+      .o_head_line(o_head_line),
       .o_started(o_head_started),
       .o_started_rob_id(o_head_started_rob_id),
       .o_cmpl_valid(o_head_cmpl_valid),

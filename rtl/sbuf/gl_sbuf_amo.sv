@@ -80,11 +80,13 @@ module gl_sbuf_amo
     input logic i_nc_rsp_error,
     input xlen_t i_nc_rsp_data,
 
-    // LR reservation and snoop hold-off
+    // Snoop hold-off and head hold
     input logic i_snoop_check_valid,
     input line_addr_t i_snoop_check_line,
     output logic o_resv_hold,
     output line_addr_t o_resv_line,
+    output logic o_head_hold,
+    output line_addr_t o_head_line,
 
     // Start, completion and writeback
     output logic o_started,
@@ -532,10 +534,12 @@ module gl_sbuf_amo
     end
   end
 
-  // Reservation and hold-off. An LR sets both; the hold-off is not started
-  // while a snoop to the line already waits, so a spin loop on LR cannot keep
-  // another hart's store out for ever.
+  // Reservation and hold-off. An LR sets both. While a snoop to the line
+  // waits, an LR neither starts nor restarts the hold-off, and one already
+  // running on that line keeps counting down. A spin loop on LR therefore
+  // keeps another hart's snoop out for one hold-off at most.
   logic [HOLD_WIDTH-1:0] hold_r;
+  logic [HOLD_WIDTH-1:0] hold_left;
   logic resv_set;
   logic resv_clear;
   logic snoop_waits;
@@ -544,6 +548,7 @@ module gl_sbuf_amo
   assign resv_set = (state_r == HEAD_RDATA) && (kind_r == KIND_LR) && !pin_event;
   assign resv_clear = (cmpl_fire && (kind_r == KIND_SC)) ||
       (i_line_left.valid && (i_line_left.line == resv_line_r));
+  assign hold_left = (resv_hit && (hold_r != '0)) ? hold_r - 1'b1 : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -551,7 +556,7 @@ module gl_sbuf_amo
       hold_r <= '0;
     end else if (resv_set) begin
       resv_valid_r <= 1'b1;
-      hold_r <= snoop_waits ? '0 : HOLD_WIDTH'(HOLD_CYCLES);
+      hold_r <= snoop_waits ? hold_left : HOLD_WIDTH'(HOLD_CYCLES);
     end else if (resv_clear) begin
       resv_valid_r <= 1'b0;
       hold_r <= '0;
@@ -568,6 +573,32 @@ module gl_sbuf_amo
 
   assign o_resv_hold = (hold_r != '0);
   assign o_resv_line = resv_line_r;
+
+  // Head hold. Snoops to the line wait from the ownership fill, or from the
+  // lookup that finds the line owned, until the access has read (LR) or
+  // written (AMO, SC) it. Without the hold, a contending hart's snoop that the
+  // L2 sends right after our GrantAck takes the line before the lookup after
+  // the fill pins it, and the access can lose the line for ever.
+  logic head_hold_r;
+  logic head_hold_set;
+
+  assign head_hold_set = ((state_r == HEAD_OWN_WAIT) && i_fill_done.valid &&
+                          (i_fill_done.mshr_id == mshr_r) && !i_fill_done.error && !cancel) ||
+      (lookup_done && rsp_owned && !lookup_stale_r && !line_event && !cancel);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_hold_r <= 1'b0;
+    end else if ((state_nxt == HEAD_IDLE) || (state_nxt == HEAD_DONE) ||
+                 (state_nxt == HEAD_OWN)) begin
+      head_hold_r <= 1'b0;
+    end else if (head_hold_set) begin
+      head_hold_r <= 1'b1;
+    end
+  end
+
+  assign o_head_hold = head_hold_r;
+  assign o_head_line = line;
 
   // Ports
   assign o_lookup_valid = (state_r == HEAD_LOOKUP) && !cancel;
@@ -684,6 +715,13 @@ module gl_sbuf_amo
       (state_r != HEAD_IDLE) && (state_r != HEAD_RETIRE) |-> i_lines_empty);
   a_wb_only_when_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_taken |-> o_wb_valid);
+  a_head_hold_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_head_hold |-> (kind_r != KIND_IO) && (state_r inside {HEAD_LOOKUP, HEAD_LOOKUP_WAIT,
+      HEAD_START, HEAD_READ, HEAD_RDATA, HEAD_ALU, HEAD_MERGE, HEAD_WRITE}));
+  a_head_hold_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == HEAD_DONE) || (state_r == HEAD_IDLE) |-> !o_head_hold);
   a_nc_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_nc_rsp_valid |-> nc_write_busy_r || (state_r == HEAD_NC_WAIT));

@@ -429,6 +429,8 @@ module gl_lsu
   xlen_t nc_rsp_data;
   logic resv_hold;
   line_addr_t resv_line;
+  logic head_hold;
+  line_addr_t head_line;
   logic snoop_check_valid;
   line_addr_t snoop_check_line;
   vt_update_t vt_update_amo;
@@ -731,6 +733,8 @@ module gl_lsu
       .i_snoop_check_line(snoop_check_line),
       .o_resv_hold(resv_hold),
       .o_resv_line(resv_line),
+      .o_head_hold(head_hold),
+      .o_head_line(head_line),
       .o_err_valid(sbuf_err_valid),
       .o_err_addr(sbuf_err_addr),
       .o_empty(sbuf_empty)
@@ -857,6 +861,8 @@ module gl_lsu
       .i_snp_rsp_data(dc_snp_rsp_data),
       .i_resv_hold(resv_hold),
       .i_resv_line(resv_line),
+      .i_head_hold(head_hold),
+      .i_head_line(head_line),
       .o_snoop_check_valid(snoop_check_valid),
       .o_snoop_check_line(snoop_check_line),
       .o_req_valid(link_req_valid),

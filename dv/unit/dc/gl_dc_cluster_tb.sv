@@ -396,6 +396,8 @@ module gl_dc_cluster_tb
       .i_snp_rsp_data(snp_rsp_data),
       .i_resv_hold(1'b0),
       .i_resv_line('0),
+      .i_head_hold(1'b0),
+      .i_head_line('0),
       .o_req_valid(req_valid),
       .o_req(req),
       .i_req_ready(req_ready),

@@ -98,8 +98,8 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 105 tests: 87 passed, none failed unexpectedly, and 18 are expected failures listed in
-`dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
+`make test` ran 105 tests: 104 passed, none failed unexpectedly, and one is an expected failure listed
+in `dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
 loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives
@@ -122,9 +122,8 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - The violation and exposed-load counters read zero, because the load queue does not report those
   events to the register block yet.
 - The value predictor, the value prefetch engine and the store-set predictor are not built.
-- Atomics and I/O accesses are run by `prog_atomics` and `dir_io` only, without a second hart, flushes
-  around the start of an access or injected NC errors. An ownership error on an atomic under translation
-  reports the physical address as its exception value, because the STQ keeps no virtual address.
+- An ownership error on an atomic under translation reports the physical address as its exception
+  value, because the STQ keeps no virtual address.
 - Until the ordering checks are verified at the top level, the core model issues a load only after every
   older store's address is known. This is a testbench policy, not a mode of the design.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant

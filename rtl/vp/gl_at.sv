@@ -1,0 +1,513 @@
+// Address table: predicts a load's address at decode from the last committed
+// address, the stride and the number of older instances still in flight, and
+// asks the value table for the value. P0 hashes the PC, arbitrates the four
+// banks with the update queue and counts the older instances; P1 takes the
+// entry and forms the predicted address; P2 looks up the value table and
+// registers the prediction for the core, which sees it at the start of D+3.
+module gl_at
+  import gl_pkg::*;
+  import gl_at_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_vp_enable,
+
+    // Decode lookups
+    input logic [DEC_LOADS-1:0] i_dec_valid,
+    input vaddr_t i_dec_pc[DEC_LOADS],
+    input mem_size_e i_dec_size[DEC_LOADS],
+    input logic [DEC_LOADS-1:0] i_dec_signed,
+    input logic [DEC_TAG_WIDTH-1:0] i_dec_tag[DEC_LOADS],
+    input logic i_flush_valid,
+
+    // Dispatch takes what the AT knew at lookup
+    input logic [DEC_LOADS-1:0] i_disp_valid,
+    input logic [DEC_TAG_WIDTH-1:0] i_disp_dec_tag[DEC_LOADS],
+    output at_lookup_info_t o_disp_info[DEC_LOADS],
+
+    // Older instances in the LDQ
+    input logic [LDQ_DEPTH-1:0] i_ldq_key_valid,
+    input pc_key_t i_ldq_key[LDQ_DEPTH],
+
+    // Training at commit
+    input at_train_t i_train[TRAIN_LANES],
+
+    // Value table lookup in P2
+    output logic [DEC_LOADS-1:0] o_vt_lookup_valid,
+    output vaddr_t o_vt_lookup_va[DEC_LOADS],
+    input logic [DEC_LOADS-1:0] i_vt_lookup_hit,
+    input xlen_t i_vt_lookup_data[DEC_LOADS],
+
+    // Store-set gate in P2
+    input logic [DEC_LOADS-1:0] i_mdp_block,
+
+    // Prefetch candidates in P2
+    output logic [DEC_LOADS-1:0] o_pf_cand_valid,
+    output vaddr_t o_pf_cand_va[DEC_LOADS],
+
+    // Prediction to the core
+    output logic [DEC_LOADS-1:0] o_pred_valid,
+    output logic [DEC_TAG_WIDTH-1:0] o_pred_tag[DEC_LOADS],
+    output xlen_t o_pred_value[DEC_LOADS]
+);
+
+  localparam int BYTE_BITS = 8;
+  localparam int HALF_BITS = 16;
+  localparam int WORD_BITS = 32;
+  localparam int BYTE_SHIFT = $clog2(BYTE_BITS);
+  localparam int BIT_OFFSET_WIDTH = DW_OFFSET_WIDTH + BYTE_SHIFT;
+  localparam int PF_OFFSET_WIDTH = STRIDE_WIDTH + PF_DIST_WIDTH;
+  localparam int SUM_ROWS = COUNT_WIDTH + 2;
+
+  typedef logic [DEC_TAG_WIDTH-1:0] dec_tag_t;
+  typedef logic [PF_OFFSET_WIDTH-1:0] pf_offset_t;
+
+  // P0
+  at_index_t p0_index[DEC_LOADS];
+  at_tag_t p0_tag[DEC_LOADS];
+  pc_key_t p0_key[DEC_LOADS];
+  logic [DEC_LOADS-1:0] p0_bank_free;
+  logic [DEC_LOADS-1:0] p0_granted;
+  logic [AT_BANKS-1:0] lookup_banks;
+  at_count_t p0_count[DEC_LOADS];
+
+  // P1
+  logic [DEC_LOADS-1:0] p1_valid_r;
+  logic [DEC_LOADS-1:0] p1_granted_r;
+  at_index_t p1_index_r[DEC_LOADS];
+  at_tag_t p1_tag_r[DEC_LOADS];
+  at_count_t p1_count_r[DEC_LOADS];
+  mem_size_e p1_size_r[DEC_LOADS];
+  logic [DEC_LOADS-1:0] p1_signed_r;
+  dec_tag_t p1_dec_tag_r[DEC_LOADS];
+  at_entry_t p1_entry[DEC_LOADS];
+  logic [DEC_LOADS-1:0] p1_confident;
+  vaddr_t p1_pred_va[DEC_LOADS];
+  pf_offset_t p1_pf_offset[DEC_LOADS];
+
+  // P2
+  logic [DEC_LOADS-1:0] p2_valid_r;
+  logic [DEC_LOADS-1:0] p2_confident_r;
+  logic [DEC_LOADS-1:0] p2_stride_zero_r;
+  vaddr_t p2_pred_va_r[DEC_LOADS];
+  pf_offset_t p2_pf_offset_r[DEC_LOADS];
+  mem_size_e p2_size_r[DEC_LOADS];
+  logic [DEC_LOADS-1:0] p2_signed_r;
+  dec_tag_t p2_dec_tag_r[DEC_LOADS];
+  logic [DEC_LOADS-1:0] p2_vt_hit;
+  logic [DEC_LOADS-1:0] p2_use;
+  xlen_t p2_value[DEC_LOADS];
+
+  // Prediction flops
+  logic [DEC_LOADS-1:0] pred_valid_r;
+  dec_tag_t pred_tag_r[DEC_LOADS];
+  xlen_t pred_value_r[DEC_LOADS];
+
+  // Window of loads looked up but not dispatched, by decode tag
+  logic [WINDOW_DEPTH-1:0] window_valid_r;
+  pc_key_t window_key_r[WINDOW_DEPTH];
+  at_lookup_info_t window_info_r[WINDOW_DEPTH];
+
+  // Banks
+  logic [AT_BANKS-1:0] bank_re;
+  at_row_t bank_raddr[AT_BANKS];
+  at_entry_t bank_rdata[AT_BANKS];
+  logic [AT_BANKS-1:0] update_re;
+  at_row_t update_raddr[AT_BANKS];
+  logic [AT_BANKS-1:0] bank_we;
+  at_row_t bank_waddr[AT_BANKS];
+  at_entry_t bank_wdata[AT_BANKS];
+  logic [AT_ENTRIES-1:0] entry_valid;
+
+  // Update keys for the count
+  logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_valid;
+  pc_key_t update_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES];
+
+  // Last + stride x count + stride, as rows of a carry-save tree with one final add
+  function automatic int csa_rows(input int rows, input int levels);
+    int n;
+    n = rows;
+    for (int level = 0; level < levels; level++) begin
+      n = 2 * (n / 3) + n % 3;
+    end
+    return n;
+  endfunction
+
+  function automatic int csa_levels(input int rows);
+    int levels;
+    levels = 0;
+    while (csa_rows(
+        rows, levels
+    ) > 2) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int CSA_LEVELS = csa_levels(SUM_ROWS);
+
+  function automatic vaddr_t predict(input vaddr_t last, input stride_t stride,
+                                     input at_count_t count);
+    vaddr_t rows[CSA_LEVELS+1][SUM_ROWS];
+    vaddr_t stride_ext;
+    stride_ext = VA_WIDTH'(signed'(stride));
+    rows = '{default: '0};
+    for (int bit_index = 0; bit_index < COUNT_WIDTH; bit_index++) begin
+      rows[0][bit_index] = count[bit_index] ? (stride_ext << bit_index) : '0;
+    end
+    rows[0][COUNT_WIDTH]   = stride_ext;
+    rows[0][COUNT_WIDTH+1] = last;
+    for (int level = 0; level < CSA_LEVELS; level++) begin
+      for (int g = 0; g < SUM_ROWS / 3; g++) begin
+        if (3 * g + 2 < csa_rows(SUM_ROWS, level)) begin
+          vaddr_t a;
+          vaddr_t b;
+          vaddr_t c;
+          a = rows[level][3*g];
+          b = rows[level][3*g+1];
+          c = rows[level][3*g+2];
+          rows[level+1][2*g] = a ^ b ^ c;
+          rows[level+1][2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+        end
+      end
+      for (int r = 0; r < SUM_ROWS; r++) begin
+        if ((r >= 3 * (csa_rows(SUM_ROWS, level) / 3)) && (r < csa_rows(SUM_ROWS, level))) begin
+          rows[level+1][r-csa_rows(SUM_ROWS, level)/3] = rows[level][r];
+        end
+      end
+    end
+    return rows[CSA_LEVELS][0] + rows[CSA_LEVELS][1];
+  endfunction
+
+  // P0: hash, bank arbitration, read address. Lane 1 loses a bank that lane
+  // 0 wants, and both lose a bank whose read the update queue takes.
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p0_index[lane] = at_index(i_dec_pc[lane]);
+      p0_tag[lane]   = at_tag(i_dec_pc[lane]);
+      p0_key[lane]   = pc_key(p0_index[lane], p0_tag[lane]);
+    end
+  end
+
+  always_comb begin
+    lookup_banks = '0;
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p0_bank_free[lane] = !lookup_banks[index_bank(p0_index[lane])];
+      if (i_dec_valid[lane]) begin
+        lookup_banks[index_bank(p0_index[lane])] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p0_granted[lane] = i_dec_valid[lane] && p0_bank_free[lane] &&
+          !update_re[index_bank(p0_index[lane])];
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      bank_re[bank] = update_re[bank];
+      bank_raddr[bank] = update_raddr[bank];
+      for (int lane = DEC_LOADS - 1; lane >= 0; lane--) begin
+        if (p0_granted[lane] && (index_bank(p0_index[lane]) == at_bank_t'(bank))) begin
+          bank_re[bank] = 1'b1;
+          bank_raddr[bank] = index_row(p0_index[lane]);
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < AT_BANKS; bank++) begin : g_bank
+    gl_ram_1r1w #(
+        .DEPTH(AT_ROWS),
+        .WIDTH(AT_ENTRY_WIDTH)
+    ) u_ram (
+        .i_clk(i_clk),
+        .i_re(bank_re[bank]),
+        .i_raddr(bank_raddr[bank]),
+        .o_rdata(bank_rdata[bank]),
+        .i_we(bank_we[bank]),
+        .i_waddr(bank_waddr[bank]),
+        .i_wdata(bank_wdata[bank])
+    );
+  end
+
+  gl_at_count u_count (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_lookup_valid(i_dec_valid),
+      .i_lookup_key(p0_key),
+      .i_ldq_valid(i_ldq_key_valid),
+      .i_ldq_key(i_ldq_key),
+      .i_window_valid(window_valid_r),
+      .i_window_key(window_key_r),
+      .i_update_valid(update_key_valid),
+      .i_update_key(update_key),
+      .o_count(p0_count)
+  );
+
+  gl_at_update u_update (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_train(i_train),
+      .i_lookup_banks(lookup_banks),
+      .o_read_en(update_re),
+      .o_read_row(update_raddr),
+      .i_read_data(bank_rdata),
+      .o_write_en(bank_we),
+      .o_write_row(bank_waddr),
+      .o_write_data(bank_wdata),
+      .o_entry_valid(entry_valid),
+      .o_key_valid(update_key_valid),
+      .o_key(update_key)
+  );
+
+  // P0 to P1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= '0;
+    end else begin
+      p1_valid_r <= i_dec_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p1_granted_r <= p0_granted;
+    p1_signed_r  <= i_dec_signed;
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p1_index_r[lane] <= p0_index[lane];
+      p1_tag_r[lane] <= p0_tag[lane];
+      p1_count_r[lane] <= p0_count[lane];
+      p1_size_r[lane] <= i_dec_size[lane];
+      p1_dec_tag_r[lane] <= i_dec_tag[lane];
+    end
+  end
+
+  // P1: tag check and predicted address
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p1_entry[lane] = bank_rdata[index_bank(p1_index_r[lane])];
+      p1_confident[lane] = p1_valid_r[lane] && p1_granted_r[lane] &&
+          entry_valid[p1_index_r[lane]] && (p1_entry[lane].tag == p1_tag_r[lane]) &&
+          (p1_entry[lane].conf == CONF_MAX);
+      p1_pred_va[lane] = predict(p1_entry[lane].last, p1_entry[lane].stride, p1_count_r[lane]);
+      p1_pf_offset[lane] = pf_offset_t'(signed'(PF_OFFSET_WIDTH'(signed'(p1_entry[lane].stride))) *
+                                        signed'(PF_OFFSET_WIDTH'(p1_entry[lane].distance)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r <= '0;
+    end else begin
+      p2_valid_r <= p1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p2_confident_r <= p1_confident;
+    p2_signed_r <= p1_signed_r;
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p2_stride_zero_r[lane] <= p1_entry[lane].stride == '0;
+      p2_pred_va_r[lane] <= p1_pred_va[lane];
+      p2_pf_offset_r[lane] <= p1_pf_offset[lane];
+      p2_size_r[lane] <= p1_size_r[lane];
+      p2_dec_tag_r[lane] <= p1_dec_tag_r[lane];
+    end
+  end
+
+  // P2: value table, use rule, value sizing
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      xlen_t aligned;
+      logic  sign_fill;
+      o_vt_lookup_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
+      o_vt_lookup_va[lane] = p2_pred_va_r[lane];
+      p2_vt_hit[lane] = o_vt_lookup_valid[lane] && i_vt_lookup_hit[lane];
+      p2_use[lane] = p2_vt_hit[lane] && i_vp_enable && !i_mdp_block[lane] &&
+          !crosses_dw(p2_size_r[lane], p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]);
+
+      aligned = i_vt_lookup_data[lane] >>
+          (BIT_OFFSET_WIDTH'(p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]) << BYTE_SHIFT);
+      p2_value[lane] = aligned;
+      sign_fill = 1'b0;
+      case (p2_size_r[lane])
+        SIZE_B: begin
+          sign_fill = p2_signed_r[lane] && aligned[BYTE_BITS-1];
+          p2_value[lane][XLEN-1:BYTE_BITS] = {(XLEN - BYTE_BITS) {sign_fill}};
+        end
+        SIZE_H: begin
+          sign_fill = p2_signed_r[lane] && aligned[HALF_BITS-1];
+          p2_value[lane][XLEN-1:HALF_BITS] = {(XLEN - HALF_BITS) {sign_fill}};
+        end
+        SIZE_W: begin
+          sign_fill = p2_signed_r[lane] && aligned[WORD_BITS-1];
+          p2_value[lane][XLEN-1:WORD_BITS] = {(XLEN - WORD_BITS) {sign_fill}};
+        end
+        default: ;
+      endcase
+
+      // Off the path to the core: gl_vpf registers the candidate
+      o_pf_cand_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
+      o_pf_cand_va[lane] = p2_pred_va_r[lane] + VA_WIDTH'(signed'(p2_pf_offset_r[lane]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pred_valid_r <= '0;
+    end else begin
+      pred_valid_r <= p2_use;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      pred_tag_r[lane]   <= p2_dec_tag_r[lane];
+      pred_value_r[lane] <= p2_value[lane];
+    end
+  end
+
+  assign o_pred_valid = pred_valid_r;
+  assign o_pred_tag   = pred_tag_r;
+  assign o_pred_value = pred_value_r;
+
+  // Window. A lookup in the cycle of a flush is not entered, because the
+  // flush empties the window and the lookup is on the flushed path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_valid_r <= '0;
+    end else if (i_flush_valid) begin
+      window_valid_r <= '0;
+    end else begin
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        if (i_disp_valid[lane]) begin
+          window_valid_r[i_disp_dec_tag[lane]] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        if (i_dec_valid[lane]) begin
+          window_valid_r[i_dec_tag[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // P2 writes what it learned; a new lookup of the same tag wins
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      if (p2_valid_r[lane]) begin
+        window_info_r[p2_dec_tag_r[lane]] <= '{
+            confident: p2_confident_r[lane],
+            stride_zero: p2_stride_zero_r[lane],
+            vt_hit: p2_vt_hit[lane],
+            pred_check: p2_pred_va_r[lane][PRED_CHECK_WIDTH-1:0]
+        };
+      end
+    end
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      if (i_dec_valid[lane]) begin
+        window_key_r[i_dec_tag[lane]]  <= p0_key[lane];
+        window_info_r[i_dec_tag[lane]] <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      o_disp_info[lane] = window_valid_r[i_disp_dec_tag[lane]] ?
+          window_info_r[i_disp_dec_tag[lane]] : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Simulation report of lookups and their outcome
+  longint stat_lookups;
+  longint stat_lost_lane;
+  longint stat_lost_update;
+  longint stat_confident;
+  longint stat_vt_hits;
+  longint stat_predictions;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_lookups <= 0;
+      stat_lost_lane <= 0;
+      stat_lost_update <= 0;
+      stat_confident <= 0;
+      stat_vt_hits <= 0;
+      stat_predictions <= 0;
+    end else begin
+      stat_lookups <= stat_lookups + longint'($countones(i_dec_valid));
+      stat_lost_lane <= stat_lost_lane + longint'($countones(i_dec_valid & ~p0_bank_free));
+      stat_lost_update <= stat_lost_update + longint'($countones(
+          i_dec_valid & p0_bank_free & ~p0_granted
+      ));
+      stat_confident <= stat_confident + longint'($countones(o_vt_lookup_valid));
+      stat_vt_hits <= stat_vt_hits + longint'($countones(p2_vt_hit));
+      stat_predictions <= stat_predictions + longint'($countones(p2_use));
+    end
+  end
+
+  final begin
+    $display(
+        "gl_at: lookups %0d lost to lane 0 %0d lost to updates %0d confident %0d vt hits %0d predictions %0d",
+        stat_lookups, stat_lost_lane, stat_lost_update, stat_confident, stat_vt_hits,
+        stat_predictions);
+  end
+
+  logic [WINDOW_DEPTH-1:0] window_lookups;
+  always_comb begin
+    window_lookups = '0;
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      if (i_dec_valid[lane]) begin
+        window_lookups[i_dec_tag[lane]] = 1'b1;
+      end
+    end
+  end
+
+  a_lookup_tag_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (window_lookups & window_valid_r) == '0);
+  a_lookup_tags_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    &i_dec_valid |-> (i_dec_tag[0] != i_dec_tag[1]));
+  a_window_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      window_valid_r
+  ) <= WINDOW_DEPTH);
+
+  for (genvar bank = 0; bank < AT_BANKS; bank++) begin : g_bank_checks
+    logic [DEC_LOADS:0] readers;
+    always_comb begin
+      readers[DEC_LOADS] = update_re[bank];
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        readers[lane] = p0_granted[lane] && (index_bank(p0_index[lane]) == at_bank_t'(bank));
+      end
+    end
+    a_one_reader :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(readers));
+  end
+
+  logic [DEC_LOADS-1:0][DEC_TAG_WIDTH-1:0] dec_tags;
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      dec_tags[lane] = i_dec_tag[lane];
+    end
+  end
+
+  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane_checks
+    a_pred_three_after_lookup :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred_valid[lane] |-> $past(
+        p0_granted[lane], 3
+    ) && (o_pred_tag[lane] == $past(
+        dec_tags[lane], 3
+    )));
+    a_pred_confident :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred_valid[lane] |-> $past(
+        p2_confident_r[lane] && p2_vt_hit[lane]
+    ));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,82 @@
+// In-flight instance count of the two decode lookups. We compare each lookup's
+// PC key with every place an older instance of the same load can be: the LDQ,
+// the window of loads looked up but not dispatched, the AT update queue and
+// its write stage, and for lane 1 the lane-0 lookup of the same cycle. The
+// matches are summed by an adder tree so that the count fits in P0.
+module gl_at_count
+  import gl_pkg::*;
+  import gl_at_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [DEC_LOADS-1:0] i_lookup_valid,
+    input pc_key_t i_lookup_key[DEC_LOADS],
+
+    input logic [LDQ_DEPTH-1:0] i_ldq_valid,
+    input pc_key_t i_ldq_key[LDQ_DEPTH],
+    input logic [WINDOW_DEPTH-1:0] i_window_valid,
+    input pc_key_t i_window_key[WINDOW_DEPTH],
+    input logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] i_update_valid,
+    input pc_key_t i_update_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES],
+
+    output at_count_t o_count[DEC_LOADS]
+);
+
+  localparam int UPDATE_SOURCES = UPDATE_QUEUE_DEPTH + UPDATE_LANES;
+  localparam int SOURCES = IN_FLIGHT_SOURCES + 1;
+  localparam int TREE_LEAVES = 1 << $clog2(SOURCES);
+  localparam int TREE_LEVELS = $clog2(TREE_LEAVES);
+
+  logic [SOURCES-1:0] match[DEC_LOADS];
+
+  // Key compares
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      match[lane] = '0;
+      for (int i = 0; i < LDQ_DEPTH; i++) begin
+        match[lane][i] = i_ldq_valid[i] && (i_ldq_key[i] == i_lookup_key[lane]);
+      end
+      for (int i = 0; i < WINDOW_DEPTH; i++) begin
+        match[lane][LDQ_DEPTH+i] = i_window_valid[i] && (i_window_key[i] == i_lookup_key[lane]);
+      end
+      for (int i = 0; i < UPDATE_SOURCES; i++) begin
+        match[lane][LDQ_DEPTH+WINDOW_DEPTH+i] = i_update_valid[i] &&
+            (i_update_key[i] == i_lookup_key[lane]);
+      end
+    end
+    for (int lane = 1; lane < DEC_LOADS; lane++) begin
+      for (int older = 0; older < lane; older++) begin
+        match[lane][IN_FLIGHT_SOURCES] = match[lane][IN_FLIGHT_SOURCES] ||
+            (i_lookup_valid[older] && (i_lookup_key[older] == i_lookup_key[lane]));
+      end
+    end
+  end
+
+  // Adder tree, widening by one bit per level
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      at_count_t sum[TREE_LEAVES];
+      for (int i = 0; i < TREE_LEAVES; i++) begin
+        sum[i] = (i < SOURCES) ? at_count_t'(match[lane][i]) : '0;
+      end
+      for (int level = 0; level < TREE_LEVELS; level++) begin
+        for (int i = 0; i < (TREE_LEAVES >> (level + 1)); i++) begin
+          sum[i] = sum[2*i] + sum[2*i+1];
+        end
+      end
+      o_count[lane] = sum[0];
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_checks
+    a_count_matches_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lookup_valid[lane] |-> (o_count[lane] == at_count_t'($countones(
+        match[lane]
+    ))));
+  end
+`endif
+
+endmodule

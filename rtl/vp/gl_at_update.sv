@@ -1,0 +1,408 @@
+// AT training at commit. Committed loads enter an eight-entry queue, and the
+// two oldest leave it together when they can: U0 reads each one's entry, from
+// the four-entry write-through buffer of recent writes if it is there and from
+// its bank otherwise, and U1 applies the training rules and writes the entry
+// back to its bank and to the buffer. Two updates of one entry leave together
+// and are chained in U1, so a load committing on both lanes keeps up.
+module gl_at_update
+  import gl_pkg::*;
+  import gl_at_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Committed loads
+    input at_train_t i_train[TRAIN_LANES],
+
+    // Bank read ports, shared with lookups
+    input logic [AT_BANKS-1:0] i_lookup_banks,
+    output logic [AT_BANKS-1:0] o_read_en,
+    output at_row_t o_read_row[AT_BANKS],
+    input at_entry_t i_read_data[AT_BANKS],
+
+    // Bank write ports
+    output logic [AT_BANKS-1:0] o_write_en,
+    output at_row_t o_write_row[AT_BANKS],
+    output at_entry_t o_write_data[AT_BANKS],
+    output logic [AT_ENTRIES-1:0] o_entry_valid,
+
+    // Updates in flight, for the lookup count
+    output logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] o_key_valid,
+    output pc_key_t o_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES]
+);
+
+  localparam int OCCUPANCY_WIDTH = $clog2(UPDATE_QUEUE_DEPTH + 1);
+
+  typedef logic [UPDATE_QUEUE_PTR_WIDTH-1:0] queue_ptr_t;
+  typedef logic [OCCUPANCY_WIDTH-1:0] occupancy_t;
+
+  // Queue
+  at_train_t queue_r[UPDATE_QUEUE_DEPTH];
+  queue_ptr_t read_ptr_r;
+  queue_ptr_t write_ptr_r;
+  occupancy_t occupancy_r;
+  occupancy_t push_count;
+  occupancy_t pop_count;
+  logic urgent;
+
+  // U0
+  at_train_t head[UPDATE_LANES];
+  logic [UPDATE_LANES-1:0] head_valid;
+  logic [UPDATE_LANES-1:0] need_read;
+  logic [UPDATE_LANES-1:0] pop;
+  logic same_index;
+  logic pair_ok;
+
+  // U1
+  logic [UPDATE_LANES-1:0] u1_valid_r;
+  at_train_t u1_rec_r[UPDATE_LANES];
+  logic u1_chain_r;
+  vaddr_t u1_chain_diff_r;
+  at_entry_t base[UPDATE_LANES];
+  logic [UPDATE_LANES-1:0] base_valid;
+  at_entry_t result[UPDATE_LANES];
+  logic [UPDATE_LANES-1:0] write;
+
+  // Write-through buffer, newest first
+  logic [WTB_DEPTH-1:0] wtb_valid_r;
+  at_index_t wtb_index_r[WTB_DEPTH];
+  at_entry_t wtb_entry_r[WTB_DEPTH];
+
+  logic [AT_ENTRIES-1:0] entry_valid_r;
+
+  function automatic logic in_wtb(input at_index_t index, input logic [WTB_DEPTH-1:0] valid,
+                                  input at_index_t wtb_index[WTB_DEPTH]);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < WTB_DEPTH; i++) begin
+      found = found || (valid[i] && (wtb_index[i] == index));
+    end
+    return found;
+  endfunction
+
+  // Queue heads
+  always_comb begin
+    for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+      head[lane] = queue_r[read_ptr_r+queue_ptr_t'(lane)];
+      head_valid[lane] = occupancy_r > occupancy_t'(lane);
+    end
+  end
+
+  assign urgent = occupancy_r >= occupancy_t'(UPDATE_WATERMARK);
+
+  // U0: an update needs its bank unless the buffer or the write in U1 now has
+  // its entry, or it chains on the update beside it
+  always_comb begin
+    same_index = head[1].index == head[0].index;
+    pair_ok = same_index || (index_bank(head[1].index) != index_bank(head[0].index));
+    for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+      logic in_u1;
+      in_u1 = 1'b0;
+      for (int slot = 0; slot < UPDATE_LANES; slot++) begin
+        in_u1 = in_u1 || (u1_valid_r[slot] && (u1_rec_r[slot].index == head[lane].index));
+      end
+      need_read[lane] = !in_wtb(head[lane].index, wtb_valid_r, wtb_index_r) && !in_u1;
+    end
+    need_read[1] = need_read[1] && !same_index;
+
+    pop[0] = head_valid[0] &&
+        (!need_read[0] || urgent || !i_lookup_banks[index_bank(head[0].index)]);
+    pop[1] = head_valid[1] && pop[0] && pair_ok &&
+        (!need_read[1] || urgent || !i_lookup_banks[index_bank(head[1].index)]);
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      o_read_en[bank]  = 1'b0;
+      o_read_row[bank] = '0;
+      for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+        if (pop[lane] && need_read[lane] && (index_bank(
+                head[lane].index
+            ) == at_bank_t'(bank))) begin
+          o_read_en[bank]  = 1'b1;
+          o_read_row[bank] = index_row(head[lane].index);
+        end
+      end
+    end
+  end
+
+  // Queue pointers
+  always_comb begin
+    push_count = '0;
+    pop_count  = '0;
+    for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+      push_count = push_count + occupancy_t'(i_train[lane].valid);
+    end
+    for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+      pop_count = pop_count + occupancy_t'(pop[lane]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_ptr_r  <= '0;
+      write_ptr_r <= '0;
+      occupancy_r <= '0;
+    end else begin
+      read_ptr_r  <= read_ptr_r + queue_ptr_t'(pop_count);
+      write_ptr_r <= write_ptr_r + queue_ptr_t'(push_count);
+      occupancy_r <= occupancy_r + push_count - pop_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_ptr_t slot;
+    slot = write_ptr_r;
+    for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+      if (i_train[lane].valid) begin
+        queue_r[slot] <= i_train[lane];
+        slot = slot + 1'b1;
+      end
+    end
+  end
+
+  // U0 to U1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      u1_valid_r <= '0;
+    end else begin
+      u1_valid_r <= pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+      u1_rec_r[lane] <= head[lane];
+    end
+    u1_chain_r <= pop[1] && same_index;
+    u1_chain_diff_r <= head[1].va - head[0].va;
+  end
+
+  // U1 base entries: the newest buffer copy, else the bank read of U0
+  always_comb begin
+    for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+      at_index_t index;
+      index = u1_rec_r[lane].index;
+      base[lane] = i_read_data[index_bank(index)];
+      base_valid[lane] = entry_valid_r[index];
+      for (int i = WTB_DEPTH - 1; i >= 0; i--) begin
+        if (wtb_valid_r[i] && (wtb_index_r[i] == index)) begin
+          base[lane] = wtb_entry_r[i];
+          base_valid[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // U1 training. The second update of a chained pair trains on the first
+  // one's result, whose last address is the first update's address, so its
+  // difference comes from U0. The three strides the first result can hold are
+  // compared in parallel to keep the chain off the first subtraction.
+  always_comb begin
+    at_train_t first;
+    at_train_t second;
+    logic first_hit;
+    vaddr_t first_diff;
+    logic first_same;
+    logic second_hit;
+    vaddr_t second_diff;
+    logic second_stride_match;
+    logic second_same;
+    stride_t second_base_stride;
+    conf_t second_base_conf;
+    dist_t second_base_distance;
+
+    first = u1_rec_r[0];
+    second = u1_rec_r[1];
+
+    first_hit = base_valid[0] && (base[0].tag == first.tag);
+    first_diff = first.va - base[0].last;
+    first_same = first_hit && stride_fits(first_diff) &&
+        (first_diff[STRIDE_WIDTH-1:0] == base[0].stride);
+    if (first_hit) begin
+      result[0] = '{
+          tag: first.tag,
+          last: first.va,
+          stride: first_same ? base[0].stride : first_diff[STRIDE_WIDTH-1:0],
+          conf: train_conf(first_same, base[0].conf, first),
+          distance: train_dist(first_same, base[0].distance, first)
+      };
+    end else begin
+      result[0] = entry_new(first);
+    end
+
+    if (u1_chain_r) begin
+      second_base_stride = result[0].stride;
+      second_base_conf = result[0].conf;
+      second_base_distance = result[0].distance;
+      second_hit = second.tag == first.tag;
+      second_diff = u1_chain_diff_r;
+      if (!first_hit) begin
+        second_stride_match = second_diff[STRIDE_WIDTH-1:0] == '0;
+      end else if (first_same) begin
+        second_stride_match = second_diff[STRIDE_WIDTH-1:0] == base[0].stride;
+      end else begin
+        second_stride_match = second_diff[STRIDE_WIDTH-1:0] == first_diff[STRIDE_WIDTH-1:0];
+      end
+    end else begin
+      second_base_stride = base[1].stride;
+      second_base_conf = base[1].conf;
+      second_base_distance = base[1].distance;
+      second_hit = base_valid[1] && (base[1].tag == second.tag);
+      second_diff = second.va - base[1].last;
+      second_stride_match = second_diff[STRIDE_WIDTH-1:0] == base[1].stride;
+    end
+    second_same = second_hit && stride_fits(second_diff) && second_stride_match;
+    if (second_hit) begin
+      result[1] = '{
+          tag: second.tag,
+          last: second.va,
+          stride: second_same ? second_base_stride : second_diff[STRIDE_WIDTH-1:0],
+          conf: train_conf(second_same, second_base_conf, second),
+          distance: train_dist(second_same, second_base_distance, second)
+      };
+    end else begin
+      result[1] = entry_new(second);
+    end
+
+    write[0] = u1_valid_r[0] && !u1_chain_r;
+    write[1] = u1_valid_r[1];
+  end
+
+  // Bank writes; a pair that is not chained always has two banks
+  always_comb begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      o_write_en[bank]   = 1'b0;
+      o_write_row[bank]  = '0;
+      o_write_data[bank] = '0;
+      for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+        if (write[lane] && (index_bank(u1_rec_r[lane].index) == at_bank_t'(bank))) begin
+          o_write_en[bank]   = 1'b1;
+          o_write_row[bank]  = index_row(u1_rec_r[lane].index);
+          o_write_data[bank] = result[lane];
+        end
+      end
+    end
+  end
+
+  // Valid bits and the write-through buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= '0;
+      wtb_valid_r   <= '0;
+    end else begin
+      for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+        if (write[lane]) begin
+          entry_valid_r[u1_rec_r[lane].index] <= 1'b1;
+        end
+      end
+      if (write[0] && write[1]) begin
+        wtb_valid_r <= {wtb_valid_r[WTB_DEPTH-3:0], 2'b11};
+      end else if (write[0] || write[1]) begin
+        wtb_valid_r <= {wtb_valid_r[WTB_DEPTH-2:0], 1'b1};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write[0] && write[1]) begin
+      wtb_index_r[0] <= u1_rec_r[1].index;
+      wtb_entry_r[0] <= result[1];
+      wtb_index_r[1] <= u1_rec_r[0].index;
+      wtb_entry_r[1] <= result[0];
+      for (int i = 2; i < WTB_DEPTH; i++) begin
+        wtb_index_r[i] <= wtb_index_r[i-2];
+        wtb_entry_r[i] <= wtb_entry_r[i-2];
+      end
+    end else if (write[0] || write[1]) begin
+      wtb_index_r[0] <= write[1] ? u1_rec_r[1].index : u1_rec_r[0].index;
+      wtb_entry_r[0] <= write[1] ? result[1] : result[0];
+      for (int i = 1; i < WTB_DEPTH; i++) begin
+        wtb_index_r[i] <= wtb_index_r[i-1];
+        wtb_entry_r[i] <= wtb_entry_r[i-1];
+      end
+    end
+  end
+
+  assign o_entry_valid = entry_valid_r;
+
+  // Updates in flight: the queue, then U1 until its write is visible
+  always_comb begin
+    for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
+      queue_ptr_t age;
+      age = queue_ptr_t'(i) - read_ptr_r;
+      o_key_valid[i] = occupancy_t'(age) < occupancy_r;
+      o_key[i] = pc_key(queue_r[i].index, queue_r[i].tag);
+    end
+    for (int lane = 0; lane < UPDATE_LANES; lane++) begin
+      o_key_valid[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane];
+      o_key[UPDATE_QUEUE_DEPTH+lane] = pc_key(u1_rec_r[lane].index, u1_rec_r[lane].tag);
+    end
+  end
+
+  // Queue payload fields that are not training inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fields;
+  always_comb begin
+    unused_fields = 1'b0;
+    for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
+      unused_fields = unused_fields ^ queue_r[i].valid;
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  // Simulation report of training
+  longint stat_trained;
+  longint stat_confident;
+  longint stat_right;
+  longint stat_chained;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_trained <= 0;
+      stat_confident <= 0;
+      stat_right <= 0;
+      stat_chained <= 0;
+    end else begin
+      stat_trained <= stat_trained + longint'(push_count);
+      stat_confident <= stat_confident + longint'(i_train[0].valid && i_train[0].confident) +
+          longint'(i_train[1].valid && i_train[1].confident);
+      stat_right <= stat_right +
+          longint'(i_train[0].valid && i_train[0].confident && i_train[0].pred_right) +
+          longint'(i_train[1].valid && i_train[1].confident && i_train[1].pred_right);
+      stat_chained <= stat_chained + longint'(u1_chain_r);
+    end
+  end
+
+  final begin
+    $display("gl_at: trained %0d confident %0d address right %0d chained pairs %0d", stat_trained,
+             stat_confident, stat_right, stat_chained);
+  end
+
+  if (UPDATE_QUEUE_DEPTH != (1 << UPDATE_QUEUE_PTR_WIDTH)) begin : g_depth_check
+    $error("gl_at_update: pointer arithmetic needs a power-of-two depth");
+  end
+
+  a_no_update_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (occupancy_r + push_count - pop_count) <= occupancy_t'(UPDATE_QUEUE_DEPTH));
+  a_train_lanes_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train[1].valid |-> i_train[0].valid);
+  a_pop_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop[1] |-> pop[0]);
+  a_pop_only_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_count <= occupancy_r);
+  a_chain_same_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u1_chain_r |-> u1_valid_r[1] && (u1_rec_r[0].index == u1_rec_r[1].index));
+  a_pair_banks_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write[0] && write[1] |-> (index_bank(
+      u1_rec_r[0].index
+  ) != index_bank(
+      u1_rec_r[1].index
+  )));
+  a_urgent_updates_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) urgent |-> pop[0]);
+`endif
+
+endmodule

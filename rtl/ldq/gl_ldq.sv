@@ -6,6 +6,7 @@
 module gl_ldq
   import gl_pkg::*;
   import gl_ldq_pkg::*;
+  import gl_at_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -82,6 +83,13 @@ module gl_ldq
     input rob_id_t i_rob_head,
     input logic [LD_PIPES-1:0] i_commit_valid,
 
+    // Address table: lookup info at dispatch, keys, training, value-table fill
+    input at_lookup_info_t i_disp_at[DEC_LOADS],
+    output logic [LDQ_DEPTH-1:0] o_at_key_valid,
+    output pc_key_t o_at_key[LDQ_DEPTH],
+    output at_train_t o_at_train[LD_PIPES],
+    output vt_fill_t o_vt_fill,
+
     output logic o_empty
 );
 
@@ -143,6 +151,16 @@ module gl_ldq
   wait_id_t ls3_park_id[LD_PIPES];
   logic line_prev_valid;
   line_addr_t line_prev_line;
+
+  // Predictor fields
+  at_index_t at_index_r[LDQ_DEPTH];
+  at_tag_t at_tag_r[LDQ_DEPTH];
+  at_lookup_info_t at_info_r[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] pred_wrong_r;
+  logic [LDQ_DEPTH-1:0] from_stq_r;
+  logic [LD_PIPES-1:0] ls2_demand_fill;
+  logic [LD_PIPES-1:0] ls3_from_stq;
+  vt_fill_t ls3_vt_fill[LD_PIPES];
 
   // Flush squash of younger entries
   always_comb begin
@@ -283,6 +301,7 @@ module gl_ldq
         .i_ls2(i_ls2[p]),
         .i_ls2_va_high(i_ls2_va_high[p]),
         .i_ls2_info(info_r[ls2_r[p].idx]),
+        .i_ls2_demand_fill(ls2_demand_fill[p]),
         .i_dc(i_dc_ls3[p]),
         .i_stq_fwd(i_stq_fwd[p]),
         .i_sbuf_fwd(i_sbuf_fwd[p]),
@@ -305,6 +324,8 @@ module gl_ldq
         .o_cmpl_cause(o_cmpl_cause[p]),
         .o_cmpl_tval(o_cmpl_tval[p]),
         .o_cmpl_flush_younger(o_cmpl_flush_younger[p]),
+        .o_from_stq(ls3_from_stq[p]),
+        .o_vt_fill(ls3_vt_fill[p]),
         .o_live(ls3_live[p]),
         .o_idx(ls3_idx[p]),
         .o_va(ls3_va[p]),
@@ -378,13 +399,64 @@ module gl_ldq
     end
   end
 
-  // Entry views for the scheduler and the ordering checks
+  // Entry views for the scheduler and the ordering checks. A predicted load
+  // reaches ENTRY_DONE only in the LS3 cycle that checks its value, so it
+  // counts as not performed until its prediction is verified.
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       performed[i] = state_r[i] == ENTRY_DONE;
       entry_size[i] = info_r[i].size;
       entry_rob_id[i] = info_r[i].rob_id;
       entry_mask[i] = size_mask(info_r[i].size, va_r[i][DW_OFFSET_WIDTH-1:0]);
+    end
+  end
+
+  // Predictor fields, taken at dispatch and from LS3
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        at_index_r[disp_slot[k]] <= at_index(i_disp[k].pc);
+        at_tag_r[disp_slot[k]]   <= at_tag(i_disp[k].pc);
+        at_info_r[disp_slot[k]]  <= i_disp_at[k];
+      end
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ls3_done[p]) begin
+        pred_wrong_r[ls3_idx[p]] <= o_cmpl_flush_younger[p];
+        from_stq_r[ls3_idx[p]]   <= ls3_from_stq[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls2_demand_fill[p] = at_info_r[ls2_r[p].idx].confident &&
+          at_info_r[ls2_r[p].idx].stride_zero && !at_info_r[ls2_r[p].idx].vt_hit;
+    end
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      o_at_key_valid[i] = AT_EN && valid_r[i];
+      o_at_key[i] = pc_key(at_index_r[i], at_tag_r[i]);
+    end
+  end
+
+  // One demand fill per cycle, pipe 0 first
+  assign o_vt_fill = ls3_vt_fill[0].valid ? ls3_vt_fill[0] : ls3_vt_fill[1];
+
+  // Training records of the committed loads; atomics never train
+  always_comb begin
+    for (int k = 0; k < LD_PIPES; k++) begin
+      ldq_idx_t slot;
+      slot = head_r.idx + ldq_idx_t'(k);
+      o_at_train[k].valid = AT_EN && i_commit_valid[k] && exec_r[slot] &&
+          (info_r[slot].atomic == ATOMIC_NONE);
+      o_at_train[k].index = at_index_r[slot];
+      o_at_train[k].tag = at_tag_r[slot];
+      o_at_train[k].va = va_r[slot];
+      o_at_train[k].used_wrong = pred_wrong_r[slot];
+      o_at_train[k].from_stq = from_stq_r[slot];
+      o_at_train[k].confident = at_info_r[slot].confident;
+      o_at_train[k].vt_hit = at_info_r[slot].vt_hit;
+      o_at_train[k].pred_right = at_info_r[slot].pred_check == va_r[slot][PRED_CHECK_WIDTH-1:0];
     end
   end
 
@@ -446,15 +518,15 @@ module gl_ldq
       .o_flush_req_rob_id(o_flush_req_rob_id)
   );
 
-  // Dispatch fields for atomics and predictor training, and the store-set
-  // address wake, are consumed by parts that are not built yet
+  // Dispatch fields for atomics and the store-set address wake are consumed
+  // by parts that are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   always_comb begin
     unused_inputs = i_st_addr_wake_valid ^ (^i_st_addr_wake_idx);
     for (int k = 0; k < DEC_LOADS; k++) begin
       unused_inputs = unused_inputs ^
-          (^{i_disp[k].amo_op, i_disp[k].aq, i_disp[k].rl, i_disp[k].pc, i_disp[k].dec_tag});
+          (^{i_disp[k].amo_op, i_disp[k].aq, i_disp[k].rl, i_disp[k].dec_tag});
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */

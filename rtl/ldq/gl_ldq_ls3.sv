@@ -20,6 +20,7 @@ module gl_ldq_ls3
     input ls2_t i_ls2,
     input logic [XLEN-VA_WIDTH-1:0] i_ls2_va_high,
     input ldq_info_t i_ls2_info,
+    input logic i_ls2_demand_fill,
 
     // Unit results in LS3
     input dc_ls3_t i_dc,
@@ -48,6 +49,10 @@ module gl_ldq_ls3
     output exc_cause_e o_cmpl_cause,
     output xlen_t o_cmpl_tval,
     output logic o_cmpl_flush_younger,
+
+    // Predictor training and value-table fill
+    output logic o_from_stq,
+    output vt_fill_t o_vt_fill,
 
     // Entry update
     output logic o_live,
@@ -82,6 +87,7 @@ module gl_ldq_ls3
   exc_cause_e exc_cause_r;
   logic io_r;
   ldq_info_t info_r;
+  logic demand_fill_r;
 
   logic kill_now;
   logic live;
@@ -129,6 +135,7 @@ module gl_ldq_ls3
     exc_cause_r <= i_ls2.exc_cause;
     io_r <= i_ls2.io;
     info_r <= i_ls2_info;
+    demand_fill_r <= i_ls2_demand_fill;
   end
 
   // Squash in this cycle
@@ -256,6 +263,13 @@ module gl_ldq_ls3
   assign o_cmpl_flush_younger = live && take_data && info_r.pred_used &&
       (value != info_r.pred_value);
 
+  // The value table takes the cache doubleword as it was before any store byte
+  assign o_from_stq = i_stq_fwd.any_from_stq;
+  assign o_vt_fill.valid = live && take_data && hit && demand_fill_r && (i_sbuf_fwd.mask == '0);
+  assign o_vt_fill.va = va_r;
+  assign o_vt_fill.dw = dw_r;
+  assign o_vt_fill.data = i_dc.data;
+
   // Entry update
   assign o_live = live;
   assign o_idx = idx_r;
@@ -267,14 +281,13 @@ module gl_ldq_ls3
   assign o_park_reason = want_miss ? miss_reason : park_reason;
   assign o_park_id = want_miss ? miss_id : park_id;
 
-  // The pipe fields of i_ls2 are tracked in the queue itself, way and state
-  // serve the cache, and any_from_stq feeds predictor training, which is not
-  // built yet
+  // The pipe fields of i_ls2 are tracked in the queue itself, and way and
+  // state serve the cache
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{i_ls2.valid, i_ls2.prefetch, i_ls2.ldq_idx, i_ls2.size};
   logic unused_results;
-  assign unused_results = ^{i_dc.way, i_dc.state, i_stq_fwd.any_from_stq};
+  assign unused_results = ^{i_dc.way, i_dc.state};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

@@ -402,10 +402,25 @@ module gl_lsu
   logic nc_rsp_error;
   xlen_t nc_rsp_data;
 
-  // Run-time enables; the predictors are not part of this build yet
+  // Run-time enables
   logic vp_enable;
   logic vpf_enable;
   logic mdp_enable;
+
+  // Address table, its value-table lookup and prefetch candidates
+  gl_at_pkg::at_lookup_info_t at_disp_info[DEC_LOADS];
+  logic [DEC_LOADS-1:0] at_disp_fire;
+  logic [LDQ_DEPTH-1:0] at_ldq_key_valid;
+  gl_at_pkg::pc_key_t at_ldq_key[LDQ_DEPTH];
+  gl_at_pkg::at_train_t at_train[LD_PIPES];
+  vt_fill_t vt_fill;
+  logic [DEC_LOADS-1:0] vt_lookup_valid;
+  vaddr_t vt_lookup_va[DEC_LOADS];
+  logic [DEC_LOADS-1:0] vt_lookup_hit;
+  xlen_t vt_lookup_data[DEC_LOADS];
+  logic [DEC_LOADS-1:0] pf_cand_valid;
+  vaddr_t pf_cand_va[DEC_LOADS];
+  logic [DEC_LOADS-1:0] mdp_ld_block;
 
   // Translation and address generation
   gl_agu #(
@@ -540,6 +555,11 @@ module gl_lsu
       .i_flush_inclusive(i_flush_inclusive),
       .i_rob_head(i_rob_head),
       .i_commit_valid(i_commit_ld_valid),
+      .i_disp_at(at_disp_info),
+      .o_at_key_valid(at_ldq_key_valid),
+      .o_at_key(at_ldq_key),
+      .o_at_train(at_train),
+      .o_vt_fill(vt_fill),
       .o_empty(ldq_empty)
   );
 
@@ -863,6 +883,13 @@ module gl_lsu
                                                (ls3_miss_rsp[pipe].result == MISS_ALLOC));
       events[EVT_BANK_CONFLICTS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && !dc_ls3[pipe].granted);
     end
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      events[EVT_PRED_MADE] += EVENT_COUNT_WIDTH'(o_pred_valid[lane]);
+      events[EVT_PRED_USED] += EVENT_COUNT_WIDTH'(at_disp_fire[lane] && disp_ld[lane].pred_used);
+    end
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      events[EVT_PRED_WRONG] += EVENT_COUNT_WIDTH'(o_ld_cmpl_flush_younger[pipe]);
+    end
     events[EVT_FILL_BYTES] = (fill.valid && !fill_no_data) ?
         EVENT_COUNT_WIDTH'(L2_DATA_WIDTH / 8) : '0;
   end
@@ -905,12 +932,64 @@ module gl_lsu
       .i_event(events)
   );
 
-  // Features not built yet drive idle values
-  assign o_pred_valid = '0;
-  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_pred_idle
-    assign o_pred_tag[lane]   = '0;
-    assign o_pred_value[lane] = '0;
+  // Address table
+  assign at_disp_fire = i_disp_ld_valid & {DEC_LOADS{o_disp_ld_ready && !i_flush_valid}};
+
+  if (AT_EN) begin : g_at
+    mem_size_e dec_ld_size[DEC_LOADS];
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign dec_ld_size[lane] = mem_size_e'(i_dec_ld_size[lane]);
+    end
+
+    gl_at u_at (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_vp_enable(vp_enable),
+        .i_dec_valid(i_dec_ld_valid),
+        .i_dec_pc(i_dec_ld_pc),
+        .i_dec_size(dec_ld_size),
+        .i_dec_signed(i_dec_ld_signed),
+        .i_dec_tag(i_dec_ld_tag),
+        .i_flush_valid(i_flush_valid),
+        .i_disp_valid(at_disp_fire),
+        .i_disp_dec_tag(i_disp_ld_dec_tag),
+        .o_disp_info(at_disp_info),
+        .i_ldq_key_valid(at_ldq_key_valid),
+        .i_ldq_key(at_ldq_key),
+        .i_train(at_train),
+        .o_vt_lookup_valid(vt_lookup_valid),
+        .o_vt_lookup_va(vt_lookup_va),
+        .i_vt_lookup_hit(vt_lookup_hit),
+        .i_vt_lookup_data(vt_lookup_data),
+        .i_mdp_block(mdp_ld_block),
+        .o_pf_cand_valid(pf_cand_valid),
+        .o_pf_cand_va(pf_cand_va),
+        .o_pred_valid(o_pred_valid),
+        .o_pred_tag(o_pred_tag),
+        .o_pred_value(o_pred_value)
+    );
+  end else begin : g_no_at
+    assign o_pred_valid = '0;
+    assign vt_lookup_valid = '0;
+    assign pf_cand_valid = '0;
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign o_pred_tag[lane]   = '0;
+      assign o_pred_value[lane] = '0;
+      assign at_disp_info[lane] = '0;
+      assign vt_lookup_va[lane] = '0;
+      assign pf_cand_va[lane]   = '0;
+    end
   end
+
+  // The value table answers no lookup and the store-set gate stays low until
+  // those units are in this build
+  assign vt_lookup_hit = '0;
+  assign mdp_ld_block  = '0;
+  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_vt_idle
+    assign vt_lookup_data[lane] = '0;
+  end
+
+  // Features not built yet drive idle values
   assign o_head_cmpl_valid = 1'b0;
   assign o_head_cmpl_rob_id = '0;
   assign o_head_cmpl_exc = 1'b0;
@@ -923,12 +1002,28 @@ module gl_lsu
 
   // Inputs of features not built yet
   logic unused_inputs;
-  assign unused_inputs = ^{i_dec_ld_valid, i_dec_ld_signed, i_dec_st_valid, i_dec_st_pc,
-                           i_dec_st_tag, i_disp_st_dec_tag, vt_update, mshr_busy_count,
+  assign unused_inputs = ^{i_dec_st_valid, i_dec_st_pc, i_dec_st_tag, i_disp_st_dec_tag,
+                           vt_update, vt_fill, vt_lookup_valid, pf_cand_valid, mshr_busy_count,
                            vp_enable, vpf_enable, mdp_enable, ldq_empty, pf_ready, nc_ready, nc_rsp_valid, nc_rsp_error, nc_rsp_data};
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
     logic unused_lane;
-    assign unused_lane = ^{i_dec_ld_pc[lane], i_dec_ld_size[lane], i_dec_ld_tag[lane]};
+    assign unused_lane = ^{vt_lookup_va[lane], pf_cand_va[lane]};
+  end
+  if (!AT_EN) begin : g_unused_dec
+    logic unused_dec;
+    assign unused_dec = ^{
+      i_dec_ld_valid, i_dec_ld_signed, at_disp_fire, at_ldq_key_valid, at_train[0], at_train[1], vt_lookup_hit, mdp_ld_block
+    };
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      logic unused_lane;
+      assign unused_lane = ^{
+        i_dec_ld_pc[lane], i_dec_ld_size[lane], i_dec_ld_tag[lane], vt_lookup_data[lane]
+      };
+    end
+    for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_key
+      logic unused_key;
+      assign unused_key = ^at_ldq_key[i];
+    end
   end
 
 `ifndef SYNTHESIS

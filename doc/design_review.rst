@@ -46,7 +46,8 @@ run that covers the case; where that test has not landed yet, it says so.
        seen. Confidence recovers every seven instances and every used prediction is wrong.
      - high
      - A load that took any byte from the STQ sets its address-table confidence to 0 at commit.
-     - Not landed (predictor not built); kernel prefix_sum is in the program set.
+     - The rule is in ``gl_at_update``. The accuracy run on prefix_sum and spill_reload needs the value
+       table and has not landed.
    * - DR-5
      - With four banks on VA[4:3] a fill beat occupies every bank, so a line costs three bank cycles and
        fill bandwidth stops at 67%.
@@ -91,13 +92,15 @@ run that covers the case; where that test has not landed yet, it says so.
      - high
      - A carry-save tree forms last + stride x count + stride with one final add. Stride x distance is
        formed in parallel and the prefetch address is added in P2.
-     - Not landed (predictor not built).
+     - Built in ``gl_at`` as described. No ``make synth`` timing report of the predictor paths has been
+       run yet.
    * - DR-11
      - A loop load that commits every cycle needs two address-table reads per cycle, so updates take the
        read port and no lookup predicts.
      - high
      - A four-entry write-through buffer of recent updates serves update reads.
-     - Not landed (predictor not built).
+     - Built in ``gl_at_update``. The one-load tight-loop coverage run needs the value table and has not
+       landed.
    * - DR-12
      - The address table, value table and prefetch engine come to 10.5% of the LSU area once the table
        logic and read ports are counted.
@@ -108,7 +111,9 @@ run that covers the case; where that test has not landed yet, it says so.
      - The prediction leaves no slack before dispatch if it is combinational in the dispatch cycle.
      - medium
      - P0 is the decode cycle and the prediction leaves a flop at the start of D+3.
-     - Not landed (predictor not built).
+     - Assertion ``a_pred_three_after_lookup`` in ``gl_at``, and the core model's check of the
+       prediction cycle in every trace test. Predictions reach the core only once the value table
+       lands.
    * - R2-1
      - An AMO at the ROB head has written the L1D when an interrupt makes the core flush the head
        instruction. The AMO runs again after the handler and adds twice. An I/O load loses a device

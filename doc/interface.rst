@@ -69,10 +69,31 @@ Decode lookup and prediction
      - 64 x 2
      - The predicted value, already sized and sign- or zero-extended.
 
-A lookup in cycle D is answered in cycle D+3 from a flop. ``o_pred_valid`` is high only for a confident
-prediction whose value-table entry hit, whose access fits in one doubleword and for which the store-set
-predictor names no store in flight. A load dispatched before its prediction arrives gets no prediction,
-and dispatch is never held for one. The predictor is not built yet, so ``o_pred_valid`` is always low.
+A lookup in cycle D is answered in cycle D+3 from a flop, on the same lane and with the lookup's decode
+tag. ``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
+in one doubleword and for which the store-set predictor names no store in flight (the use rule in
+``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
+is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
+
+The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU
+counts such loads as older instances, so the core must dispatch, or flush, every load it looked up, in
+program order. A lookup in the cycle of ``i_flush_valid`` is answered but not counted. A load that the
+core dispatches before D+3 still runs, but its commit trains the address table as if it had not been
+predicted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lookups that meet
+     - Outcome
+   * - Two lookups whose PCs have equal bits 3:2
+     - Lane 1 makes no prediction.
+   * - A lookup and an address-table update on one bank
+     - The lookup reads, unless 4 or more updates are queued. Then the update reads and the lookup makes
+       no prediction.
+   * - A lookup and an older instance of the same load still in flight
+     - The predicted address moves on by one stride per older instance (``spec_predictor.rst``).
 
 Dispatch
 --------

@@ -15,16 +15,17 @@ commit (correct update), dispatch is never held for a late prediction (not-delay
 instances of the same load that are still in flight are counted rather than ignored. The sizes are the
 reference's: 512 AT entries, 64 VT entries, 3-bit confidence and 3-bit prefetch distance.
 
-The predictor and the prefetch engine are specified here but not built yet, so ``o_pred_valid`` is always
-low. A few choices below are open until that work is done, and ``specification.rst`` lists them under
-open points.
+The address table is built (``rtl/vp``). The value table and the prefetch engine are specified here but
+are not part of this build yet, so the value table answers no lookup and ``o_pred_valid`` stays low. A few
+value-table choices below are open until that work is done, and ``specification.rst`` lists them under open
+points.
 
 Address table
 -------------
 
-The AT has 512 entries in four banks of 128. Each bank is one read and one write port wide and is built
-from two 128 x 64 regfile macros, eight in all. Valid bits are in flops. A hash of the PC selects the bank
-and the row.
+The AT has 512 entries in four banks of 128 rows. Each bank is one read and one write port wide and is
+built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 86
+of the 128 bits of a row. Valid bits are in flops, cleared by reset only.
 
 .. list-table::
    :header-rows: 1
@@ -34,8 +35,8 @@ and the row.
      - Bits
      - Contents
    * - Tag
-     - up to 58
-     - PC bits above the index, hashed to fit.
+     - 16
+     - PC[25:10] xor PC[41:26] xor PC[47:42].
    * - Last address
      - 48
      - Virtual address of the last committed instance.
@@ -48,6 +49,12 @@ and the row.
    * - Prefetch distance
      - 3
      - How many instances ahead of the predicted one the prefetch reaches, 1 to 7.
+
+The bank is PC[3:2] and the row is {PC[1], PC[9:4]} xor PC[16:10]. Together they form the 9-bit index
+{row, bank}. Taking the bank from PC[3:2] means that two loads less than 16 bytes apart never share a bank,
+and so two loads decoded in one group of four sequential instructions always get both lookups. Two loads
+in a 64 MiB region alias in the AT only if their PCs differ in bits 25:10 by a pattern that the index
+xor cancels, which needs them to be at least 128 KiB apart.
 
 Two lookups per cycle come from decode, one per load lane. If both lanes read one bank in a cycle, lane 1
 makes no prediction. A lookup whose bank read port is taken by an update makes no prediction either.
@@ -67,15 +74,18 @@ a load it dispatches in D+3 or later.
      - Work
    * - P0
      - D
-     - PC hash, bank arbitration, macro read address. Count the older instances in flight.
+     - PC hash, bank arbitration against the update queue, macro read address. Count the older instances
+       in flight. Enter the lookup into the window.
    * - P1
      - D+1
-     - AT data out and tag check. Predicted address = last + stride x count + stride, formed in one
-       carry-save tree with one final 48-bit add. Stride x distance is formed alongside.
+     - AT data out, valid bit and tag check. Predicted address = last + stride x count + stride, formed
+       as nine rows (seven shifted strides selected by the count bits, the stride and the last address)
+       in a four-level carry-save tree with one final 48-bit add. Stride x distance is formed alongside.
    * - P2
      - D+2
-     - VT lookup with the predicted address, byte select, size and sign extension, registered for the
-       core. Prefetch address = predicted address + stride x distance, off the path to the core.
+     - VT lookup with the predicted address, byte select, size and sign extension, use rule, registered
+       for the core. Prefetch address = predicted address + stride x distance, off the path to the core.
+       What the AT learned is written into the window.
 
 Strides are sign-extended and addresses wrap at 48 bits.
 
@@ -84,14 +94,29 @@ In-flight instances
 
 In P0 the load's PC key is compared with every place an older instance of the same load can be:
 
-* every LDQ entry,
-* the window of loads looked up but not yet dispatched, including lane 0 of the same cycle,
-* the AT update queue, where a committed load's update counts until its write can be seen by a P0 read.
+* every valid LDQ entry (64),
+* the window of loads looked up but not yet dispatched (32), and lane 0 of the same cycle for lane 1,
+* the AT update queue (8) and the two updates in its write stage, because an update counts until the
+  cycle of its macro write. A P0 read in that cycle still returns the old entry, and a read in the next
+  cycle sees the new one, so the count and the entry always describe the same moment.
 
-The count is the number of matches. Each older instance moves the predicted address on by one stride, so
-back-to-back instances of a loop load predict successive addresses. Flushed instances leave the LDQ and
-the window, so the count stays right across a flush. A flush empties the whole window, because every load
-that has been looked up but not dispatched is younger than any dispatched instruction.
+The count is the number of matches, at most 107, so it is 7 bits wide. Each older instance moves the
+predicted address on by one stride, so back-to-back instances of a loop load predict successive
+addresses. An instance is counted without a gap and never twice: dispatch clears its window slot at the
+clock edge that fills its LDQ entry, and commit frees the LDQ entry at the edge that puts its record into
+the update queue.
+
+The window has one slot per decode tag. A lookup sets the slot of its tag with the load's key, dispatch
+clears it, and a flush clears every slot, because every load that has been looked up but not dispatched is
+younger than any dispatched instruction. A lookup in the cycle of a flush is not entered. Flushed
+instances leave the LDQ and the window in the same way, so the count stays right across a flush.
+
+The PC key is the 9-bit AT index and the low 3 bits of the tag, 12 bits in all, so that each lane's 107
+compares and the adder tree that sums them fit in P0. Two different loads share a key only if they share
+an index and three tag bits, that is if their PCs agree in bits 16:1 and differ by a multiple of 128 KiB
+in a 64 MiB region, or alias through the folded upper bits. Such a false match only adds to the count,
+which gives a wrong predicted address. The VT then misses, or the value is wrong and the check in LS3
+catches it like any other wrong prediction.
 
 For example, let a loop load at PC 0x40 have last address 0x1000, stride 8 and distance 2, with two older
 instances in flight. It predicts 0x1000 + 8 x 2 + 8 = 0x1018, and its prefetch address is
@@ -102,23 +127,39 @@ Use rule
 
 ``o_pred_valid`` is high only when all of these hold:
 
-* the AT entry hit with confidence 7,
+* the AT entry is valid, its tag matches and its confidence is 7,
 * the VT hit,
 * the access at the predicted address fits in one doubleword,
 * the store-set predictor names no store in flight for the load (its SSIT entry is valid and its LFST
   entry live),
 * value prediction is built and enabled in CTRL.
 
-The core chooses whether to use the prediction and passes the value back at dispatch. A load dispatched
-before its prediction arrives gets none.
+Every lookup that finds a confident entry is also a prefetch candidate for the prefetch engine, whether
+or not the VT hit and whatever the other conditions say. The core chooses whether to use the prediction
+and passes the value back at dispatch. A load dispatched before its prediction arrives gets none.
+
+What the AT knew at lookup
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+P2 writes four facts into the lookup's window slot: whether the entry was confident, whether its stride
+was zero, whether the VT hit, and bits 15:0 of the predicted address. At dispatch the LDQ copies them from
+the slot of the load's decode tag, and computes the AT index and tag from the dispatched PC. A load
+dispatched before D+3 copies an empty slot and trains as if it had not been predicted. At commit the LDQ
+compares the kept address bits with the committed address, and calls the address right when they match.
+Comparing 16 bits rather than 48 can only call a wrong address right when the two differ by a multiple of
+64 KiB, and the effect is one step of prefetch distance.
+
+The LDQ also keeps, per entry, whether the load completed with ``o_ld_cmpl_flush_younger`` (a used
+prediction that was wrong) and whether any byte of its last data came from the STQ. A predicted load
+reaches the done state only in the LS3 cycle that checks its value, so under the load-load ordering rule
+it counts as not performed until its prediction is verified.
 
 Training at commit
 ~~~~~~~~~~~~~~~~~~
 
-Every committed load sends its PC, committed virtual address and a few flags from its LDQ entry to the AT
-update queue. The flags say whether a prediction was used and wrong, whether any byte came from the STQ,
-whether the AT predicted this address at confidence 7, and whether the VT hit at that lookup. Each update
-is one read-modify-write of the load's entry.
+Every committed load that executed and is not an atomic sends a training record to the AT update queue: the
+AT index and tag, the committed virtual address, and the flags above. A load that takes an exception never
+commits and is not trained. Each record is one read-modify-write of the load's entry.
 
 .. list-table::
    :header-rows: 1
@@ -131,27 +172,53 @@ is one read-modify-write of the load's entry.
    * - Tag hit, difference equals the stride
      - Confidence up by one, saturating at 7.
    * - Tag hit, new difference
-     - Stride set to the difference, confidence 0, distance 1.
+     - Stride set to the difference (its low 16 bits), confidence 0, distance 1.
    * - Used prediction was wrong
      - Confidence 0.
    * - Any byte came from the STQ
      - Confidence 0.
    * - Address predicted right at confidence 7 but the VT missed
-     - Distance up by one, saturating at 7.
+     - Distance up by one, saturating at 7, unless the difference was new.
 
 On every hit the last address becomes the committed address. A rule that sets confidence to 0 wins over the
 increment. A difference outside the 16-bit signed range counts as a new stride, so such a load never
 becomes confident. A load that took a byte from the STQ got its value from a store the VT had not seen, and
 without the last rule a loop like ``a[i] += a[i-1]`` would regain confidence every seven instances and be
-wrong every time it is used. A load that takes an exception never commits and is not trained.
+wrong every time it is used.
 
-Updates are never dropped, because the LSU cannot refuse a load commit. Lookups have the read port of a
-bank first, and updates use it in the other cycles. Above a watermark of queue occupancy, updates take the
-read port from lookups, which then make no prediction. The depth of the queue and the watermark are not
-fixed yet. A four-entry write-through buffer holds the entries
-updated last. An update that finds its entry there reads it from the buffer instead of the macro, so a
-loop load that commits every cycle reads the macro once rather than once per instance and leaves the read
-port to lookups.
+Update queue
+~~~~~~~~~~~~
+
+The queue holds 8 records and takes up to two per cycle. Its two oldest records leave together when they
+can, and each passes through two stages:
+
+* U0 reads the entry. It needs no bank read if the write-through buffer holds the entry, if the write
+  stage writes it in this cycle, or if the other record of the pair has the same index.
+* U1 applies the training rules and writes the entry to its bank and to the write-through buffer.
+
+The write-through buffer holds the last four entries written, newest first, and U1 takes an entry from it
+in preference to the bank read. Because the buffer always holds the writes of the two previous cycles, U1
+never trains on a stale bank read. A loop load that commits every cycle therefore reads its bank once, not
+once per instance, and leaves the read port to lookups (DR-11).
+
+Two records of one entry leave together and are chained in U1. The second trains on the first one's
+result, whose last address is the first record's address, so the second difference is formed in U0 and
+only one entry is written. This keeps a load that commits on both lanes every cycle, such as a spin on a
+flag, at two updates per cycle. Two records of different entries in one bank leave one per cycle, because a
+bank has one write port.
+
+Lookups have the read port of a bank first, and updates use it in the other cycles. When the queue holds 4
+or more records at the start of a cycle, updates take the read ports they need before lookups, which then
+make no prediction. Updates are never dropped, because the LSU cannot refuse a load commit. The queue drains
+two records per cycle as long as its oldest two are in different banks or share an entry. Two loads that
+commit in one cycle and are less than 16 bytes apart are always in different banks, so a sustained stream
+of one-bank pairs needs a taken branch between the two loads of every commit group and more than four
+distinct loads in the loop. The assertion ``a_no_update_dropped`` checks in simulation that the queue never
+overflows. It has not failed in the tests run so far, but no proof bounds the queue for every program.
+
+At the end of a simulation ``gl_at`` prints two report lines: its lookups, those lost to lane 0 and to
+update reads, the confident lookups, VT hits and predictions, and then the training records, how many were
+confident and how many of those had the right address, and the chained pairs.
 
 Value table
 -----------

@@ -330,8 +330,6 @@ here so that they are settled before that RTL is written.
 * With VP_EN set and VPF_EN clear, nothing allocates value-table entries, so that build never uses a
   prediction. Either the build is accepted as an address-table-only configuration, or value-table
   entries get another source.
-* The depth of the address-table update queue and the occupancy watermark at which updates take the read
-  port from lookups are not fixed yet.
 * Store-set training on a violation needs the store's PC or its SSIT index, and the STQ entry holds
   neither yet.
 * The value-table set index (address bits 6:3), round-robin replacement within a value-table set and the

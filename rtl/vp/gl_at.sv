@@ -472,10 +472,8 @@ module gl_at
   a_lookup_tags_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &i_dec_valid |-> (i_dec_tag[0] != i_dec_tag[1]));
-  a_window_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      window_valid_r
-  ) <= WINDOW_DEPTH);
+  a_flush_empties_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_valid |=> window_valid_r == '0);
 
   for (genvar bank = 0; bank < AT_BANKS; bank++) begin : g_bank_checks
     logic [DEC_LOADS:0] readers;

@@ -65,20 +65,12 @@ module gl_at_update
 
   // Write-through buffer, newest first
   logic [WTB_DEPTH-1:0] wtb_valid_r;
+  logic [WTB_DEPTH-1:0] wtb_keep;
   at_index_t wtb_index_r[WTB_DEPTH];
   at_entry_t wtb_entry_r[WTB_DEPTH];
 
   logic [AT_ENTRIES-1:0] entry_valid_r;
 
-  function automatic logic in_wtb(input at_index_t index, input logic [WTB_DEPTH-1:0] valid,
-                                  input at_index_t wtb_index[WTB_DEPTH]);
-    logic found;
-    found = 1'b0;
-    for (int i = 0; i < WTB_DEPTH; i++) begin
-      found = found || (valid[i] && (wtb_index[i] == index));
-    end
-    return found;
-  endfunction
 
   // Queue heads
   always_comb begin
@@ -91,17 +83,31 @@ module gl_at_update
   assign urgent = occupancy_r >= occupancy_t'(UPDATE_WATERMARK);
 
   // U0: an update needs its bank unless the buffer or the write in U1 now has
-  // its entry, or it chains on the update beside it
+  // its entry, or it chains on the update beside it. A buffer entry counts
+  // only if the writes of this cycle do not push it out before U1.
+  always_comb begin
+    wtb_keep = wtb_valid_r;
+    for (int i = 0; i < WTB_DEPTH; i++) begin
+      if ((write[0] && write[1] && (i >= WTB_DEPTH - 2)) ||
+          ((write[0] || write[1]) && (i >= WTB_DEPTH - 1))) begin
+        wtb_keep[i] = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     same_index = head[1].index == head[0].index;
     pair_ok = same_index || (index_bank(head[1].index) != index_bank(head[0].index));
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
-      logic in_u1;
-      in_u1 = 1'b0;
+      logic held;
+      held = 1'b0;
       for (int slot = 0; slot < UPDATE_LANES; slot++) begin
-        in_u1 = in_u1 || (u1_valid_r[slot] && (u1_rec_r[slot].index == head[lane].index));
+        held = held || (u1_valid_r[slot] && (u1_rec_r[slot].index == head[lane].index));
       end
-      need_read[lane] = !in_wtb(head[lane].index, wtb_valid_r, wtb_index_r) && !in_u1;
+      for (int i = 0; i < WTB_DEPTH; i++) begin
+        held = held || (wtb_keep[i] && (wtb_index_r[i] == head[lane].index));
+      end
+      need_read[lane] = !held;
     end
     need_read[1] = need_read[1] && !same_index;
 
@@ -401,6 +407,24 @@ module gl_at_update
   ) != index_bank(
       u1_rec_r[1].index
   )));
+  logic [UPDATE_LANES-1:0] u1_read_r;
+  always_ff @(posedge i_clk) begin
+    u1_read_r <= pop & need_read;
+  end
+
+  for (genvar lane = 0; lane < UPDATE_LANES; lane++) begin : g_lane_checks
+    logic in_buffer;
+    always_comb begin
+      in_buffer = 1'b0;
+      for (int i = 0; i < WTB_DEPTH; i++) begin
+        in_buffer = in_buffer || (wtb_valid_r[i] && (wtb_index_r[i] == u1_rec_r[lane].index));
+      end
+    end
+    a_base_without_read_buffered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u1_valid_r[lane] && !u1_read_r[lane] && !((lane == 1) && u1_chain_r) |-> in_buffer);
+  end
+
   a_urgent_updates_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) urgent |-> pop[0]);
 `endif

@@ -220,6 +220,60 @@ At the end of a simulation ``gl_at`` prints two report lines: its lookups, those
 update reads, the confident lookups, VT hits and predictions, and then the training records, how many were
 confident and how many of those had the right address, and the chained pairs.
 
+Address prediction measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the report lines of ``gl_at`` from ``make tb-tests`` (in ``build/tests/<test>.log``) on a
+build without the value table. It counts committed loads whose lookup found a confident entry, how many of
+those had the right address, and the lookups that lost their bank to an update read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Test
+     - Committed loads
+     - Confident
+     - Right address
+     - Lookups lost to updates
+   * - prog_stride_sum_d8_sv48_1g
+     - 16,388
+     - 16,314
+     - 16,200
+     - 1
+   * - prog_stride_sum_w16_fillerr
+     - 12,292
+     - 12,202
+     - 12,012
+     - 1
+   * - prog_stride_scale_hu72_wberr
+     - 3,586
+     - 3,492
+     - 3,382
+     - 0
+   * - prog_prefix_sum_credit1
+     - 18,434
+     - 12,165
+     - 12,106
+     - 0
+   * - prog_stride_nest_b24_agent
+     - 16,644
+     - 12,751
+     - 1,338
+     - 3
+   * - perf_bank_stream
+     - 25,088
+     - 11,045
+     - 9,462
+     - 12,505 of 25,088
+
+Two results fall short. In stride_nest_b24 the inner loop runs 32 times, and about as many instances are
+in flight, so by the time an entry is confident again after a row change the lookups are already for the
+next row, whose start the stride does not predict. In perf_bank_stream 16 loads of one iteration commit
+at 1.7 per cycle, no entry is still in the write-through buffer when it is next updated, and the updates
+need as many bank reads as the lookups. The queue then stays above its watermark and half of the lookups
+lose their bank.
+
 Value table
 -----------
 

@@ -5,6 +5,7 @@ rtl/ldq/gl_ldq_pkg.sv
 rtl/mshr/gl_mshr_pkg.sv
 rtl/sbuf/gl_sbuf_pkg.sv
 rtl/stq/gl_stq_pkg.sv
+rtl/vp/gl_vt_pkg.sv
 rtl/common/gl_fifo.sv
 rtl/common/gl_ram_1p.sv
 rtl/common/gl_ram_1r1w.sv
@@ -36,5 +37,7 @@ rtl/mshr/gl_mshr_wbb.sv
 rtl/mshr/gl_mshr_snoop.sv
 rtl/mshr/gl_mshr.sv
 rtl/l2if/gl_l2if.sv
+rtl/vp/gl_vt.sv
+rtl/vp/gl_vpf.sv
 rtl/top/gl_regs.sv
 rtl/top/gl_lsu.sv

@@ -14,6 +14,7 @@ module gl_dc
     // from the fill takes no bank; the port defaults low where nothing sends one
     input dc_ls0_req_t i_ls0_req[LD_PIPES],
     input logic [LD_PIPES-1:0] i_ls0_from_fill = '0,
+    input logic [LD_PIPES-1:0] i_ls0_prefetch = '0,
     input ls2_t i_ls2[LD_PIPES],
     output dc_ls3_t o_ls3[LD_PIPES],
 
@@ -122,6 +123,7 @@ module gl_dc
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ls0_req(array_req),
+      .i_ls0_prefetch(i_ls0_prefetch),
       .o_load_grant(load_grant),
       .o_load_tag_grant(load_tag_grant),
       .i_fill_data(fill_data),

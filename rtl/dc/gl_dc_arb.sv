@@ -3,7 +3,7 @@
 // last beat every tag port; the line engine reads one way of either half where
 // the fill leaves that way free; loads take free banks, pipe 0 first, and keep
 // their own tag copy even without a bank; the drain gets what is left, or goes
-// ahead of loads when urgent. On the write-side tag copy a snoop lookup goes
+// ahead of loads when urgent, and always goes ahead of a value prefetch. On the write-side tag copy a snoop lookup goes
 // before the engine's tag read and the drain lookup.
 module gl_dc_arb
   import gl_pkg::*;
@@ -14,6 +14,7 @@ module gl_dc_arb
 
     // Load pipes in LS0
     input dc_ls0_req_t i_ls0_req[LD_PIPES],
+    input logic [LD_PIPES-1:0] i_ls0_prefetch,
     output logic [LD_PIPES-1:0] o_load_grant,
     output logic [LD_PIPES-1:0] o_load_tag_grant,
 
@@ -49,6 +50,7 @@ module gl_dc_arb
   logic [LD_PIPES-1:0] load_req;
   logic [LD_PIPES-1:0] load_free;
   logic drain_urgent;
+  logic [LD_PIPES-1:0] drain_first;
   logic write_tag_busy;
 
   // Line engine, beside the fill
@@ -77,8 +79,9 @@ module gl_dc_arb
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       load_req[p] = i_ls0_req[p].valid;
+      drain_first[p] = drain_urgent || (i_drain_valid && i_ls0_prefetch[p]);
       load_free[p] = i_rst_n && i_ls0_req[p].valid && !bank_busy[i_ls0_req[p].bank] &&
-          !i_tag_write && !(drain_urgent && i_drain_bank == i_ls0_req[p].bank);
+          !i_tag_write && !(drain_first[p] && i_drain_bank == i_ls0_req[p].bank);
     end
   end
 
@@ -90,10 +93,15 @@ module gl_dc_arb
     end
   end
 
-  // Pipe 1 shares pipe 0's read when both want the same set and bank
-  assign o_load_grant[0] = load_free[0];
-  assign o_load_grant[1] = load_free[1] && !(o_load_grant[0] &&
-      i_ls0_req[0].bank == i_ls0_req[1].bank && i_ls0_req[0].set != i_ls0_req[1].set);
+  // Pipe 1 shares pipe 0's read when both want the same set and bank. Otherwise pipe 0
+  // wins the bank, unless it carries a prefetch and pipe 1 a load.
+  logic bank_clash;
+
+  assign bank_clash = i_ls0_req[0].bank == i_ls0_req[1].bank &&
+      i_ls0_req[0].set != i_ls0_req[1].set;
+  assign o_load_grant[0] = load_free[0] &&
+      !(i_ls0_prefetch[0] && !i_ls0_prefetch[1] && load_free[1] && bank_clash);
+  assign o_load_grant[1] = load_free[1] && !(o_load_grant[0] && bank_clash);
 
   // Drain
   always_comb begin
@@ -130,6 +138,14 @@ module gl_dc_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_load_clash);
   a_engine_fill_macro :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !engine_fill_clash);
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_prefetch_assert
+    a_prefetch_after_drain :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_load_grant[p] && i_ls0_prefetch[p] && i_drain_valid |-> i_ls0_req[p].bank != i_drain_bank);
+  end
+  a_prefetch_after_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_load_grant[0] && i_ls0_prefetch[0] && bank_clash |-> !load_free[1] || i_ls0_prefetch[1]);
   a_load_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load_grant & ~load_req) == '0);
   a_load_grant_has_tag :

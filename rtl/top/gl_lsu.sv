@@ -261,6 +261,7 @@ module gl_lsu
   dc_ls3_t dc_ls3[LD_PIPES];
   stq_fwd_t stq_fwd[LD_PIPES];
   fwd_t sbuf_fwd[LD_PIPES];
+  miss_req_t ldq_miss[LD_PIPES];
   miss_req_t ls3_miss[LD_PIPES];
   miss_rsp_t ls3_miss_rsp[LD_PIPES];
 
@@ -395,17 +396,51 @@ module gl_lsu
   exc_cause_e ld_cmpl_cause[LD_PIPES];
   exc_cause_e st_cmpl_cause;
 
-  // Uncached port and prefetch slot, idle until I/O and the prefetch engine are built
-  logic pf_ready;
+  // Uncached port, idle until I/O is built
   logic nc_ready;
   logic nc_rsp_valid;
   logic nc_rsp_error;
   xlen_t nc_rsp_data;
 
-  // Run-time enables; the predictors are not part of this build yet
+  // Run-time enables
   logic vp_enable;
   logic vpf_enable;
   logic mdp_enable;
+
+  // Value table, prefetch engine and their inputs
+  logic [DEC_LOADS-1:0] vt_lookup_valid;
+  vaddr_t vt_lookup_va[DEC_LOADS];
+  logic [DEC_LOADS-1:0] vt_lookup_hit;
+  xlen_t vt_lookup_data[DEC_LOADS];
+  logic [DEC_LOADS-1:0] pf_cand_valid;
+  vaddr_t pf_cand_va[DEC_LOADS];
+  vt_fill_t vt_demand_fill;
+  vt_update_t vt_update_amo;
+  logic pf_valid;
+  logic pf_ready;
+  vaddr_t pf_va;
+  miss_req_t vpf_miss[LD_PIPES];
+  logic vpf_evt_issued;
+  logic [gl_vt_pkg::VPF_DROP_WIDTH-1:0] vpf_evt_dropped;
+  logic vpf_evt_filled;
+
+  // The address table is not built yet, so nothing is looked up and nothing is prefetched
+  assign vt_lookup_valid = '0;
+  assign pf_cand_valid   = '0;
+  assign vt_demand_fill  = '0;
+  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_at_idle
+    assign vt_lookup_va[lane] = '0;
+    assign pf_cand_va[lane]   = '0;
+  end
+
+  // AMO and SC writes are not built yet
+  assign vt_update_amo = '0;
+
+  // Lookup data goes to the address table once it is built
+  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lookup_idle
+    logic unused_lookup;
+    assign unused_lookup = ^vt_lookup_data[lane];
+  end
 
   // Translation and address generation
   gl_agu #(
@@ -428,9 +463,9 @@ module gl_lsu
       .i_replay_va(replay_va),
       .i_replay_size(replay_size),
       .i_replay_from_fill(replay_from_fill),
-      .i_pf_valid(1'b0),
+      .i_pf_valid(pf_valid),
       .o_pf_ready(pf_ready),
-      .i_pf_va('0),
+      .i_pf_va(pf_va),
       .i_fill_next_valid(fill_next_valid),
       .i_fill_next_last(fill_next_last),
       .i_fill_next_no_data(fill_next_no_data),
@@ -498,7 +533,7 @@ module gl_lsu
       .i_dc_ls3(dc_ls3),
       .i_stq_fwd(stq_fwd),
       .i_sbuf_fwd(sbuf_fwd),
-      .o_ls3_miss(ls3_miss),
+      .o_ls3_miss(ldq_miss),
       .i_ls3_miss_rsp(ls3_miss_rsp),
       .o_replay_valid(replay_valid),
       .i_replay_ready(replay_ready),
@@ -652,6 +687,7 @@ module gl_lsu
       .i_rst_n(i_rst_n),
       .i_ls0_req(ls0_dc_req),
       .i_ls0_from_fill(ls0_from_fill),
+      .i_ls0_prefetch(ls0_prefetch),
       .i_ls2(ls2),
       .o_ls3(dc_ls3),
       .i_drain_lookup_valid(drain_lookup_valid),
@@ -843,6 +879,133 @@ module gl_lsu
   assign o_l2_dat_beat = l2_dat.beat;
   assign o_l2_dat_data = l2_dat.data;
 
+  // Context changes: a satp write, SFENCE.VMA or a privilege change
+  logic context_active_r;
+  xlen_t context_satp_r;
+  logic [1:0] context_priv_r;
+  logic context_change;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      context_active_r <= 1'b0;
+      context_satp_r   <= '0;
+      context_priv_r   <= PRIV_M;
+    end else begin
+      context_active_r <= 1'b1;
+      context_satp_r   <= i_satp;
+      context_priv_r   <= i_priv;
+    end
+  end
+
+  assign context_change = context_active_r &&
+      (i_sfence_valid || (i_satp != context_satp_r) || (i_priv != context_priv_r));
+
+  // Prefetch misses take their pipe's request slot at the allocator
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_ls3_miss
+    assign ls3_miss[pipe] = vpf_miss[pipe].valid ? vpf_miss[pipe] : ldq_miss[pipe];
+  end
+
+  // Value table
+  logic [DEC_LOADS-1:0] vt_probe_hit;
+  vaddr_t vt_probe_va[DEC_LOADS];
+  vt_fill_t vt_pf_fill;
+  logic vt_pf_fill_taken;
+  logic vt_snoop_valid;
+
+  assign vt_snoop_valid = dc_snp_valid && dc_snp_ready && (dc_snp_op == L2_SNP_INVALID);
+
+  if (VP_EN) begin : g_vt
+    gl_vt u_vt (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_lookup_valid(vt_lookup_valid),
+        .i_lookup_va(vt_lookup_va),
+        .o_lookup_hit(vt_lookup_hit),
+        .o_lookup_data(vt_lookup_data),
+        .i_probe_va(vt_probe_va),
+        .o_probe_hit(vt_probe_hit),
+        .i_ls2(ls2),
+        .i_dc_ls3(dc_ls3),
+        .i_pf_fill(vt_pf_fill),
+        .o_pf_fill_taken(vt_pf_fill_taken),
+        .i_demand_fill(vt_demand_fill),
+        .i_demand_enable(!VPF_EN || !vpf_enable),
+        .i_update(vt_update),
+        .i_update_amo(vt_update_amo),
+        .i_snoop_valid(vt_snoop_valid),
+        .i_snoop_set({dc_snp_colour, dc_snp_line[DC_SET_WIDTH-COLOUR_WIDTH-1:0]}),
+        .i_evict_valid(alloc_valid),
+        .i_evict_set(alloc_set),
+        .i_evict_way(alloc_way),
+        .i_clear(context_change || sbuf_err_valid)
+    );
+  end else begin : g_no_vt
+    assign vt_lookup_hit = '0;
+    assign vt_probe_hit = '0;
+    assign vt_pf_fill_taken = 1'b0;
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign vt_lookup_data[lane] = '0;
+    end
+
+    // Without a value table these feed nothing
+    logic unused_vt;
+    assign unused_vt = ^{vt_lookup_valid, vt_update, vt_update_amo, vt_demand_fill, vt_pf_fill, vt_snoop_valid,
+                         alloc_set, alloc_way};
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
+      logic unused_vt_lane;
+      assign unused_vt_lane = ^{vt_lookup_va[lane], vt_probe_va[lane]};
+    end
+  end
+
+  // Value prefetch engine
+  if (VPF_EN) begin : g_vpf
+    gl_vpf u_vpf (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_enable(vpf_enable),
+        .i_cancel(context_change),
+        .i_cand_valid(pf_cand_valid),
+        .i_cand_va(pf_cand_va),
+        .o_probe_va(vt_probe_va),
+        .i_probe_hit(vt_probe_hit),
+        .o_pf_valid(pf_valid),
+        .i_pf_ready(pf_ready),
+        .o_pf_va(pf_va),
+        .i_ls2(ls2),
+        .i_dc_ls3(dc_ls3),
+        .i_sbuf_fwd(sbuf_fwd),
+        .o_miss(vpf_miss),
+        .i_miss_rsp(ls3_miss_rsp),
+        .i_fill_done(fill_done),
+        .o_vt_fill(vt_pf_fill),
+        .i_vt_fill_taken(vt_pf_fill_taken),
+        .o_evt_issued(vpf_evt_issued),
+        .o_evt_dropped(vpf_evt_dropped),
+        .o_evt_filled(vpf_evt_filled)
+    );
+  end else begin : g_no_vpf
+    assign pf_valid = 1'b0;
+    assign pf_va = '0;
+    assign vt_pf_fill = '0;
+    assign vpf_evt_issued = 1'b0;
+    assign vpf_evt_dropped = '0;
+    assign vpf_evt_filled = 1'b0;
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign vt_probe_va[lane] = '0;
+    end
+    for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
+      assign vpf_miss[pipe] = '0;
+    end
+
+    // Without the engine these feed nothing
+    logic unused_vpf;
+    assign unused_vpf = ^{context_change, pf_ready, pf_cand_valid, vt_probe_hit, vt_pf_fill_taken};
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
+      logic unused_vpf_lane;
+      assign unused_vpf_lane = ^pf_cand_va[lane];
+    end
+  end
+
   // Register block and event counts
   logic [EVENT_COUNT_WIDTH-1:0] events[EVENTS];
   logic err_valid;
@@ -865,6 +1028,12 @@ module gl_lsu
     end
     events[EVT_FILL_BYTES] = (fill.valid && !fill_no_data) ?
         EVENT_COUNT_WIDTH'(L2_DATA_WIDTH / 8) : '0;
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      events[EVT_VT_HITS] += EVENT_COUNT_WIDTH'(vt_lookup_hit[lane]);
+    end
+    events[EVT_PF_ISSUED]  = EVENT_COUNT_WIDTH'(vpf_evt_issued);
+    events[EVT_PF_DROPPED] = EVENT_COUNT_WIDTH'(vpf_evt_dropped);
+    events[EVT_PF_FILLED]  = EVENT_COUNT_WIDTH'(vpf_evt_filled);
   end
 
   // The store buffer's ownership error names the line; the MSHRs report the rest
@@ -924,8 +1093,9 @@ module gl_lsu
   // Inputs of features not built yet
   logic unused_inputs;
   assign unused_inputs = ^{i_dec_ld_valid, i_dec_ld_signed, i_dec_st_valid, i_dec_st_pc,
-                           i_dec_st_tag, i_disp_st_dec_tag, vt_update, mshr_busy_count,
-                           vp_enable, vpf_enable, mdp_enable, ldq_empty, pf_ready, nc_ready, nc_rsp_valid, nc_rsp_error, nc_rsp_data};
+                           i_dec_st_tag, i_disp_st_dec_tag, mshr_busy_count, vp_enable,
+                           vpf_enable, mdp_enable, ldq_empty, nc_ready, nc_rsp_valid, nc_rsp_error,
+                           nc_rsp_data};
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
     logic unused_lane;
     assign unused_lane = ^{i_dec_ld_pc[lane], i_dec_ld_size[lane], i_dec_ld_tag[lane]};

@@ -28,10 +28,11 @@ elab:
 include dv/tests/programs.mk
 include dv/harness/harness.mk
 include dv/unit/dc/unit.mk
+include dv/unit/vp/unit.mk
 include dv/mutants/mutants.mk
 
 # Self-checking unit and top-level tests, then the measured targets
-test: unit-dc tb-tests
+test: unit-dc unit-vp tb-tests
 	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) test-summary
 
 # The CI entry point named in the README

@@ -1,0 +1,1042 @@
+// Unit testbench of the value table and the value prefetch engine, with the real address
+// pipes and MSHR allocator, and small models of the cache, store buffer and MSHRs around them
+module gl_vp_unit_tb;
+  import gl_pkg::*;
+  import gl_vt_pkg::*;
+  import gl_mshr_pkg::*;
+
+  localparam int FILL_LATENCY = 20;
+  localparam int SETTLE_LIMIT = 3000;
+  localparam int SBUF_MODEL = 16;
+  localparam int BYTE_BITS = 8;
+  localparam vaddr_t IO_BASE = 48'h40_0000_0000;
+  localparam vaddr_t NO_REGION = 48'h80_0000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Stimulus
+  logic [LD_PIPES-1:0] issue_valid;
+  xlen_t issue_base[LD_PIPES];
+  logic [DEC_LOADS-1:0] cand_valid;
+  vaddr_t cand_va[DEC_LOADS];
+  logic [DEC_LOADS-1:0] lookup_valid;
+  vaddr_t lookup_va[DEC_LOADS];
+  logic vpf_enable;
+  logic demand_enable;
+  logic context_change;
+  vt_update_t update;
+  logic snoop_valid;
+  dc_set_t snoop_set;
+  line_addr_t snoop_line;
+  logic deny_grant;
+  logic fill_error;
+
+  // Address pipes
+  logic [LD_PIPES-1:0] issue_ready;
+  logic pf_valid;
+  logic pf_ready;
+  vaddr_t pf_va;
+  dc_ls0_req_t ls0_req[LD_PIPES];
+  logic [LD_PIPES-1:0] ls0_valid;
+  logic [LD_PIPES-1:0] ls0_prefetch;
+  logic [LDQ_IDX_WIDTH-1:0] ls0_ldq_idx[LD_PIPES];
+  logic [LD_PIPES-1:0] ls0_from_fill;
+  logic [LD_PIPES-1:0] ls1_valid;
+  vaddr_t ls1_va[LD_PIPES];
+  mem_size_e ls1_size[LD_PIPES];
+  ls2_t ls2[LD_PIPES];
+  logic [XLEN-VA_WIDTH-1:0] ls2_va_high[LD_PIPES];
+  logic [LDQ_IDX_WIDTH-1:0] issue_ldq_idx[LD_PIPES];
+  logic [IMM_WIDTH-1:0] issue_imm[LD_PIPES];
+  mem_size_e issue_size[LD_PIPES];
+  logic [LD_PIPES-1:0] replay_ready;
+  logic [LDQ_IDX_WIDTH-1:0] replay_ldq_idx[LD_PIPES];
+  vaddr_t replay_va[LD_PIPES];
+  mem_size_e replay_size[LD_PIPES];
+  logic st_issue_ready;
+  logic st_replay_ready;
+  st_ls2_t st_ls2;
+  logic [XLEN-VA_WIDTH-1:0] st_ls2_va_high;
+  logic tlb_wake;
+  logic ptw_req_valid;
+  logic [TLB_MISS_ID_WIDTH-1:0] ptw_req_id;
+  logic [VPN_WIDTH-1:0] ptw_req_vpn;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      issue_ldq_idx[p] = LDQ_IDX_WIDTH'(p);
+      issue_imm[p] = '0;
+      issue_size[p] = SIZE_D;
+      replay_ldq_idx[p] = '0;
+      replay_va[p] = '0;
+      replay_size[p] = SIZE_D;
+    end
+  end
+
+  gl_agu u_agu (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ld_issue_valid(issue_valid),
+      .o_ld_issue_ready(issue_ready),
+      .i_ld_issue_ldq_idx(issue_ldq_idx),
+      .i_ld_issue_base(issue_base),
+      .i_ld_issue_imm(issue_imm),
+      .i_ld_issue_size(issue_size),
+      .i_replay_valid('0),
+      .o_replay_ready(replay_ready),
+      .i_replay_ldq_idx(replay_ldq_idx),
+      .i_replay_va(replay_va),
+      .i_replay_size(replay_size),
+      .i_replay_from_fill('0),
+      .i_pf_valid(pf_valid),
+      .o_pf_ready(pf_ready),
+      .i_pf_va(pf_va),
+      .i_fill_next_valid(1'b0),
+      .i_fill_next_last(1'b0),
+      .i_fill_next_no_data(1'b0),
+      .o_ls0_dc_req(ls0_req),
+      .o_ls0_valid(ls0_valid),
+      .o_ls0_prefetch(ls0_prefetch),
+      .o_ls0_ldq_idx(ls0_ldq_idx),
+      .o_ls0_from_fill(ls0_from_fill),
+      .o_ls1_valid(ls1_valid),
+      .o_ls1_va(ls1_va),
+      .o_ls1_size(ls1_size),
+      .o_ls2(ls2),
+      .o_ls2_va_high(ls2_va_high),
+      .i_st_issue_valid(1'b0),
+      .o_st_issue_ready(st_issue_ready),
+      .i_st_issue_stq_idx('0),
+      .i_st_issue_base('0),
+      .i_st_issue_imm('0),
+      .i_st_issue_size(SIZE_D),
+      .i_st_replay_valid(1'b0),
+      .o_st_replay_ready(st_replay_ready),
+      .i_st_replay_stq_idx('0),
+      .i_st_replay_va('0),
+      .i_st_replay_size(SIZE_D),
+      .o_st_ls2(st_ls2),
+      .o_st_ls2_va_high(st_ls2_va_high),
+      .o_tlb_wake(tlb_wake),
+      .i_satp('0),
+      .i_priv(PRIV_M),
+      .i_sum(1'b0),
+      .i_mxr(1'b0),
+      .i_sfence_valid(1'b0),
+      .i_sfence_rs1_valid(1'b0),
+      .i_sfence_vaddr('0),
+      .i_sfence_rs2_valid(1'b0),
+      .i_sfence_asid('0),
+      .o_ptw_req_valid(ptw_req_valid),
+      .i_ptw_req_ready(1'b0),
+      .o_ptw_req_id(ptw_req_id),
+      .o_ptw_req_vpn(ptw_req_vpn),
+      .i_ptw_rsp_valid(1'b0),
+      .i_ptw_rsp_id('0),
+      .i_ptw_rsp_page_fault(1'b0),
+      .i_ptw_rsp_access_fault(1'b0),
+      .i_ptw_rsp_ppn('0),
+      .i_ptw_rsp_level('0),
+      .i_ptw_rsp_perm('0)
+  );
+
+  // Cache model: line state sampled in LS2, result registered into LS3
+  logic cache_valid[DC_SETS][DC_WAYS];
+  line_addr_t cache_line[DC_SETS][DC_WAYS];
+  dc_ls3_t dc_ls3[LD_PIPES];
+  fwd_t sbuf_fwd[LD_PIPES];
+
+  function automatic dc_set_t line_set_of(input line_addr_t line, input colour_t colour);
+    return {colour, line[DC_SET_WIDTH-COLOUR_WIDTH-1:0]};
+  endfunction
+
+  function automatic xlen_t base_data(input dw_addr_t dw);
+    return {~dw[31:0], dw[31:0]} ^ 64'h5a5a_0000_0000_a5a5;
+  endfunction
+
+  // Cycle count; a store counts from the edge that presents it to the value table
+  int cycle;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Store-buffer model: committed bytes not yet in the cache
+  int sbuf_since[SBUF_MODEL];
+  logic sbuf_valid[SBUF_MODEL];
+  dw_addr_t sbuf_dw[SBUF_MODEL];
+  byte_mask_t sbuf_mask[SBUF_MODEL];
+  xlen_t sbuf_data[SBUF_MODEL];
+
+  function automatic byte_mask_t sbuf_mask_of(input dw_addr_t dw);
+    byte_mask_t mask;
+    mask = '0;
+    for (int i = 0; i < SBUF_MODEL; i++) begin
+      if (sbuf_valid[i] && sbuf_since[i] < cycle && sbuf_dw[i] == dw) begin
+        mask |= sbuf_mask[i];
+      end
+    end
+    return mask;
+  endfunction
+
+  // Cache contents written by drains
+  logic mem_valid[SBUF_MODEL];
+  dw_addr_t mem_dw[SBUF_MODEL];
+  xlen_t mem_data[SBUF_MODEL];
+
+  function automatic xlen_t cache_data(input dw_addr_t dw);
+    xlen_t value;
+    value = base_data(dw);
+    for (int i = 0; i < SBUF_MODEL; i++) begin
+      if (mem_valid[i] && mem_dw[i] == dw) begin
+        value = mem_data[i];
+      end
+    end
+    return value;
+  endfunction
+
+  // Memory as the core would read it now: the cache with the store buffer on top
+  function automatic xlen_t committed(input dw_addr_t dw);
+    xlen_t value;
+    value = cache_data(dw);
+    for (int i = 0; i < SBUF_MODEL; i++) begin
+      if (sbuf_valid[i] && sbuf_since[i] < cycle && sbuf_dw[i] == dw) begin
+        for (int b = 0; b < DW_BYTES; b++) begin
+          if (sbuf_mask[i][b]) begin
+            value[b*BYTE_BITS+:BYTE_BITS] = sbuf_data[i][b*BYTE_BITS+:BYTE_BITS];
+          end
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      line_addr_t line;
+      dc_set_t set;
+      logic hit;
+      dc_way_t way;
+      line = ls2[p].pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+      set  = ls2[p].va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
+      hit  = 1'b0;
+      way  = '0;
+      for (int w = 0; w < DC_WAYS; w++) begin
+        if (cache_valid[set][w] && cache_line[set][w] == line) begin
+          hit = 1'b1;
+          way = dc_way_t'(w);
+        end
+      end
+      dc_ls3[p].valid <= rst_n && ls2[p].valid;
+      dc_ls3[p].granted <= !deny_grant;
+      dc_ls3[p].hit <= hit && !ls2[p].tlb_miss && !ls2[p].exc && !deny_grant;
+      dc_ls3[p].fill_race <= 1'b0;
+      dc_ls3[p].way <= way;
+      dc_ls3[p].state <= hit ? LINE_S : LINE_I;
+      dc_ls3[p].data <= cache_data(ls2[p].pa[PA_WIDTH-1:DW_OFFSET_WIDTH]);
+      sbuf_fwd[p].mask <= ls2[p].valid ? sbuf_mask_of(ls2[p].pa[PA_WIDTH-1:DW_OFFSET_WIDTH]) : '0;
+      sbuf_fwd[p].data <= '0;
+    end
+  end
+
+  // MSHR model around the real allocator
+  logic [MSHR_NUM-1:0] mshr_valid;
+  logic [MSHR_NUM-1:0] mshr_hold;
+  line_addr_t mshr_line[MSHR_NUM];
+  colour_t mshr_colour[MSHR_NUM];
+  dc_way_t mshr_way[MSHR_NUM];
+  int mshr_count[MSHR_NUM];
+  logic [MSHR_ID_WIDTH:0] busy_count;
+  fill_done_t fill_done;
+  int allocations;
+
+  miss_req_t ls3_miss[LD_PIPES];
+  miss_rsp_t ls3_miss_rsp[LD_PIPES];
+  logic own_ready;
+  mshr_id_t own_mshr_id;
+  dc_set_t victim_set;
+  logic victim_valid;
+  dc_way_t victim_way;
+  line_state_e victim_state;
+  logic alloc_valid;
+  dc_set_t alloc_set;
+  dc_way_t alloc_way;
+  logic alloc_writeback;
+  wbb_id_t alloc_wbb_id;
+  mshr_new_t mshr_new;
+  wbb_new_t wbb_new;
+  logic [MSHR_NUM-1:0] merge[LD_PIPES];
+  logic stale_done_valid;
+  line_addr_t no_lines[WBB_NUM];
+  dc_set_t no_sets[WBB_NUM];
+
+  always_comb begin
+    busy_count = '0;
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      busy_count += (MSHR_ID_WIDTH + 1)'(mshr_valid[k]);
+    end
+    for (int j = 0; j < WBB_NUM; j++) begin
+      no_lines[j] = '0;
+      no_sets[j]  = '0;
+    end
+  end
+
+  // Victim: an invalid way, else the way after the highest one in use
+  always_comb begin
+    victim_valid = 1'b1;
+    victim_way   = dc_way_t'(DC_WAYS - 1);
+    for (int w = DC_WAYS - 1; w >= 0; w--) begin
+      if (!cache_valid[victim_set][w]) begin
+        victim_way = dc_way_t'(w);
+      end
+    end
+    victim_state = cache_valid[victim_set][victim_way] ? LINE_S : LINE_I;
+  end
+
+  gl_mshr_alloc u_alloc (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ls2(ls2),
+      .i_ls3_miss(ls3_miss),
+      .o_ls3_miss_rsp(ls3_miss_rsp),
+      .i_own_valid(1'b0),
+      .i_own_line('0),
+      .i_own_colour('0),
+      .i_own_upgrade(1'b0),
+      .i_own_way('0),
+      .o_own_ready(own_ready),
+      .o_own_mshr_id(own_mshr_id),
+      .i_mshr_valid(mshr_valid),
+      .i_mshr_done('0),
+      .i_mshr_slots_left('1),
+      .i_mshr_two_slots_left('1),
+      .i_mshr_line(mshr_line),
+      .i_mshr_colour(mshr_colour),
+      .i_mshr_way(mshr_way),
+      .i_busy_count(busy_count),
+      .i_install_valid(1'b0),
+      .i_install_line('0),
+      .i_install_colour('0),
+      .i_install_way('0),
+      .i_lost_valid(1'b0),
+      .i_lost_line('0),
+      .i_lost_colour('0),
+      .i_wbb_valid('0),
+      .i_wbb_known('0),
+      .i_wbb_line(no_lines),
+      .i_wbb_set(no_sets),
+      .i_snoop_busy(1'b0),
+      .i_snoop_set('0),
+      .o_victim_set(victim_set),
+      .i_victim_valid(victim_valid),
+      .i_victim_way(victim_way),
+      .i_victim_state(victim_state),
+      .o_alloc_valid(alloc_valid),
+      .o_alloc_set(alloc_set),
+      .o_alloc_way(alloc_way),
+      .o_alloc_writeback(alloc_writeback),
+      .o_alloc_wbb_id(alloc_wbb_id),
+      .o_new(mshr_new),
+      .o_wbb_new(wbb_new),
+      .o_merge(merge),
+      .o_stale_done_valid(stale_done_valid),
+      .i_stale_done_taken(1'b0)
+  );
+
+  // Requests from the test sequence
+  logic install_valid;
+  vaddr_t install_va;
+  logic [MSHR_NUM-1:0] hold_set;
+  logic [MSHR_NUM-1:0] hold_clear;
+
+  // Snoops change the line state one cycle after the value table sees them
+  logic snoop_late_r;
+  line_addr_t snoop_line_late_r;
+  dc_set_t snoop_set_late_r;
+
+  always_ff @(posedge clk) begin
+    snoop_late_r <= snoop_valid;
+    snoop_line_late_r <= snoop_line;
+    snoop_set_late_r <= snoop_set;
+  end
+
+  // Cache and MSHR state changes
+  always_ff @(posedge clk) begin
+    fill_done <= '0;
+    if (!rst_n) begin
+      mshr_valid  <= '0;
+      mshr_hold   <= '0;
+      allocations <= 0;
+      for (int s = 0; s < DC_SETS; s++) begin
+        for (int w = 0; w < DC_WAYS; w++) begin
+          cache_valid[s][w] <= 1'b0;
+        end
+      end
+    end else begin
+      if (alloc_valid) begin
+        cache_valid[alloc_set][alloc_way] <= 1'b0;
+      end
+      if (install_valid) begin
+        dc_set_t set;
+        dc_way_t way;
+        set = install_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
+        way = '0;
+        for (int w = DC_WAYS - 1; w >= 0; w--) begin
+          if (!cache_valid[set][w]) begin
+            way = dc_way_t'(w);
+          end
+        end
+        cache_valid[set][way] <= 1'b1;
+        cache_line[set][way]  <= line_addr_t'(install_va >> LINE_OFFSET_WIDTH);
+      end
+      if (snoop_late_r) begin
+        for (int w = 0; w < DC_WAYS; w++) begin
+          if (cache_line[snoop_set_late_r][w] == snoop_line_late_r) begin
+            cache_valid[snoop_set_late_r][w] <= 1'b0;
+          end
+        end
+      end
+      for (int k = 0; k < MSHR_NUM; k++) begin
+        if (mshr_valid[k] && !mshr_hold[k]) begin
+          if (mshr_count[k] == 0) begin
+            cache_valid[line_set_of(mshr_line[k], mshr_colour[k])][mshr_way[k]] <= !fill_error;
+            cache_line[line_set_of(mshr_line[k], mshr_colour[k])][mshr_way[k]] <= mshr_line[k];
+            fill_done <= '{valid: 1'b1, mshr_id: mshr_id_t'(k), error: fill_error};
+            mshr_valid[k] <= 1'b0;
+          end else begin
+            mshr_count[k] <= mshr_count[k] - 1;
+          end
+        end
+      end
+      for (int k = 0; k < MSHR_NUM; k++) begin
+        if (hold_set[k]) begin
+          mshr_valid[k] <= 1'b1;
+          mshr_hold[k] <= 1'b1;
+          mshr_line[k] <= line_addr_t'(48'h0000_7777_0000 >> LINE_OFFSET_WIDTH) + line_addr_t'(k);
+          mshr_colour[k] <= '0;
+          mshr_way[k] <= '0;
+        end
+        if (hold_clear[k]) begin
+          mshr_valid[k] <= 1'b0;
+          mshr_hold[k]  <= 1'b0;
+        end
+      end
+      if (mshr_new.valid) begin
+        mshr_valid[mshr_new.id] <= 1'b1;
+        mshr_hold[mshr_new.id] <= 1'b0;
+        mshr_line[mshr_new.id] <= mshr_new.line;
+        mshr_colour[mshr_new.id] <= mshr_new.colour;
+        mshr_way[mshr_new.id] <= mshr_new.way;
+        mshr_count[mshr_new.id] <= FILL_LATENCY;
+        allocations <= allocations + 1;
+      end
+    end
+  end
+
+  // Value table and prefetch engine
+  logic [DEC_LOADS-1:0] lookup_hit;
+  xlen_t lookup_data[DEC_LOADS];
+  vaddr_t probe_va[DEC_LOADS];
+  logic [DEC_LOADS-1:0] probe_hit;
+  vt_fill_t pf_fill;
+  logic pf_fill_taken;
+  vt_fill_t demand_fill;
+  vt_update_t no_update;
+  logic evt_issued;
+  logic [VPF_DROP_WIDTH-1:0] evt_dropped;
+  logic evt_filled;
+
+  assign no_update = '0;
+
+  gl_vt u_vt (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_lookup_valid(lookup_valid),
+      .i_lookup_va(lookup_va),
+      .o_lookup_hit(lookup_hit),
+      .o_lookup_data(lookup_data),
+      .i_probe_va(probe_va),
+      .o_probe_hit(probe_hit),
+      .i_ls2(ls2),
+      .i_dc_ls3(dc_ls3),
+      .i_pf_fill(pf_fill),
+      .o_pf_fill_taken(pf_fill_taken),
+      .i_demand_fill(demand_fill),
+      .i_demand_enable(demand_enable),
+      .i_update(update),
+      .i_update_amo(no_update),
+      .i_snoop_valid(snoop_valid),
+      .i_snoop_set(snoop_set),
+      .i_evict_valid(alloc_valid),
+      .i_evict_set(alloc_set),
+      .i_evict_way(alloc_way),
+      .i_clear(context_change)
+  );
+
+  gl_vpf u_vpf (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_enable(vpf_enable),
+      .i_cancel(context_change),
+      .i_cand_valid(cand_valid),
+      .i_cand_va(cand_va),
+      .o_probe_va(probe_va),
+      .i_probe_hit(probe_hit),
+      .o_pf_valid(pf_valid),
+      .i_pf_ready(pf_ready),
+      .o_pf_va(pf_va),
+      .i_ls2(ls2),
+      .i_dc_ls3(dc_ls3),
+      .i_sbuf_fwd(sbuf_fwd),
+      .o_miss(ls3_miss),
+      .i_miss_rsp(ls3_miss_rsp),
+      .i_fill_done(fill_done),
+      .o_vt_fill(pf_fill),
+      .i_vt_fill_taken(pf_fill_taken),
+      .o_evt_issued(evt_issued),
+      .o_evt_dropped(evt_dropped),
+      .o_evt_filled(evt_filled)
+  );
+
+  // Demand loads: a core load that hits fills the table, as the load queue does
+  always_comb begin
+    demand_fill = '0;
+    for (int p = LD_PIPES - 1; p >= 0; p--) begin
+      if (ls3_load_valid_r[p] && dc_ls3[p].hit && (sbuf_fwd[p].mask == '0)) begin
+        demand_fill = '{
+            valid: 1'b1,
+            va: ls3_load_va_r[p],
+            dw: ls3_load_pa_r[p][PA_WIDTH-1:DW_OFFSET_WIDTH],
+            data: dc_ls3[p].data
+        };
+      end
+    end
+  end
+
+  logic [LD_PIPES-1:0] ls3_load_valid_r;
+  vaddr_t ls3_load_va_r[LD_PIPES];
+  paddr_t ls3_load_pa_r[LD_PIPES];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls3_load_valid_r[p] <= rst_n && ls2[p].valid && !ls2[p].prefetch && !ls2[p].exc;
+      ls3_load_va_r[p] <= ls2[p].va;
+      ls3_load_pa_r[p] <= ls2[p].pa;
+    end
+  end
+
+  // Counters and checks
+  int issued;
+  int dropped;
+  int filled;
+  int errors;
+  string first_error;
+  string test_name;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued  <= 0;
+      dropped <= 0;
+      filled  <= 0;
+    end else begin
+      issued  <= issued + int'(evt_issued);
+      dropped <= dropped + int'(evt_dropped);
+      filled  <= filled + int'(evt_filled);
+    end
+  end
+
+  task automatic fail(input string message);
+    if (errors == 0) begin
+      first_error = message;
+    end
+    errors++;
+    $display("[%0t] ERROR %s", $time, message);
+  endtask
+
+  // Every valid entry sits on a line the cache holds and carries the committed value
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < VT_ENTRIES; e++) begin
+        if (u_vt.valid_r[e]) begin
+          dw_addr_t dw;
+          line_addr_t line;
+          dc_set_t set;
+          dw   = {u_vt.entry_r[e].pa, vt_set_t'(e / VT_WAYS)};
+          line = dw[DW_ADDR_WIDTH-1:LINE_OFFSET_WIDTH-DW_OFFSET_WIDTH];
+          set  = line_set_of(line, u_vt.entry_r[e].colour);
+          if (!cache_valid[set][u_vt.entry_r[e].way] ||
+              cache_line[set][u_vt.entry_r[e].way] != line) begin
+            fail($sformatf("entry %0d holds dw %h of a line the cache does not hold there", e, dw));
+          end
+          if (u_vt.entry_r[e].data != committed(dw)) begin
+            fail($sformatf(
+                 "entry %0d holds %h for dw %h, memory holds %h",
+                 e,
+                 u_vt.entry_r[e].data,
+                 dw,
+                 committed(
+                     dw
+                 )
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  // Stimulus helpers, all driven on the falling edge
+  task automatic idle_inputs();
+    issue_valid = '0;
+    cand_valid = '0;
+    lookup_valid = '0;
+    update = '0;
+    snoop_valid = 1'b0;
+    context_change = 1'b0;
+    deny_grant = 1'b0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      issue_base[p] = '0;
+      cand_va[p] = '0;
+      lookup_va[p] = '0;
+    end
+    snoop_set = '0;
+    snoop_line = '0;
+    install_valid = 1'b0;
+    install_va = '0;
+    hold_set = '0;
+    hold_clear = '0;
+  endtask
+
+  task automatic cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic reset_all();
+    idle_inputs();
+    vpf_enable = 1'b1;
+    demand_enable = 1'b0;
+    fill_error = 1'b0;
+    rst_n = 1'b0;
+    for (int i = 0; i < SBUF_MODEL; i++) begin
+      sbuf_valid[i] = 1'b0;
+      mem_valid[i]  = 1'b0;
+    end
+    cycles(4);
+    rst_n = 1'b1;
+    cycles(2);
+  endtask
+
+  function automatic dw_addr_t dw_of(input vaddr_t va);
+    return dw_addr_t'(va >> DW_OFFSET_WIDTH);
+  endfunction
+
+  function automatic line_addr_t line_of(input vaddr_t va);
+    return line_addr_t'(va >> LINE_OFFSET_WIDTH);
+  endfunction
+
+  task automatic install(input vaddr_t va);
+    install_valid = 1'b1;
+    install_va = va;
+    cycles(1);
+    install_valid = 1'b0;
+  endtask
+
+  task automatic candidate(input vaddr_t va);
+    cand_valid[0] = 1'b1;
+    cand_va[0] = va;
+    cycles(1);
+    cand_valid[0] = 1'b0;
+  endtask
+
+  // One cycle of a store entering the store buffer; its bytes forward from the next cycle
+  task automatic store(input vaddr_t va, input byte_mask_t mask, input xlen_t data);
+    int slot;
+    slot = -1;
+    for (int i = SBUF_MODEL - 1; i >= 0; i--) begin
+      if (!sbuf_valid[i]) begin
+        slot = i;
+      end
+    end
+    if (slot < 0) begin
+      fail("store-buffer model full");
+      return;
+    end
+    update = '{valid: 1'b1, dw: dw_of(va), mask: mask, data: data};
+    sbuf_valid[slot] = 1'b1;
+    sbuf_since[slot] = cycle;
+    sbuf_dw[slot] = dw_of(va);
+    sbuf_mask[slot] = mask;
+    sbuf_data[slot] = data;
+    cycles(1);
+    update = '0;
+  endtask
+
+  // The drain writes the store buffer's bytes of one doubleword into the cache
+  task automatic drain(input vaddr_t va);
+    dw_addr_t dw;
+    int slot;
+    dw   = dw_of(va);
+    slot = -1;
+    for (int i = SBUF_MODEL - 1; i >= 0; i--) begin
+      if (mem_valid[i] && mem_dw[i] == dw) begin
+        slot = i;
+      end
+    end
+    if (slot < 0) begin
+      for (int i = SBUF_MODEL - 1; i >= 0; i--) begin
+        if (!mem_valid[i]) begin
+          slot = i;
+        end
+      end
+    end
+    mem_data[slot] = committed(dw);
+    mem_valid[slot] = 1'b1;
+    mem_dw[slot] = dw;
+    for (int i = 0; i < SBUF_MODEL; i++) begin
+      if (sbuf_valid[i] && sbuf_dw[i] == dw) begin
+        sbuf_valid[i] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic snoop(input vaddr_t va);
+    snoop_valid = 1'b1;
+    snoop_line  = line_of(va);
+    snoop_set   = va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
+    cycles(1);
+    snoop_valid = 1'b0;
+  endtask
+
+  task automatic lookup(input vaddr_t va, output logic hit, output xlen_t data);
+    lookup_valid[0] = 1'b1;
+    lookup_va[0] = va;
+    #1;
+    hit  = lookup_hit[0];
+    data = lookup_data[0];
+    cycles(1);
+    lookup_valid[0] = 1'b0;
+  endtask
+
+  task automatic expect_lookup(input vaddr_t va, input logic want_hit, input string what);
+    logic  hit;
+    xlen_t data;
+    lookup(va, hit, data);
+    if (hit != want_hit) begin
+      fail($sformatf("%s: lookup of %h hit=%0b, expected %0b", what, va, hit, want_hit));
+    end else if (hit && data != committed(dw_of(va))) begin
+      fail($sformatf(
+           "%s: lookup of %h returned %h, memory holds %h", what, va, data, committed(dw_of(va))));
+    end
+  endtask
+
+  // Wait until no prefetch is outstanding and no fill is pending
+  task automatic settle(input string what);
+    int waited;
+    waited = 0;
+    cycles(2);
+    while ((u_vpf.busy != '0 || u_vpf.cand_valid_r != '0 || (mshr_valid & ~mshr_hold) != '0) &&
+           waited < SETTLE_LIMIT) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited >= SETTLE_LIMIT) begin
+      fail($sformatf("%s: prefetches still outstanding after %0d cycles", what, SETTLE_LIMIT));
+    end
+    cycles(4);
+  endtask
+
+  task automatic expect_counts(input int want_issued, input int want_dropped, input int want_filled,
+                               input string what);
+    if (issued != want_issued || dropped != want_dropped || filled != want_filled) begin
+      fail($sformatf(
+           "%s: issued/dropped/filled %0d/%0d/%0d, expected %0d/%0d/%0d",
+           what,
+           issued,
+           dropped,
+           filled,
+           want_issued,
+           want_dropped,
+           want_filled
+           ));
+    end
+  endtask
+
+  // Wait for the prefetch to enter a pipe, leaving us on the falling edge of its LS0 cycle
+  task automatic wait_issue(input string what);
+    int waited;
+    waited = 0;
+    while (!(pf_valid && pf_ready) && waited < 100) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited >= 100) begin
+      fail($sformatf("%s: prefetch never issued", what));
+    end
+  endtask
+
+  // Tests
+  localparam vaddr_t BASE = 48'h0000_1234_5000;
+
+  task automatic test_pf_hit_fill();
+    vaddr_t va;
+    va = BASE + 48'h48;
+    install(va);
+    expect_lookup(va, 1'b0, "before the prefetch");
+    candidate(va);
+    settle("pf_hit_fill");
+    expect_lookup(va, 1'b1, "after the prefetch");
+    expect_counts(1, 0, 1, "pf_hit_fill");
+    if (allocations != 0) fail("a hit allocated an MSHR");
+
+    // A candidate the table already covers is not issued again
+    candidate(va + 48'h4);
+    settle("covered");
+    expect_counts(1, 0, 1, "covered candidate");
+  endtask
+
+  // A store enters the store buffer at each offset from the prefetch's LS0 cycle. Up to LS3 it
+  // drops the prefetch; later it updates the entry the prefetch made.
+  task automatic test_store_race();
+    for (int offset = -2; offset <= 5; offset++) begin
+      vaddr_t va;
+      int want_filled;
+      va = BASE + 48'h1000 * (offset + 3) + 48'h10;
+      install(va);
+      want_filled = filled + ((offset > 3) ? 1 : 0);
+      fork
+        candidate(va);
+        begin
+          if (offset < 0) begin
+            cycles(2 + offset);
+          end else begin
+            wait_issue("store_race");
+            cycles(offset);
+          end
+          store(va, 8'h0f, {32'h0, 32'hc0de_0000 | 32'(offset + 2)});
+        end
+      join
+      settle("store_race");
+      if (filled != want_filled) begin
+        fail($sformatf("store at offset %0d: filled %0d, expected %0d", offset, filled, want_filled
+             ));
+      end
+      expect_lookup(va, offset > 3, $sformatf("store at offset %0d", offset));
+    end
+  endtask
+
+  // A snoop invalidation at each offset from the prefetch's LS0 cycle: the table never keeps an
+  // entry of the snooped line, and a prefetch that read the line before the snoop is dropped
+  task automatic test_snoop_race();
+    for (int offset = 0; offset <= 5; offset++) begin
+      vaddr_t va;
+      int start_filled;
+      va = BASE + 48'h1000 * (offset + 16) + 48'h28;
+      install(va);
+      start_filled = filled;
+      fork
+        candidate(va);
+        begin
+          wait_issue("snoop_race");
+          cycles(offset);
+          snoop(va);
+        end
+      join
+      cycles(2);
+      expect_lookup(va, 1'b0, $sformatf("snoop at offset %0d", offset));
+      settle("snoop_race");
+      // A snoop before the read makes the prefetch miss, fetch the line again and fill legally;
+      // one from the read to LS3 drops it, and a later one removes the entry it made
+      if (filled != start_filled + ((offset == 0 || offset > 3) ? 1 : 0)) begin
+        fail($sformatf(
+             "snoop at offset %0d: %0d fills, expected %0d",
+             offset,
+             filled - start_filled,
+             (offset == 0 || offset > 3) ? 1 : 0
+             ));
+      end
+    end
+  endtask
+
+  // Core issue takes both pipes for a long burst, as after a flush; queued prefetches and one
+  // waiting on its MSHR all complete afterwards
+  task automatic test_flush_keeps_prefetches();
+    vaddr_t miss_va;
+    miss_va = BASE + 48'h2_0000;
+    for (int i = 0; i < 4; i++) begin
+      install(BASE + 48'h3_0008 + 48'h1008 * i);
+    end
+    candidate(miss_va);
+    wait_issue("flush");
+    cycles(5);
+    issue_valid   = '1;
+    issue_base[0] = 64'(BASE + 48'h4_0000);
+    issue_base[1] = 64'(BASE + 48'h4_0040);
+    for (int i = 0; i < 4; i++) begin
+      candidate(BASE + 48'h3_0008 + 48'h1008 * i);
+    end
+    cycles(40);
+    if (issued != 1) fail($sformatf("%0d prefetches issued while the pipes were busy", issued));
+    issue_valid = '0;
+    settle("flush");
+    expect_counts(5, 0, 5, "flush");
+    expect_lookup(miss_va, 1'b1, "missed prefetch after the burst");
+    for (int i = 0; i < 4; i++) begin
+      expect_lookup(BASE + 48'h3_0008 + 48'h1008 * i, 1'b1, "queued prefetch after the burst");
+    end
+  endtask
+
+  // A context change clears the table and cancels queued, in-pipe and missing prefetches
+  task automatic test_satp_cancels();
+    vaddr_t hit_va;
+    hit_va = BASE + 48'h5_0008;
+    install(hit_va);
+    candidate(hit_va);
+    settle("satp first fill");
+    expect_lookup(hit_va, 1'b1, "before the change");
+
+    candidate(BASE + 48'h6_0000);
+    wait_issue("satp miss");
+    cycles(6);
+    for (int i = 0; i < 3; i++) begin
+      install(BASE + 48'h7_0000 + 48'h1000 * i);
+      candidate(BASE + 48'h7_0000 + 48'h1000 * i);
+    end
+    // Now one prefetch waits on its MSHR and the others are queued or in the pipe
+    context_change = 1'b1;
+    lookup_valid[0] = 1'b1;
+    lookup_va[0] = hit_va;
+    #1;
+    if (lookup_hit[0]) fail("lookup hit in the cycle of the change");
+    cycles(1);
+    context_change  = 1'b0;
+    lookup_valid[0] = 1'b0;
+    if (u_vpf.busy != '0) fail("prefetches outstanding after the change");
+    settle("satp");
+    expect_lookup(hit_va, 1'b0, "entry from before the change");
+    expect_lookup(BASE + 48'h6_0000, 1'b0, "cancelled miss after its fill");
+    for (int i = 0; i < 3; i++) begin
+      expect_lookup(BASE + 48'h7_0000 + 48'h1000 * i, 1'b0, "cancelled prefetch");
+    end
+    if (filled != 1) fail($sformatf("%0d fills, expected only the first", filled));
+    if (dropped != issued - 1) fail($sformatf("%0d issued, %0d dropped", issued, dropped));
+  endtask
+
+  // A prefetch miss takes an MSHR only while fewer than four are busy
+  task automatic test_mshr_gate();
+    vaddr_t va;
+    hold_set = MSHR_NUM'((1 << VPF_MSHR_LIMIT) - 1);
+    cycles(1);
+    hold_set = '0;
+    va = BASE + 48'h8_0010;
+    candidate(va);
+    settle("gate closed");
+    expect_counts(1, 1, 0, "gate closed");
+    if (allocations != 0) fail("a prefetch allocated with four MSHRs busy");
+    expect_lookup(va, 1'b0, "gate closed");
+
+    hold_clear[VPF_MSHR_LIMIT-1] = 1'b1;
+    cycles(1);
+    hold_clear = '0;
+    candidate(va);
+    settle("gate open");
+    expect_counts(2, 1, 1, "gate open");
+    if (allocations != 1) fail($sformatf("%0d allocations with three MSHRs busy", allocations));
+    expect_lookup(va, 1'b1, "gate open");
+
+    // A fill error ends the prefetch
+    fill_error = 1'b1;
+    candidate(va + 48'h1000);
+    settle("fill error");
+    fill_error = 1'b0;
+    expect_counts(3, 2, 1, "fill error");
+    expect_lookup(va + 48'h1000, 1'b0, "fill error");
+  endtask
+
+  // DTLB-free drops: an I/O region, no region, a bank not granted is issued again
+  task automatic test_pf_drops();
+    candidate(IO_BASE + 48'h40);
+    candidate(NO_REGION + 48'h40);
+    settle("drops");
+    expect_counts(2, 2, 0, "I/O and no region");
+    if (allocations != 0) fail("a dropped prefetch allocated");
+
+    install(BASE + 48'h9_0000);
+    deny_grant = 1'b1;
+    candidate(BASE + 48'h9_0000);
+    cycles(12);
+    deny_grant = 1'b0;
+    settle("bank");
+    expect_counts(3, 2, 1, "bank not granted");
+    expect_lookup(BASE + 48'h9_0000, 1'b1, "bank not granted");
+  endtask
+
+  // With the engine off, a loop-invariant load fills the table again and again but only ever
+  // holds one entry for its doubleword, and stores between instances keep it current
+  task automatic test_demand_fill_one_entry();
+    vaddr_t va;
+    vaddr_t alias_va;
+    va = BASE + 48'ha_0018;
+    alias_va = va + 48'h0000_0100_0000;
+    vpf_enable = 1'b0;
+    demand_enable = 1'b1;
+    install(va);
+    for (int i = 0; i < 16; i++) begin
+      issue_valid[0] = 1'b1;
+      issue_base[0]  = 64'(va);
+      cycles(1);
+      issue_valid[0] = 1'b0;
+      cycles(i % 4);
+      if (i % 3 == 1) begin
+        store(va, 8'hf0, {32'h1000_0000 | 32'(i), 32'h0});
+        cycles(1);
+        drain(va);
+      end
+      cycles(5);
+      expect_lookup(va, 1'b1, $sformatf("instance %0d", i));
+    end
+    cycles(4);
+    begin
+      int copies;
+      copies = 0;
+      for (int e = 0; e < VT_ENTRIES; e++) begin
+        if (u_vt.valid_r[e] && {u_vt.entry_r[e].pa, vt_set_t'(e / VT_WAYS)} == dw_of(va)) begin
+          copies++;
+        end
+      end
+      if (copies != 1) fail($sformatf("%0d entries hold the doubleword", copies));
+    end
+    expect_lookup(alias_va, 1'b0, "other address in the set");
+    if (issued != 0) fail("the disabled engine issued");
+  endtask
+
+  initial begin
+    errors = 0;
+    first_error = "";
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "pf_hit_fill";
+    end
+    reset_all();
+    case (test_name)
+      "pf_hit_fill": test_pf_hit_fill();
+      "store_race": test_store_race();
+      "snoop_race": test_snoop_race();
+      "flush_keeps_prefetches": test_flush_keeps_prefetches();
+      "satp_cancels": test_satp_cancels();
+      "mshr_gate": test_mshr_gate();
+      "pf_drops": test_pf_drops();
+      "demand_fill_one_entry": test_demand_fill_one_entry();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    cycles(10);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule

@@ -628,8 +628,12 @@ Where requests meet
      - The flush request names the oldest load that either check found, or keeps naming an older one
        already requested.
    * - Prefetch fill and store or snoop
-     - A value-table fill is dropped if a snoop, eviction, committed store, AMO or SC touched its
-       doubleword after the prefetch read it (predictor not built yet).
+     - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed
+       store, AMO or SC to its doubleword, or a context change came in the prefetch's LS2 or LS3 cycle or
+       in the cycle before its LS2. A store that entered the store buffer earlier drops it through the
+       forwarding mask. Invisible at the ports until the address table is built.
+   * - Load and value prefetch on one bank
+     - The load goes first, on either pipe. A prefetch also gives way to a waiting drain on its bank.
    * - Two misses to one line under different colours
      - They do not merge. The second waits for the first fill and then misses again, and the L2 snoops
        out the first copy before it grants the second.

@@ -44,9 +44,10 @@ register is 64 bits wide at an 8-byte aligned byte address. ``sw/gl_lsu_regs.h``
        the counter, and reset clears every counter. A prediction is counted as made when the address
        table and the value table both hit, whether or not it is confident.
 
-Hits, misses and bank conflicts count load-pipe passes, so a replayed load counts once per pass. The
-predictor and prefetch counters stay at zero in a build without those features and, for now, in every
-build, because those units are not built yet. The violation and exposed-load counters also read zero for
+Hits, misses and bank conflicts count load-pipe passes, so a replayed load counts once per pass, and
+value prefetches count as well. The prefetch counters are defined in ``spec_predictor.rst``. The predictor
+and prefetch counters stay at zero in a build without those features and, for now, in every build,
+because the address table is not built yet and nothing starts a prediction or a prefetch. The violation and exposed-load counters also read zero for
 now, because the load queue does not report those events to the register block yet.
 
 ``o_err_irq`` is high while either bit of ERR_STATUS is set.

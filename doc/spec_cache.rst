@@ -60,13 +60,15 @@ pipe's tag copy. In priority order:
    * - 4
      - Loads
      - The load's bank and its pipe's tag copy. Two loads to one bank and one set share a single read of
-       the row and are both served. For one bank and different sets pipe 0 wins.
+       the row and are both served. For one bank and different sets pipe 0 wins, unless pipe 0 carries a
+       value prefetch and pipe 1 a load.
    * - 5
      - Store-buffer drain
      - One bank, read or write.
    * - 6
-     - Value prefetch in a load pipe (not built)
-     - Its bank and its pipe's tag copy.
+     - Value prefetch in a load pipe
+     - Its bank and its pipe's tag copy. It gives way to a waiting drain on its bank even when the drain
+       is not urgent.
 
 The write-side tag copy has its own order: the last fill beat, then a snoop lookup, then a tag read of the
 read engine, then a drain lookup.
@@ -188,10 +190,11 @@ line address, set and way. The event always comes at least two cycles after the 
 line was valid, so every load that hit the line has reached LS3 first. It is used by:
 
 * the LDQ, for the exposed-load check (``spec_ordering.rst``),
-* the value table, which invalidates every entry in the line, and the prefetch engine, which drops a
-  prefetch that read the line,
 * the store buffer, whose pinned line or S way may have gone,
 * the LR reservation, which a snoop or eviction of its line clears.
+
+The value table does not wait for this event. It invalidates on the snoop's acceptance and on the
+allocation's eviction, which come no later than the state change (``spec_predictor.rst``).
 
 MSHRs
 -----

@@ -15,9 +15,9 @@ commit (correct update), dispatch is never held for a late prediction (not-delay
 instances of the same load that are still in flight are counted rather than ignored. The sizes are the
 reference's: 512 AT entries, 64 VT entries, 3-bit confidence and 3-bit prefetch distance.
 
-The predictor and the prefetch engine are specified here but not built yet, so ``o_pred_valid`` is always
-low. A few choices below are open until that work is done, and ``specification.rst`` lists them under
-open points.
+The value table and the prefetch engine are built. The address table is not built yet, so nothing is looked
+up, no prefetch candidate arrives and ``o_pred_valid`` is always low. The few choices still open are listed
+in ``specification.rst`` under open points.
 
 Address table
 -------------
@@ -158,7 +158,7 @@ Value table
 
 The VT holds 64 entries in 16 sets of 4 ways, all in flops. The set index is address bits [6:3], which lie
 inside the page offset, so a lookup by virtual address and an update by physical address find the same
-set. Any four bits inside the page offset would do, and these are a choice of this specification.
+set.
 
 .. list-table::
    :header-rows: 1
@@ -172,74 +172,162 @@ set. Any four bits inside the page offset would do, and these are a choice of th
      -
    * - Virtual tag
      - 16
-     - Hash of VA[47:7] of the doubleword.
+     - VA[22:7] xor VA[38:23] xor VA[47:39] of the doubleword.
    * - Physical address
-     - 53
-     - PA[55:3], exact.
+     - 49
+     - PA[55:7]. With the set index it gives the exact doubleword PA[55:3].
+   * - Colour and way
+     - 4
+     - Where the L1D holds the line: VA[13:12] and the cache way the read hit.
    * - Data
      - 64
      - The doubleword.
 
-A lookup compares the hashed tag of the predicted address with the four ways of its set. A false hit on the
-hash is a wrong prediction, which the check in LS3 catches. Every coherence match uses the exact physical
-address. The hashed tag is what keeps the predictor inside its area budget.
+A lookup compares the hashed tag of the predicted address with the four ways of its set and returns the
+whole doubleword. If several ways hit, the lowest wins. A false hit on the hash is a wrong prediction,
+which the check in LS3 catches. Every coherence match uses the exact physical address or the cache
+location. The hashed tag is what keeps the predictor inside its area budget. Lookups answer
+combinationally in P2, and gl_at registers the result. The prefetch engine has two more read ports of the
+same kind, without data, to test whether a candidate is already covered.
+
+Allocation
+~~~~~~~~~~
+
+The VT has one allocation port. Its sources are prefetch returns and, in a build without the prefetch
+engine or while the engine is disabled in CTRL, demand loads. A demand fill comes from the LDQ in LS3 for a
+load that hit the L1D, whose address the AT predicted at confidence 7 with a zero stride, whose own
+prediction did not hit the VT, and whose store-buffer forwarding mask is empty. It carries the cache
+doubleword before any STQ byte is merged in. Without this source nothing would ever fill the VT in that
+build.
+
+Every allocation first looks for the same physical doubleword in its set and overwrites that way, so a
+doubleword never has two entries. Otherwise it takes the lowest invalid way, and otherwise the way named
+by the set's round-robin pointer, which then moves on. For example, a loop-invariant load that fills the
+VT on every instance keeps rewriting one way, and a store to its doubleword updates that one copy.
 
 Coherence
 ~~~~~~~~~
 
-A VT entry is valid only while its line is in the L1D, and it never holds data older than the last
-committed store, atomic or snoop to its doubleword:
+An entry is valid only while its line is in the L1D, and it never holds data older than the last
+committed store, atomic or snoop to its doubleword.
 
-* a store entering the store buffer, and an AMO or successful SC writing the L1D, update the bytes of a
-  matching entry in the same cycle,
-* a snoop invalidation or an eviction of a line invalidates every entry in that line,
-* a SnpShared changes no data and leaves the entries of its line valid,
-* an ownership error in the store buffer invalidates the entries of that line,
-* only prefetch returns allocate entries, and a return is dropped if a snoop invalidation, eviction,
-  committed store, AMO or SC touched its doubleword since the prefetch read the data,
-* a satp write, SFENCE.VMA or privilege change clears every entry.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
 
-The cache reports an eviction by its line-left event 3 or 4 cycles after the line became invalid
-(``spec_cache.rst``). If the VT invalidates on that event alone, an entry outlives its line for those
-cycles. How the VT closes that window is an open point.
+   * - Event
+     - Effect on entries
+   * - Store entering the store buffer (``o_vt_update``)
+     - The written bytes of the matching entry are updated in the same cycle.
+   * - AMO or successful SC writing the L1D
+     - The same, from a second update record.
+   * - Both updates to one doubleword in one cycle
+     - The entry is invalidated.
+   * - SnpInvalid accepted by the cache
+     - Every entry whose colour and PA[11:6] name the snooped set is invalidated, in the cycle the cache
+       accepts the snoop.
+   * - Eviction at MSHR allocation
+     - The entry whose colour, PA[11:6] and way name the evicted location is invalidated, in the
+       allocation cycle.
+   * - SnpShared
+     - None.
+   * - satp write, SFENCE.VMA, privilege change
+     - Every entry is cleared, and a lookup in that cycle misses.
+   * - Ownership error in the store buffer
+     - Every entry is cleared.
 
-A prefetch return overwrites an entry with the same physical doubleword, else takes an invalid way, else
-replaces a way chosen round-robin within the set (a choice of this specification).
+The cache reports a line leaving by its line-left event, 3 or 4 cycles after the line became invalid and
+later still when evictions queue up for the read engine. We do not use it. The VT acts on the two events
+that make the line invalid, the snoop's acceptance and the allocation's eviction, and both come no later
+than the state change. A snoop matches by cache set because the way is known only inside the cache, so it
+can also invalidate entries of up to three other lines of that set. Snoops are rare enough that this costs
+little, and it saves 64 line-address comparators. An ownership error clears the whole table for the same
+reason. It means that bytes already written into the VT will not reach memory, and it is rare.
+
+Fill guard
+~~~~~~~~~~
+
+A fill is dropped if anything touched its doubleword between the cache read and the VT write. The VT keeps
+its own record of each load pipe from LS2 to LS3 (doubleword and cache set) and poisons it on any of
+these, in the read's LS2 or LS3 cycle or in the cycle before its LS2:
+
+* a store or atomic update of the doubleword,
+* a snoop invalidation of the line's set,
+* an eviction from the line's set,
+* a context change or ownership error.
+
+The cycle before LS2 matters for snoops, which change the line state one cycle after acceptance, so a
+read in LS2 in the cycle after the acceptance still hits. It also matters for an AMO write, which can land
+in the read's LS1 cycle. A store that entered the store buffer before the read's LS2 cycle shows up in the
+read's store-buffer forwarding mask instead, and the fill is not offered at all. Both fill sources go
+through the guard, which finds the pipe by the fill's doubleword and takes the way from that pipe's cache
+result.
 
 Value prefetch engine
 ---------------------
 
 The prefetch engine takes the prefetch address of every prediction made at confidence 7, whether or not
-the VT hit. It drops the address if the VT or one of its 8 outstanding entries already covers that
-doubleword, or if all 8 entries are busy. Otherwise an entry takes it and issues it as a doubleword read
-into a load-pipe slot that neither a replay nor a core issue wants, at most one per cycle, at the lowest
-bank priority.
+the VT hit, and registers it. In the next cycle it drops the address if the VT or one of its 8 entries
+already holds that doubleword, or if all 8 entries are busy. Otherwise an entry takes it. Up to two
+candidates are taken per cycle.
+
+An entry is idle, ready to issue, in the pipe, or waiting for a fill. The lowest ready entry issues the
+aligned doubleword on gl_agu's prefetch port, which places it in a load-pipe slot that neither a replay
+nor a core issue wants, at most one per cycle. In the cache the prefetch has the lowest bank priority
+(``spec_cache.rst``). The engine tracks its slot to LS3, where it reads the pipe's registered LS2 record,
+the cache result and the store-buffer forwarding mask itself. The LDQ ignores prefetch slots.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
-   * - In the pipe
+   * - In LS3
      - Outcome
    * - DTLB miss, fault or I/O region
      - Dropped. A prefetch never starts a walk or raises an exception.
-   * - Bank not granted
+   * - Bank not granted, or a fill raced the read
      - Issued again.
    * - Store buffer holds a byte of the doubleword
      - Dropped.
    * - Cache hit
-     - The doubleword fills the VT in LS3, unless a snoop invalidation, eviction, store, AMO or SC touched
-       it since the read.
+     - The doubleword is offered to the VT and the prefetch ends. It counts as filled if the fill guard
+       takes it, and as dropped if not.
    * - Miss, MSHR allocated
-     - Waits for the fill of that MSHR id and then issues again to read the line. An MSHR is allocated only
-       while fewer than four are busy and the prefetch wins the allocation slot (``spec_cache.rst``).
-   * - Miss, any other answer, or fill error
-     - Dropped. A prefetch never merges into an MSHR, so a miss to a line already being filled is dropped
-       too.
+     - Waits for ``fill_done`` of that MSHR id, then issues again to read the line.
+   * - Miss, any other answer, or a fill error
+     - Dropped.
+   * - Miss again after its own fill
+     - Dropped, so a prefetch uses at most one MSHR.
+
+A miss goes to the allocator as its pipe's miss request with the prefetch flag set. The LDQ makes no
+request for a prefetch slot, and the top level puts the engine's request on the pipe's slot. The
+allocator never merges a prefetch, allocates for one only while fewer than four MSHRs are busy and the
+prefetch wins the allocation slot, and answers MISS_FULL otherwise (``spec_cache.rst``).
 
 A flush leaves outstanding prefetches running, because they fetch committed memory state and their returns
-follow the coherence rules above. A satp write, SFENCE.VMA or privilege change cancels them all. Each
-prefetch issued, dropped and filled is counted.
+follow the coherence rules above. A satp write, SFENCE.VMA or privilege change cancels them all, and so
+does clearing the prefetch enable in CTRL: every entry goes idle, the slots still in the pipe are ignored,
+and an MSHR already allocated completes as a plain line fill. The top level detects the change as a
+difference between ``i_satp`` or ``i_priv`` and their values in the previous cycle, or ``i_sfence_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counts
+   * - Prefetches issued
+     - Entries entering a load pipe for the first time. A second pass is not counted.
+   * - Prefetches dropped
+     - Issued entries that end without a fill, including those cancelled. Candidates turned away before
+       issue are not counted.
+   * - Prefetches filled
+     - Entries that end by writing the VT, or, without a VT, that end with their line in the L1D.
+   * - Value-table hits
+     - Lookups that hit, up to two per cycle.
+
+Every issued prefetch ends as exactly one of filled or dropped, so issued minus filled minus dropped is
+the number in flight.
 
 Checking and recovery
 ---------------------
@@ -267,8 +355,49 @@ predictions prefetch lines into the L1D only: a hit ends the prefetch, and a mis
 the same gate and ends with the fill. Every lookup counts as a VT miss, so the distance of a confident
 load rises to 7.
 
-Without VPF_EN the VT is never filled, so no prediction is ever used even with VP_EN set. Whether that
-build should stay so is an open point.
+Without VPF_EN the VT is filled by demand loads, as described under allocation. A build without a unit
+has no instance of it, and the top level drives the unit's outputs idle.
+
+Verification
+------------
+
+The unit testbench (``make unit-vp``) runs gl_vt and gl_vpf with the real address pipes and MSHR
+allocator, and with small models of the cache, store buffer and MSHRs. After every cycle it checks that
+each valid VT entry lies on a line the cache model holds at the entry's location and carries the
+committed value. Its directed tests are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``pf_hit_fill``
+     - A prefetch hit fills the VT, and a covered candidate is not issued.
+   * - ``store_race``
+     - A store enters the store buffer 2 cycles before to 5 cycles after the prefetch's LS0. Up to LS3 it
+       drops the prefetch, and later it updates the entry.
+   * - ``snoop_race``
+     - A snoop invalidation 0 to 5 cycles after LS0 never leaves an entry of the line, and drops the
+       prefetch when it comes between the read and the fill.
+   * - ``flush_keeps_prefetches``
+     - Queued prefetches and one waiting on its MSHR survive 40 cycles of core issue on both pipes and all
+       fill afterwards. A flush itself reaches neither the engine nor the pipe's prefetch slot, so the
+       top-level tests must show that part.
+   * - ``satp_cancels``
+     - A context change clears the VT, a lookup in that cycle misses, and queued, in-pipe and missing
+       prefetches are cancelled and never fill.
+   * - ``mshr_gate``
+     - With four MSHRs busy a prefetch miss is dropped without allocating, with three it allocates, fills
+       and re-reads. A fill error drops it.
+   * - ``pf_drops``
+     - I/O and unmapped addresses drop the prefetch, and a bank not granted issues it again.
+   * - ``demand_fill_one_entry``
+     - With the engine disabled, a loop-invariant load fills the VT on every instance, with stores and
+       drains in between, and the table never holds two entries for the doubleword (DR-18).
+
+The assertion that no two valid entries hold one physical doubleword is in gl_vt and runs in every
+simulation.
 
 Area
 ----

@@ -286,8 +286,8 @@ built feature off.
      - No value table and no value prediction. ``o_pred_valid`` is always low. The address table stays
        only if VPF_EN is 1.
    * - VPF_EN
-     - No prefetch engine. Value-table entries are allocated only by prefetch returns, so with VP_EN set
-       the value table never fills and no prediction is ever used.
+     - No prefetch engine. With VP_EN set, demand loads of confident zero-stride loads fill the value
+       table instead (``spec_predictor.rst``).
    * - MDP_EN
      - No SSIT and no LFST. Loads never wait on stores, violations still flush, and the store-set
        condition of the prediction use rule always holds.
@@ -307,7 +307,7 @@ built feature off.
    * - 1
      - 0
      - x
-     - Address table and value table, no prefetch engine. The value table is never filled.
+     - Address table and value table, no prefetch engine. Demand loads fill the value table.
    * - 0
      - 1
      - x
@@ -327,20 +327,16 @@ Open points
 These points are left for the work that builds the predictor, store sets and LR. They are written down
 here so that they are settled before that RTL is written.
 
-* With VP_EN set and VPF_EN clear, nothing allocates value-table entries, so that build never uses a
-  prediction. Either the build is accepted as an address-table-only configuration, or value-table
-  entries get another source.
 * The depth of the address-table update queue and the occupancy watermark at which updates take the read
   port from lookups are not fixed yet.
 * Store-set training on a violation needs the store's PC or its SSIT index, and the STQ entry holds
   neither yet.
-* The value-table set index (address bits 6:3), round-robin replacement within a value-table set and the
-  rotating counter that hands out new store-set ids are choices of this specification, to be confirmed
+* The rotating counter that hands out new store-set ids is a choice of this specification, to be confirmed
   by that work.
 * An eviction raises its line-left event 3 or 4 cycles after the line's state flops are cleared
-  (``spec_cache.rst``). A value-table entry or an LR reservation on that line stays valid in between, so
-  the predictor and the LR reservation must either watch the allocation itself or show that nothing reads
-  them in that window.
+  (``spec_cache.rst``). An LR reservation on that line stays valid in between, so the LR reservation must
+  either watch the allocation itself or show that nothing reads it in that window. The value table
+  watches the allocation (``spec_predictor.rst``).
 
 Registers
 ---------

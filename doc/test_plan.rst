@@ -8,7 +8,8 @@ an L2 TLB model. The core model replays the commit trace that QEMU writes for ea
 ``dv/tests/cases/`` and checks every committed load value against it. Directed runs check each access at
 commit against the transaction-level reference model. The cache-cluster bench (``make unit-dc``) drives
 ``gl_dc``, ``gl_mshr`` and ``gl_l2if`` directly and reaches cases that are hard to time from the core
-ports.
+ports. The value-predictor bench (``make unit-vp``) drives ``gl_vt`` and ``gl_vpf`` with the real address
+pipes and MSHR allocator (``spec_predictor.rst``).
 
 Every run also checks the port rules of ``doc/interface.rst`` as they happen: wakeup in t+1 and exactly one
 of writeback or cancel in t+3, completions only for instructions in the ROB, readies and valids low in
@@ -21,7 +22,7 @@ Tests and results
 -----------------
 
 ``dv/tests/tests.list`` names the top-level tests with their program, seed and options, and
-``dv/unit/dc/unit.mk`` names the unit tests. Tests of both benches run in parallel. A test passes when it
+``dv/unit/dc/unit.mk`` and ``dv/unit/vp/unit.mk`` name the unit tests. Tests of both benches run in parallel. A test passes when it
 exits with status 0 and prints its ``PASS`` line. A test that fails and is listed in
 ``dv/tests/known_failures.txt`` is reported as XFAIL and does not fail ``make test``. A listed test that
 passes is reported as XPASS, so that the list gets updated. A crash, a time-out or a missing result line is
@@ -29,7 +30,9 @@ a failure even for a listed test. ``make test-summary`` then prints the counts o
 measured target next to its requirement, and says when a figure is below its target.
 
 A subset runs with ``make tb-tests TB_TESTS="dir_smoke prog_misaligned"``. Logs are in
-``$(BUILD_DIR)/tests`` and ``$(BUILD_DIR)/unit_dc/logs``.
+``$(BUILD_DIR)/tests``, ``$(BUILD_DIR)/unit_dc/logs`` and ``$(BUILD_DIR)/unit_vp/logs``. The closing summary
+counts the top-level and cache-cluster benches only, and ``make test`` stops before it if a ``unit-vp``
+test fails.
 
 Testbench policy
 ----------------
@@ -260,8 +263,11 @@ Ordering
 Predictor and store sets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-None of the predictor, prefetch or store-set cover points is covered, because ``gl_at``, ``gl_vt``,
-``gl_vpf`` and ``gl_mdp`` are not built. The core model already uses every prediction that arrives and
+None of the predictor, prefetch or store-set cover points is covered at the top level, because ``gl_at``
+and ``gl_mdp`` are not built and so nothing starts a prediction or a prefetch. The unit bench
+``unit-vp`` covers a store entering the store buffer around a prefetch fill, a snoop racing a prefetch
+fill, prefetches across 40 cycles of busy pipes, a context change with prefetches outstanding, the
+four-MSHR gate and the single value-table entry per doubleword of DR-18. The core model already uses every prediction that arrives and
 checks its timing, the flush-younger rule and that no instruction that consumed a wrong value commits.
 The points waiting for these units are: a store committing to a predicted address before verification, a
 snoop racing a prefetch fill, a predicted load that faults or crosses a line, several instances of one load

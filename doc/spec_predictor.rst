@@ -395,6 +395,10 @@ committed value. Its directed tests are:
    * - ``demand_fill_one_entry``
      - With the engine disabled, a loop-invariant load fills the VT on every instance, with stores and
        drains in between, and the table never holds two entries for the doubleword (DR-18).
+   * - ``random`` (seeds 1 to 3)
+     - 6,000 cycles of random candidates on both lanes, stores and drains, snoops, core loads, bank
+       denials, fill errors, context changes and engine switches over twelve lines in four cache sets.
+       Every issued prefetch must end as filled or dropped.
 
 The assertion that no two valid entries hold one physical doubleword is in gl_vt and runs in every
 simulation.

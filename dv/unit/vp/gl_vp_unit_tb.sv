@@ -183,19 +183,10 @@ module gl_vp_unit_tb;
   endfunction
 
   // Cache contents written by drains
-  logic mem_valid[SBUF_MODEL];
-  dw_addr_t mem_dw[SBUF_MODEL];
-  xlen_t mem_data[SBUF_MODEL];
+  xlen_t mem_written[dw_addr_t];
 
   function automatic xlen_t cache_data(input dw_addr_t dw);
-    xlen_t value;
-    value = base_data(dw);
-    for (int i = 0; i < SBUF_MODEL; i++) begin
-      if (mem_valid[i] && mem_dw[i] == dw) begin
-        value = mem_data[i];
-      end
-    end
-    return value;
+    return mem_written.exists(dw) ? mem_written[dw] : base_data(dw);
   endfunction
 
   // Memory as the core would read it now: the cache with the store buffer on top
@@ -285,11 +276,24 @@ module gl_vp_unit_tb;
   end
 
   // Victim: an invalid way, else the way after the highest one in use
+  // and never a way another MSHR will fill
   always_comb begin
-    victim_valid = 1'b1;
-    victim_way   = dc_way_t'(DC_WAYS - 1);
+    logic [DC_WAYS-1:0] reserved;
+    reserved = '0;
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      if (mshr_valid[k] && line_set_of(mshr_line[k], mshr_colour[k]) == victim_set) begin
+        reserved[mshr_way[k]] = 1'b1;
+      end
+    end
+    victim_valid = (reserved != '1);
+    victim_way   = '0;
     for (int w = DC_WAYS - 1; w >= 0; w--) begin
-      if (!cache_valid[victim_set][w]) begin
+      if (!reserved[w] && cache_valid[victim_set][w]) begin
+        victim_way = dc_way_t'(w);
+      end
+    end
+    for (int w = DC_WAYS - 1; w >= 0; w--) begin
+      if (!reserved[w] && !cache_valid[victim_set][w]) begin
         victim_way = dc_way_t'(w);
       end
     end
@@ -346,6 +350,19 @@ module gl_vp_unit_tb;
       .i_stale_done_taken(1'b0)
   );
 
+  function automatic logic present(input vaddr_t va);
+    dc_set_t set;
+    logic found;
+    set   = va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
+    found = 1'b0;
+    for (int w = 0; w < DC_WAYS; w++) begin
+      if (cache_valid[set][w] && cache_line[set][w] == line_addr_t'(va >> LINE_OFFSET_WIDTH)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
   // Requests from the test sequence
   logic install_valid;
   vaddr_t install_va;
@@ -389,8 +406,10 @@ module gl_vp_unit_tb;
             way = dc_way_t'(w);
           end
         end
-        cache_valid[set][way] <= 1'b1;
-        cache_line[set][way]  <= line_addr_t'(install_va >> LINE_OFFSET_WIDTH);
+        if (!present(install_va)) begin
+          cache_valid[set][way] <= 1'b1;
+          cache_line[set][way]  <= line_addr_t'(install_va >> LINE_OFFSET_WIDTH);
+        end
       end
       if (snoop_late_r) begin
         for (int w = 0; w < DC_WAYS; w++) begin
@@ -621,8 +640,8 @@ module gl_vp_unit_tb;
     rst_n = 1'b0;
     for (int i = 0; i < SBUF_MODEL; i++) begin
       sbuf_valid[i] = 1'b0;
-      mem_valid[i]  = 1'b0;
     end
+    mem_written.delete();
     cycles(4);
     rst_n = 1'b1;
     cycles(2);
@@ -676,24 +695,8 @@ module gl_vp_unit_tb;
   // The drain writes the store buffer's bytes of one doubleword into the cache
   task automatic drain(input vaddr_t va);
     dw_addr_t dw;
-    int slot;
-    dw   = dw_of(va);
-    slot = -1;
-    for (int i = SBUF_MODEL - 1; i >= 0; i--) begin
-      if (mem_valid[i] && mem_dw[i] == dw) begin
-        slot = i;
-      end
-    end
-    if (slot < 0) begin
-      for (int i = SBUF_MODEL - 1; i >= 0; i--) begin
-        if (!mem_valid[i]) begin
-          slot = i;
-        end
-      end
-    end
-    mem_data[slot] = committed(dw);
-    mem_valid[slot] = 1'b1;
-    mem_dw[slot] = dw;
+    dw = dw_of(va);
+    mem_written[dw] = committed(dw);
     for (int i = 0; i < SBUF_MODEL; i++) begin
       if (sbuf_valid[i] && sbuf_dw[i] == dw) begin
         sbuf_valid[i] = 1'b0;
@@ -1011,8 +1014,114 @@ module gl_vp_unit_tb;
     if (issued != 0) fail("the disabled engine issued");
   endtask
 
+  // Random candidates, stores, drains, snoops, core loads, fill errors, context changes and
+  // engine switches over a small set of lines, checked by the per-cycle entry check and by the
+  // counters adding up at the end
+  task automatic test_random(input int seed);
+    localparam int PF_LINES = 12;
+    localparam int DEMAND_LINES = 4;
+    localparam int STEPS = 6000;
+    vaddr_t pf_pool[PF_LINES];
+    vaddr_t demand_pool[DEMAND_LINES];
+    int stores_pending;
+    void'($urandom(seed));
+    // Lines share four cache sets, so allocations evict each other
+    for (int i = 0; i < PF_LINES; i++) begin
+      pf_pool[i] = BASE + 48'h10_0000 + 48'h1_0000 * (i % 6) + 48'h40 * (i / 6);
+    end
+    for (int i = 0; i < DEMAND_LINES; i++) begin
+      demand_pool[i] = BASE + 48'h20_0000 + 48'h1_0000 * i;
+      install(demand_pool[i]);
+    end
+    stores_pending = 0;
+    for (int step = 0; step < STEPS; step++) begin
+      int pick;
+      vaddr_t va;
+      pick = $urandom_range(999);
+      va   = pf_pool[$urandom_range(PF_LINES-1)] + vaddr_t'($urandom_range(7) * 8);
+      if ($urandom_range(99) < 30) begin
+        cand_valid[0] = 1'b1;
+        cand_va[0] = va;
+        cand_valid[1] = ($urandom_range(3) == 0);
+        cand_va[1] = pf_pool[$urandom_range(PF_LINES-1)] + vaddr_t'($urandom_range(7) * 8);
+      end
+      if ($urandom_range(99) < 10) begin
+        issue_valid[0] = 1'b1;
+        issue_base[0] =
+            64'(demand_pool[$urandom_range(DEMAND_LINES-1)] + vaddr_t'($urandom_range(7) * 8));
+      end
+      if ($urandom_range(99) < 5) begin
+        lookup_valid[1] = 1'b1;
+        lookup_va[1] = ($urandom_range(1) == 0) ? va :
+            demand_pool[$urandom_range(DEMAND_LINES-1)] + vaddr_t'($urandom_range(7) * 8);
+      end
+      if (pick < 40) begin
+        snoop_valid = 1'b1;
+        snoop_line  = line_of(va);
+        snoop_set   = va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
+      end
+      deny_grant = ($urandom_range(99) < 3);
+      fill_error = ($urandom_range(99) < 5);
+      context_change = (pick >= 995);
+      #1;
+      if (lookup_valid[1] && lookup_hit[1] && lookup_data[1] != committed(
+              dw_of(lookup_va[1])
+          )) begin
+        fail($sformatf(
+             "random lookup of %h returned %h, memory holds %h",
+             lookup_va[1],
+             lookup_data[1],
+             committed(
+                 dw_of(lookup_va[1])
+             )
+             ));
+      end
+      if (pick >= 40 && pick < 120) begin
+        vaddr_t store_va;
+        store_va = ($urandom_range(1) == 0) ? va :
+            demand_pool[$urandom_range(DEMAND_LINES-1)] + vaddr_t'($urandom_range(7) * 8);
+        store(store_va, byte_mask_t'($urandom_range(255)) | 8'h01, {$urandom, $urandom});
+        stores_pending++;
+      end else begin
+        cycles(1);
+      end
+      idle_inputs();
+      if (stores_pending > 8 || (stores_pending > 0 && $urandom_range(99) < 10)) begin
+        for (int i = 0; i < SBUF_MODEL; i++) begin
+          if (sbuf_valid[i] && sbuf_since[i] < cycle) begin
+            drain(vaddr_t'(sbuf_dw[i]) << DW_OFFSET_WIDTH);
+            stores_pending = 0;
+            for (int j = 0; j < SBUF_MODEL; j++) begin
+              stores_pending += int'(sbuf_valid[j]);
+            end
+            break;
+          end
+        end
+      end
+      if (pick >= 990 && pick < 995) begin
+        vpf_enable = !vpf_enable;
+        demand_enable = !vpf_enable;
+      end
+    end
+    vpf_enable = 1'b1;
+    fill_error = 1'b0;
+    settle("random");
+    if (issued != dropped + filled) begin
+      fail($sformatf("%0d issued, %0d dropped and %0d filled", issued, dropped, filled));
+    end
+    $display("random seed %0d: %0d issued, %0d dropped, %0d filled, %0d allocations", seed, issued,
+             dropped, filled, allocations);
+    if (filled == 0 || dropped == 0 || allocations == 0) begin
+      fail("the random run filled, dropped or allocated nothing");
+    end
+  endtask
+
   initial begin
+    int seed;
     errors = 0;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
     first_error = "";
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "pf_hit_fill";
@@ -1027,6 +1136,7 @@ module gl_vp_unit_tb;
       "mshr_gate": test_mshr_gate();
       "pf_drops": test_pf_drops();
       "demand_fill_one_entry": test_demand_fill_one_entry();
+      "random": test_random(seed);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(10);

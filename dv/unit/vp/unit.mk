@@ -17,16 +17,19 @@ VPU_RTL := $(VPU_PKGS) rtl/agu/gl_agu.sv rtl/agu/gl_agu_check.sv rtl/agu/gl_agu_
   rtl/agu/gl_agu_pma.sv rtl/agu/gl_agu_walk.sv rtl/mshr/gl_mshr_alloc.sv rtl/vp/gl_vt.sv \
   rtl/vp/gl_vpf.sv
 
-# Test names; the tests are directed, so each runs once
+# Test name and seed; the seed matters only to the random test
 VPU_TESTS := \
-  pf_hit_fill \
-  store_race \
-  snoop_race \
-  flush_keeps_prefetches \
-  satp_cancels \
-  mshr_gate \
-  pf_drops \
-  demand_fill_one_entry
+  pf_hit_fill:1 \
+  store_race:1 \
+  snoop_race:1 \
+  flush_keeps_prefetches:1 \
+  satp_cancels:1 \
+  mshr_gate:1 \
+  pf_drops:1 \
+  demand_fill_one_entry:1 \
+  random:1 \
+  random:2 \
+  random:3
 
 VPU_VERILATOR_FLAGS := --binary -j $(VPU_JOBS) --top-module gl_vp_unit_tb --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -40,9 +43,10 @@ $(VPU_BIN): $(VPU_DIR)/gl_vp_unit_tb.sv $(addprefix $(VPU_ROOT)/,$(VPU_RTL))
 	@mkdir -p $(VPU_BUILD)
 	cd $(VPU_ROOT) && $(VERILATOR) $(VPU_VERILATOR_FLAGS) $(VPU_RTL) $(VPU_DIR)/gl_vp_unit_tb.sv
 
-# A failing test listed in known_failures.txt (as unit-vp:name) is printed as XFAIL, and any other
+# A failing test listed in known_failures.txt (as name:seed) is printed as XFAIL, and any other
 # failure, crash, missing result line or time-out fails the target
 unit-vp: $(VPU_BIN)
 	@for t in $(VPU_TESTS); do \
-	  echo "$$t $(VPU_BIN) +test=$$t +verilator+rand+reset+2 +verilator+seed+1"; \
+	  name=$${t%%:*}; seed=$${t##*:}; \
+	  echo "$$t $(VPU_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed"; \
 	done | sh $(VPU_TESTS_DIR)/run_tests.sh unit-vp $(VPU_BUILD)/logs $(KNOWN_FAILURES) $(VPU_JOBS) $(VPU_TIMEOUT)

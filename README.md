@@ -58,8 +58,9 @@ Built and running at the top level:
 
 Not built yet (the top level drives their outputs idle, and `doc/` specifies them):
 
-- The load value predictor: address table, value table and value prefetch engine. `o_pred_valid` is
-  always low.
+- The address table of the load value predictor. The value table and the value prefetch engine are
+  built, but without the address table nothing looks them up or hands them a prefetch, so `o_pred_valid`
+  is always low. Their own bench is `make unit-vp`.
 - The store-set dependence predictor. Loads never wait on predicted store dependences.
 - Atomics (LR, SC, AMO) and I/O accesses, which execute at the ROB head. They are dispatched and park
   in the queues, and never complete.
@@ -120,8 +121,8 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
   (`perf_bank_stream`). No change has been tried for this yet.
 - The violation and exposed-load counters read zero, because the load queue does not report those
   events to the register block yet.
-- Atomics, I/O accesses, the value predictor, the value prefetch engine and the store-set predictor are
-  not built (`prog_atomics`, `dir_io`).
+- Atomics, I/O accesses, the address table and the store-set predictor are not built (`prog_atomics`,
+  `dir_io`).
 - Until the ordering checks are verified at the top level, the core model issues a load only after every
   older store's address is known. This is a testbench policy, not a mode of the design.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant

@@ -7,6 +7,7 @@ rtl/sbuf/gl_sbuf_pkg.sv
 rtl/stq/gl_stq_pkg.sv
 rtl/mdp/gl_mdp_pkg.sv
 rtl/vp/gl_at_pkg.sv
+rtl/vp/gl_vt_pkg.sv
 rtl/common/gl_fifo.sv
 rtl/common/gl_ram_1p.sv
 rtl/common/gl_ram_1r1w.sv
@@ -43,5 +44,7 @@ rtl/mdp/gl_mdp.sv
 rtl/vp/gl_at_count.sv
 rtl/vp/gl_at_update.sv
 rtl/vp/gl_at.sv
+rtl/vp/gl_vt.sv
+rtl/vp/gl_vpf.sv
 rtl/top/gl_regs.sv
 rtl/top/gl_lsu.sv

@@ -64,8 +64,6 @@ Built and running at the top level:
 
 Not built yet (the top level drives their outputs idle, and `doc/` specifies them):
 
-- The load value predictor: address table, value table and value prefetch engine. `o_pred_valid` is
-  always low.
 
 The build options `VP_EN`, `VPF_EN` and `MDP_EN` select the predictors. Each combination has its own file
 list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
@@ -127,7 +125,6 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
   The margin over 80% is small: the stream is bound by the MSHR busy time of about 37 cycles.
 - Two loads and one store per cycle reach 1.874 loads and 0.937 stores per cycle
   (`perf_bank_stream`). No change has been tried for this yet.
-- The value predictor and the value prefetch engine are not built.
 - Atomics and I/O accesses run without flushes around the start of an access from the second hart's
   random traffic. An ownership error on an atomic under translation reports the physical address as its
   exception value, because the STQ keeps no virtual address.

@@ -1298,8 +1298,8 @@ module gl_lsu
 
   // Inputs that no unit of this build reads
   logic unused_inputs;
-  assign unused_inputs = ^{i_dec_st_tag, i_disp_st_dec_tag, mshr_busy_count, vp_enable, vpf_enable,
-                           mdp_enable, ldq_empty};
+  assign unused_inputs = ^{i_dec_st_valid, i_dec_st_pc, i_dec_st_tag, i_disp_st_dec_tag,
+                           mshr_busy_count, vp_enable, vpf_enable, mdp_enable, ldq_empty};
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
     logic unused_lane;
     assign unused_lane = ^{vt_lookup_va[lane], pf_cand_va[lane]};

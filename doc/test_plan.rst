@@ -21,7 +21,8 @@ Tests and results
 -----------------
 
 ``dv/tests/tests.list`` names the top-level tests with their program, seed and options, and
-``dv/unit/dc/unit.mk`` names the unit tests. Tests of both benches run in parallel. A test passes when it
+``dv/unit/dc/unit.mk`` names the unit tests. A test whose options include ``--build NAME`` runs on a second
+harness built from ``rtl/builds/gl_lsu_NAME.f``. Tests of both benches run in parallel. A test passes when it
 exits with status 0 and prints its ``PASS`` line. A test that fails and is listed in
 ``dv/tests/known_failures.txt`` is reported as XFAIL and does not fail ``make test``. A listed test that
 passes is reported as XPASS, so that the list gets updated. A crash, a time-out or a missing result line is
@@ -45,6 +46,64 @@ The page-fault handler of the core model maps the page and then executes SFENCE.
 address, once the store path is empty, before it executes the instruction again. The LSU may keep the fault
 of a walk until an SFENCE.VMA, as the RISC-V privileged specification allows without Svvptc. A page that
 faults again after its SFENCE.VMA fails the test.
+
+Value predictor checks
+----------------------
+
+Every trace run carries a model of the predictor (``dv/harness/vp_model.cpp``) that watches the core-side
+ports. It follows each load from its decode lookup to its commit, keeps an address-table entry for every
+load PC, trained from the commit stream with the table of ``spec_predictor.rst``, and keeps the committed
+memory image of this hart. The design trains its table some cycles after commit, at a time the
+specification leaves open, so the model checks only what follows from the commit stream and from the port
+timing.
+
+The model's confidence is an upper bound on the design's. It applies every rule of the training table
+except the one for a load that took a byte from the STQ, because whether a byte came from the STQ depends
+on when the older store committed relative to the load's last pass. That rule can only lower the design's
+confidence. The model assumes that no two load PCs of a program share an address-table entry. The PC hash
+is not specified, and a collision would show up as a failure that we then examine by hand.
+
+For every ``o_pred_valid`` in cycle t the model checks the following:
+
+* The lookup of the same decode tag on the same lane was made in cycle t-3 (DR-13).
+* The entry could be at confidence 7. Let p be the number of older instances of the PC since reset, counted
+  at the lookup, committed or still in flight (in the LDQ, or looked up and not yet dispatched). For each
+  of the entry's last 64 versions j (the state after commit j) whose confidence is 7, the predicted address
+  is last_j + stride_j x (p - j + 1). Without such a version the prediction fails.
+* The access at one of those addresses fits in a doubleword, and the value, sized and extended as the
+  lookup asked, equals the committed image after the commits of cycle t-3 or of cycle t-2. A store updates
+  the value table in the cycle after its commit and the lookup reads it in cycle t-1, so a store committed
+  in t-2 may or may not be seen. A value that matches only an older image fails (correctness rule 3).
+  While an AMO or SC is under way at the ROB head, the value it writes is accepted as well.
+
+Any recent version is accepted because the design counts the instances whose updates it cannot see yet, so
+all versions of a steady stride give the same address, and after a change of stride an older version
+legally gives an address that the newer one would not. Such a prediction is wrong and the LDQ check
+catches it. Sixty-four versions is a bound of the model, not of the specification. The committed image is
+this hart's committed stores over the L2 model's memory, read through the current translation. The
+second-hart agent gives its lines back unchanged, so a snoop never changes data here, and a write by
+another hart to a byte that this hart also wrote is not modelled.
+
+The core model checks the rest of the recovery: that a wrong used prediction completes with
+``o_ld_cmpl_flush_younger``, and that no instruction that consumed a wrong value commits.
+
+Coverage is the share of committed plain loads (atomics excluded) that carried a used prediction. Accuracy
+is the share of those used predictions whose value equals the value the load wrote back. The core uses
+every prediction that arrives. Each trace run prints both on its result line, and ``make test-summary``
+reports the coverage of each ``vp_stride_`` test and of ``vp_tight_loop`` against the 40% target, and the
+accuracy over the used predictions of all trace runs against the 99.5% target. The strided-array kernels
+and ``vp_tight_loop`` also carry both targets themselves.
+
+The model does not check the following:
+
+* the rule for a byte from the STQ, the prefetch distance and the prefetch addresses, because none of
+  them shows at the ports (a prefetch that misses sends a ReadShared that cannot be told from a load's),
+* lookups lost to update reads (DR-11), because no port or counter shows them. The model counts confident
+  lookups that got no prediction, which also counts value-table misses and store-set blocks,
+* the store-set gate of the use rule, because the model has no store-set predictor,
+* the value-table clear on a satp write, SFENCE.VMA or privilege change (DR-8), because the core model
+  holds satp and the privilege constant and the QEMU trace has one address space. A test needs two
+  mappings of one virtual page with different data, which a trace cannot express.
 
 Cover points
 ------------
@@ -260,14 +319,47 @@ Ordering
 Predictor and store sets
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-None of the predictor, prefetch or store-set cover points is covered, because ``gl_at``, ``gl_vt``,
-``gl_vpf`` and ``gl_mdp`` are not built. The core model already uses every prediction that arrives and
-checks its timing, the flush-younger rule and that no instruction that consumed a wrong value commits.
-The points waiting for these units are: a store committing to a predicted address before verification, a
-snoop racing a prefetch fill, a predicted load that faults or crosses a line, several instances of one load
-in flight across a flush, a flush with prefetches outstanding, the value table cleared by a satp change,
-SFENCE.VMA or privilege change (DR-8), the prefix-sum kernel (DR-4), the tight one-load loop (DR-11), the
-coverage and accuracy figures on the strided kernels, and store-set training and waiting.
+"Counted" means the model's figure of that name must be at least 1 for the test to pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Tests
+   * - Coverage of at least 40% on every strided-array kernel, accuracy of at least 99.5%
+     - ``vp_stride_*`` (one for each ``stride_*`` kernel), accuracy also over every trace run
+   * - Prediction exactly three cycles after its lookup (DR-13)
+     - Checked on every prediction of every trace run, and measured by ``vp_latency``
+   * - A one-load tight loop (DR-11)
+     - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
+   * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
+     - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_spill_reload_vpf0``, in the accuracy over all runs
+   * - A store commits to a predicted address between prediction and verification
+     - ``vp_store_race`` (counted as ``vp_store_races``)
+   * - A snoop invalidation races a value-prefetch fill
+     - Stimulated by ``vp_snoop_prefetch``, ``vp_random_sum2_h24`` and ``vp_random_nest_b24``. No port
+       shows the fill.
+   * - A predicted load faults, or crosses a line
+     - ``vp_fault_cross`` (counted as ``vp_used_faulted`` and ``vp_used_crossing``)
+   * - Several instances of one load in flight across a flush
+     - ``vp_flush_instances`` (counted as ``vp_flush_splits``), ``vp_random_*``
+   * - A flush with prefetches outstanding
+     - Stimulated by ``vp_flush_prefetch`` and ``vp_random_*``. No port shows an outstanding prefetch.
+   * - Reset in mid-traffic with predictions on
+     - ``vp_random_nest_b24``, ``vp_random_scale_w24``
+   * - A loop-invariant load with stores to its doubleword, with and without the prefetch engine (DR-18)
+     - ``vp_invariant_store``, ``vp_invariant_store_vpf0``. The check that no two valid value-table
+       entries hold one physical address is an RTL assertion and not part of these tests.
+   * - The build without VPF_EN
+     - ``vp_invariant_store_vpf0``, ``vp_spill_reload_vpf0``, ``vp_stride_nest_w8_vpf0``, on the harness
+       built from ``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``
+   * - A counter read by a confident load and updated by AMOADD and by LR/SC (DR-3)
+     - ``vp_amo_counter`` (known failure while atomics are not built)
+   * - The value table cleared by a satp change, SFENCE.VMA or privilege change (DR-8)
+     - Not covered, for the reason given under the value predictor checks.
+   * - Store-set training and waiting
+     - Not covered: ``gl_mdp`` is not built.
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~
@@ -288,6 +380,7 @@ Atomics and I/O
 Build options
 ~~~~~~~~~~~~~
 
-All eight combinations of ``VP_EN``, ``VPF_EN`` and ``MDP_EN`` are linted by ``make lint``. Only the default
-build runs the tests. The options select no RTL yet, because the units they remove are not built, so the
-other seven builds would run the same model.
+All eight combinations of ``VP_EN``, ``VPF_EN`` and ``MDP_EN`` are linted by ``make lint``. The default
+build runs every test, and the build with value prediction but without the prefetch engine
+(``gl_lsu_vp1_vpf0_mdp1``) runs the three ``_vpf0`` tests, because only there do demand loads fill the
+value table. The other six builds run no test.

@@ -26,7 +26,7 @@ endif
 TB_PROGRAMS := $(shell awk '!/^\#/ && NF >= 3 && $$2 != "-" { print $$2 }' $(TB_LIST) 2>/dev/null | sort -u)
 
 TB_SOURCES := $(addprefix $(HARNESS_DIR)/,tb_top.cpp l2_model.cpp tlb_model.cpp ref_model.cpp scoreboard.cpp trace.cpp \
-  core_model.cpp)
+  core_model.cpp vp_model.cpp)
 TB_HEADERS := $(wildcard $(HARNESS_DIR)/*.h)
 TB_RTL := $(shell cd $(HARNESS_ROOT) && find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
@@ -34,29 +34,41 @@ TB_RTL := $(shell cd $(HARNESS_ROOT) && find rtl -name '*.sv' -o -name '*.svh' -
 # -O1 and the run-once code at -O0: that builds in a third of the time of -O2, and the tests run
 # as fast
 TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-TB_VERILATOR_FLAGS := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
+TB_VERILATOR_COMMON := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
   --assert --x-assign unique --x-initial unique -O2 \
   -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-std=c++17 -DGL_HAVE_CORE_MODEL" -MAKEFLAGS "$(TB_OPT)" \
-  -Mdir $(TB_BUILD) -o tb_top
+  -CFLAGS "-std=c++17 -DGL_HAVE_CORE_MODEL" -MAKEFLAGS "$(TB_OPT)" -o tb_top
+TB_VERILATOR_FLAGS := $(TB_VERILATOR_COMMON) -Mdir $(TB_BUILD)
+
+# Tests that name --build NAME in tests.list run on a harness built from rtl/builds/gl_lsu_NAME.f
+TB_OTHER_BUILDS := $(shell awk '!/^\#/ { for (i = 4; i < NF; i++) if ($$i == "--build") print $$(i + 1) }' $(TB_LIST) 2>/dev/null | sort -u)
+TB_OTHER_BINS := $(TB_OTHER_BUILDS:%=$(abspath $(BUILD_DIR))/tb_%/tb_top)
 
 .PHONY: harness tb-tests test-summary
 
-harness: $(TB_BIN)
+harness: $(TB_BIN) $(TB_OTHER_BINS)
 
 $(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
 	@mkdir -p $(TB_BUILD)
 	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -f $(TB_FILELIST) -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
 
+$(abspath $(BUILD_DIR))/tb_%/tb_top: $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
+	@mkdir -p $(dir $@)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_COMMON) -Mdir $(dir $@) -f rtl/builds/gl_lsu_$*.f \
+	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+
 # One line per test in tests.list: name, program (- for a directed test), seed, options. The runner
 # prints XFAIL for a failing test listed in known_failures.txt and fails on any other failure
-tb-tests: $(TB_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
+tb-tests: $(TB_BIN) $(TB_OTHER_BINS) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
 	@awk -v bin=$(TB_BIN) -v dir=$(abspath $(BUILD_DIR)) -v only=" $(TB_TESTS) " ' \
 	  /^#/ || NF < 3 { next } \
 	  only != "  " && index(only, " " $$1 " ") == 0 { next } \
 	  { files = $$2 == "-" ? "" : " --elf " dir "/" $$2 ".elf --log " dir "/" $$2 ".log"; \
-	    options = ""; for (i = 4; i <= NF; i++) options = options " " $$i; \
-	    print $$1, bin " --name " $$1 " --seed " $$3 files options \
+	    binary = bin; options = ""; \
+	    for (i = 4; i <= NF; i++) \
+	      if ($$i == "--build" && i < NF) binary = dir "/tb_" $$(++i) "/tb_top"; \
+	      else options = options " " $$i; \
+	    print $$1, binary " --name " $$1 " --seed " $$3 files options \
 	      " +verilator+rand+reset+2 +verilator+seed+" $$3 }' $(TB_LIST) | \
 	  sh $(RUN_TESTS) tb-tests $(TB_RESULTS) $(KNOWN_FAILURES) $(TB_JOBS) $(TB_TIMEOUT)
 

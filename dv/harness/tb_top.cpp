@@ -22,6 +22,7 @@
 #include "tlb_model.h"
 #include "trace.h"
 #include "verilated.h"
+#include "vp_model.h"
 
 using namespace gl;
 
@@ -120,7 +121,8 @@ struct Options {
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
-               "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use)\n");
+               "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, pred_latency,\n"
+               "          vp_coverage, vp_accuracy and the vp_ counts of the predictor model)\n");
   std::exit(2);
 }
 
@@ -1543,6 +1545,20 @@ int main(int argc, char **argv) {
     return 1;
   }
 
+  // Predictor model, on trace runs, where the core looks up and uses predictions
+  std::unique_ptr<VpModel> vp;
+  MemoryImage program_image;
+  if (traced) {
+    program_image = program.initial_image();
+    vp = std::make_unique<VpModel>(failures);
+    vp->backing = [&ref, &memory, &program_image](uint64_t va) -> std::optional<uint8_t> {
+      Translation translation = ref.translate(va, false, false);
+      if (translation.cause == CAUSE_NONE && translation.region == Pma::Kind::memory) return memory.byte(translation.pa);
+      if (program_image.contains(va, 1)) return program_image.byte(va);
+      return std::nullopt;
+    };
+  }
+
   // Cycle loop
   enum class Phase { run, drain, flush, registers, done };
   Phase phase = Phase::run;
@@ -1600,6 +1616,7 @@ int main(int argc, char **argv) {
       stores_at_reset = driver->stores_committed();
       fill_bytes_at_reset = l2.stats().fill_bytes;
       driver->reset();
+      if (vp) vp->reset();
       reads = {REG_CTRL};
       probing = true;
       read_taken = false;
@@ -1701,6 +1718,7 @@ int main(int argc, char **argv) {
       abort_reason = "core model stopped";
     }
     if (!in_reset) chain.clock(cycle, in, settled);
+    if (vp && !in_reset) vp->clock(cycle, in, settled);
 
     dut->i_clk = 1;
     dut->eval();
@@ -1850,6 +1868,8 @@ int main(int argc, char **argv) {
       known = window_end != 0;
       value = target.figure == "lpc_window" ? lpc_window : spc_window;
     }
+    if (!known && (target.figure.rfind("vp_", 0) == 0 || target.figure == "pred_latency"))
+      known = vp && vp->figure(target.figure, value);
     if (!known) {
       failures.fail(cycle, "target", "figure " + target.figure + " was not measured");
       continue;
@@ -1862,6 +1882,7 @@ int main(int argc, char **argv) {
 
   std::printf("%s\n", driver->summary().c_str());
   std::printf("%s\n", l2.summary().c_str());
+  if (vp) std::printf("%s\n", vp->summary().c_str());
   std::printf("tlb: %" PRIu64 " walks, %" PRIu64 " page faults, %" PRIu64 " out of order; scoreboard: %" PRIu64
               " loads checked, %" PRIu64 " lines compared; registers: loads %" PRIu64 " stores %" PRIu64 " hits %" PRIu64
               " misses %" PRIu64 " fill bytes %" PRIu64 " build %" PRIu64 "\n",
@@ -1885,6 +1906,7 @@ int main(int argc, char **argv) {
                 cycles, loads, cycles ? double(loads) / double(cycles) : 0.0, windows.c_str(), fill_bw,
                 100.0 * fill_bw / 32.0, use.c_str(), chain.count());
   std::string figures = text;
+  if (vp) figures += vp->figures();
   if (failures.failed()) {
     std::printf("FAIL %s %s: %" PRIu64 " failures, first: %s\n", options.name.c_str(), figures.c_str(), failures.count(),
                 failures.first().c_str());

@@ -91,6 +91,43 @@ comparison "fill bandwidth on the unit-stride stream" perf_fill_bw_unit "$(figur
 comparison "fill bandwidth on the unit-stride stream" "unit-dc bw_unit_stride:1" "$(unit_bandwidth bw_unit_stride:1)"
 echo "  The two 8-byte load pipes cap a unit-stride stream at 16 B/cycle (50%), as the specification notes."
 
+# Value predictor: coverage on each strided-array kernel and on the one-load loop, accuracy over the
+# used predictions of every trace run. A figure that no test measured fails the summary, unless every
+# test that should have measured it is an expected failure
+echo "Value predictor (used predictions on committed loads, checked against the model)"
+coverage_tests=$(awk '$2 ~ /^vp_stride_/ || $2 == "vp_tight_loop" { print $2 }' "$tb/results.txt" 2>/dev/null)
+unexplained=$(awk '($2 ~ /^vp_stride_/ || $2 == "vp_tight_loop") && $1 != "XFAIL" { print $2 }' "$tb/results.txt" 2>/dev/null)
+if [ -z "$coverage_tests" ]; then
+  echo "  coverage on the strided-array kernels: NOT MEASURED, no vp_stride_ test ran"
+  status=1
+fi
+for test in $coverage_tests; do
+  value=$(figure "$tb" "$test" vp_coverage)
+  if [ -z "$value" ] && [ -z "$unexplained" ]; then
+    printf '  coverage (%s): not measured, the test is an expected failure\n' "$test"
+  else
+    report "coverage" "$test" "$value" "%" 40 min
+  fi
+done
+accuracy=$(awk '{
+    used = ""; correct = ""
+    for (i = 4; i <= NF; i++) {
+      if (index($i, "vp_used=") == 1) used = substr($i, 9)
+      if (index($i, "vp_correct=") == 1) correct = substr($i, 12)
+    }
+    if (used != "") { runs++; all += used; right += correct }
+  } END { if (all > 0) printf "%.3f %d %d %d", 100 * right / all, right, all, runs; else printf "- 0 0 %d", runs }' \
+  "$tb/results.txt" 2>/dev/null)
+set -- $accuracy
+if [ "${1:-}" = "-" ] && [ -z "$unexplained" ] && [ -n "$coverage_tests" ]; then
+  printf '  accuracy (all %s trace runs): not measured, no run used a prediction and the coverage tests are expected failures\n' "${4:-0}"
+elif [ "${1:-}" = "-" ] || [ -z "${1:-}" ]; then
+  report "accuracy" "all ${4:-0} trace runs" "" "%" 99.5 min
+else
+  report "accuracy" "all $4 trace runs" "$1" "%" 99.5 min
+  printf '    (%s of %s used predictions correct)\n' "$2" "$3"
+fi
+
 set -- $tb_total
 tb_pass=$2 tb_fail=$3 tb_xfail=$4 tb_xpass=$5
 set -- $dc_total

@@ -31,7 +31,7 @@ include dv/unit/dc/unit.mk
 include dv/mutants/mutants.mk
 
 # Self-checking unit and top-level tests, then the measured targets
-test: unit-dc tb-tests
+test: vp-model-check unit-dc tb-tests
 	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) test-summary
 
 # The CI entry point named in the README

@@ -84,6 +84,11 @@ this hart's committed stores over the L2 model's memory, read through the curren
 second-hart agent gives its lines back unchanged, so a snoop never changes data here, and a write by
 another hart to a byte that this hart also wrote is not modelled.
 
+``make vp-model-check``, part of ``make test``, feeds the model hand-made port sequences and confirms
+that it accepts a confident prediction of the committed value and of a value just stored, and that it
+rejects a prediction from the wrong address, one below confidence 7, one older than a committed store and
+one that comes two cycles after its lookup.
+
 The core model checks the rest of the recovery: that a wrong used prediction completes with
 ``o_ld_cmpl_flush_younger``, and that no instruction that consumed a wrong value commits.
 

@@ -75,3 +75,16 @@ tb-tests: $(TB_BIN) $(TB_OTHER_BINS) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PR
 # Closing summary of both benches and the measured targets
 test-summary:
 	@sh $(TESTS_DIR)/summary.sh $(TB_RESULTS) $(abspath $(BUILD_DIR))/unit_dc/logs
+
+# The predictor model's own checks, on hand-made port sequences
+VP_MODEL_CHECK := $(abspath $(BUILD_DIR))/vp_model_check
+VP_MODEL_CHECK_SOURCES := $(addprefix $(HARNESS_DIR)/,vp_model_check.cpp vp_model.cpp scoreboard.cpp ref_model.cpp \
+  l2_model.cpp tlb_model.cpp trace.cpp)
+
+.PHONY: vp-model-check
+vp-model-check: $(VP_MODEL_CHECK)
+	$(VP_MODEL_CHECK)
+
+$(VP_MODEL_CHECK): $(VP_MODEL_CHECK_SOURCES) $(TB_HEADERS)
+	@mkdir -p $(dir $@)
+	$(HOST_CXX) -std=c++17 -O1 -Wall -Wextra -Werror -I$(HARNESS_DIR) -o $@ $(VP_MODEL_CHECK_SOURCES)

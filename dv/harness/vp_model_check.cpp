@@ -1,0 +1,223 @@
+// Checks of the predictor model on hand-made port sequences: each case must pass or fail as stated
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#include "vp_model.h"
+
+using namespace gl;
+
+namespace {
+
+constexpr uint64_t PC = 0x10100;
+constexpr uint64_t BASE = 0x20000;
+constexpr uint64_t STORE_PC = 0x10200;
+
+class Bench {
+ public:
+  Bench() : model_(failures_) {
+    model_.backing = [](uint64_t va) -> std::optional<uint8_t> { return uint8_t(va * 7 + 1); };
+  }
+
+  // One cycle with the given inputs and outputs
+  void step(const LsuInputs &in, const LsuOutputs &out) {
+    model_.clock(cycle_, in, out);
+    cycle_++;
+  }
+
+  void idle() {
+    LsuInputs in{};
+    in.rob_head = next_rob_;
+    step(in, ready());
+  }
+
+  LsuOutputs ready() const {
+    LsuOutputs out{};
+    out.ld_issue_ready[0] = out.ld_issue_ready[1] = true;
+    out.st_issue_ready = out.st_data_ready = true;
+    out.disp_ldq_idx[0] = uint8_t(next_rob_ % 64);
+    out.disp_stq_idx = uint8_t(next_rob_ % 48);
+    return out;
+  }
+
+  // Lookup, dispatch three cycles later, issue, writeback and commit of one load
+  uint8_t lookup(uint64_t pc) {
+    LsuInputs in{};
+    in.rob_head = next_rob_;
+    in.dec_ld_valid[0] = true;
+    in.dec_ld_pc[0] = pc;
+    in.dec_ld_size[0] = 3;
+    in.dec_ld_tag[0] = tag_;
+    step(in, ready());
+    return tag_++ % 32;
+  }
+
+  void run_load(uint64_t pc, uint64_t va, bool predict = false, uint64_t value = 0) {
+    uint8_t tag = lookup(pc);
+    idle();
+    idle();
+    LsuOutputs out = ready();
+    if (predict) {
+      out.pred_valid[0] = true;
+      out.pred_tag[0] = tag;
+      out.pred_value[0] = value;
+    }
+    LsuInputs in{};
+    in.rob_head = next_rob_;
+    in.disp_ld_valid[0] = true;
+    in.disp_ld_rob_id[0] = next_rob_;
+    in.disp_ld_has_dest[0] = true;
+    in.disp_ld_size[0] = 3;
+    in.disp_ld_pc[0] = pc;
+    in.disp_ld_dec_tag[0] = tag;
+    step(in, out);
+    uint8_t rob = next_rob_;
+    uint8_t ldq = out.disp_ldq_idx[0];
+
+    in = LsuInputs{};
+    in.rob_head = rob;
+    in.ld_issue_valid[0] = true;
+    in.ld_issue_ldq_idx[0] = ldq;
+    in.ld_issue_base[0] = va;
+    step(in, ready());
+
+    out = ready();
+    out.wb_valid[0] = true;
+    out.wb_rob_id[0] = rob;
+    out.wb_data[0] = memory(va);
+    in = LsuInputs{};
+    in.rob_head = rob;
+    step(in, out);
+
+    in = LsuInputs{};
+    in.rob_head = rob;
+    in.commit_ld_valid[0] = true;
+    step(in, ready());
+    next_rob_++;
+  }
+
+  // A store dispatched, issued and committed; returns the cycle of its commit
+  uint64_t run_store(uint64_t va, uint64_t data) {
+    LsuInputs in{};
+    in.rob_head = next_rob_;
+    in.disp_st_valid = true;
+    in.disp_st_rob_id = next_rob_;
+    in.disp_st_size = 3;
+    in.disp_st_pc = STORE_PC;
+    LsuOutputs out = ready();
+    step(in, out);
+    uint8_t stq = out.disp_stq_idx;
+
+    in = LsuInputs{};
+    in.rob_head = next_rob_;
+    in.st_issue_valid = in.st_data_valid = true;
+    in.st_issue_stq_idx = in.st_data_stq_idx = stq;
+    in.st_issue_base = va;
+    in.st_data = data;
+    step(in, ready());
+
+    in = LsuInputs{};
+    in.rob_head = next_rob_;
+    in.commit_st_valid = true;
+    uint64_t commit = cycle_;
+    step(in, ready());
+    stored_[va] = data;
+    next_rob_++;
+    return commit;
+  }
+
+  uint64_t memory(uint64_t va) const {
+    auto found = stored_.find(va);
+    if (found != stored_.end()) return found->second;
+    uint64_t value = 0;
+    for (unsigned i = 0; i < 8; i++) value |= uint64_t(uint8_t((va + i) * 7 + 1)) << (8 * i);
+    return value;
+  }
+
+  uint64_t failures() const { return failures_.count(); }
+  VpModel &model() { return model_; }
+
+ private:
+  FailureLog failures_;
+  VpModel model_;
+  uint64_t cycle_ = 100;
+  uint8_t next_rob_ = 0;
+  uint8_t tag_ = 0;
+  std::map<uint64_t, uint64_t> stored_;
+};
+
+struct Result {
+  const char *name;
+  bool expect_failure;
+  uint64_t failures;
+};
+
+// Eight commits at stride 8 bring the model's confidence to 7
+void train(Bench &bench) {
+  for (unsigned k = 0; k < 9; k++) bench.run_load(PC, BASE + 8 * k);
+}
+
+}  // namespace
+
+int main() {
+  std::vector<Result> results;
+  {
+    Bench bench;
+    train(bench);
+    bench.run_load(PC, BASE + 72, true, bench.memory(BASE + 72));
+    results.push_back({"confident prediction of the committed value", false, bench.failures()});
+  }
+  {
+    Bench bench;
+    train(bench);
+    bench.run_load(PC, BASE + 72, true, bench.memory(BASE + 80));
+    results.push_back({"prediction from the wrong address", true, bench.failures()});
+  }
+  {
+    Bench bench;
+    for (unsigned k = 0; k < 5; k++) bench.run_load(PC, BASE + 8 * k);
+    bench.run_load(PC, BASE + 40, true, bench.memory(BASE + 40));
+    results.push_back({"prediction below confidence 7", true, bench.failures()});
+  }
+  {
+    Bench bench;
+    train(bench);
+    uint64_t old = bench.memory(BASE + 72);
+    bench.run_store(BASE + 72, 0x1234);
+    bench.idle();
+    bench.idle();
+    bench.run_load(PC, BASE + 72, true, old);
+    results.push_back({"value older than a store committed before the lookup", true, bench.failures()});
+  }
+  {
+    Bench bench;
+    train(bench);
+    bench.run_store(BASE + 72, 0x1234);
+    bench.run_load(PC, BASE + 72, true, 0x1234);
+    results.push_back({"value of the last committed store", false, bench.failures()});
+  }
+  {
+    Bench bench;
+    train(bench);
+    uint8_t tag = bench.lookup(PC);
+    bench.idle();
+    LsuInputs in{};
+    LsuOutputs out = bench.ready();
+    out.pred_valid[0] = true;
+    out.pred_tag[0] = tag;
+    out.pred_value[0] = bench.memory(BASE + 72);
+    bench.step(in, out);
+    results.push_back({"prediction two cycles after its lookup", true, bench.failures()});
+  }
+
+  int status = 0;
+  for (const Result &result : results) {
+    bool failed = result.failures != 0;
+    bool good = failed == result.expect_failure;
+    std::printf("%s %s: %s\n", good ? "ok  " : "BAD ", result.name,
+                failed ? "model reported a failure" : "model accepted it");
+    if (!good) status = 1;
+  }
+  std::printf("%s vp_model_check: %zu cases\n", status ? "FAIL" : "PASS", results.size());
+  return status;
+}

@@ -339,7 +339,7 @@ Predictor and store sets
    * - A one-load tight loop (DR-11)
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
-     - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_spill_reload_vpf0``, in the accuracy over all runs
+     - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs
    * - A store commits to a predicted address between prediction and verification
      - ``vp_store_race`` (counted as ``vp_store_races``)
    * - A snoop invalidation races a value-prefetch fill
@@ -354,10 +354,10 @@ Predictor and store sets
    * - Reset in mid-traffic with predictions on
      - ``vp_random_nest_b24``, ``vp_random_scale_w24``
    * - A loop-invariant load with stores to its doubleword, with and without the prefetch engine (DR-18)
-     - ``vp_invariant_store``, ``vp_invariant_store_vpf0``. The check that no two valid value-table
+     - ``vp_invariant_store``, ``vp_vpf0_invariant_store``. The check that no two valid value-table
        entries hold one physical address is an RTL assertion and not part of these tests.
    * - The build without VPF_EN
-     - ``vp_invariant_store_vpf0``, ``vp_spill_reload_vpf0``, ``vp_stride_nest_w8_vpf0``, on the harness
+     - ``vp_vpf0_invariant_store``, ``vp_vpf0_spill_reload``, ``vp_vpf0_stride_nest_w8``, on the harness
        built from ``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``
    * - A counter read by a confident load and updated by AMOADD and by LR/SC (DR-3)
      - ``vp_amo_counter`` (known failure while atomics are not built)
@@ -387,5 +387,5 @@ Build options
 
 All eight combinations of ``VP_EN``, ``VPF_EN`` and ``MDP_EN`` are linted by ``make lint``. The default
 build runs every test, and the build with value prediction but without the prefetch engine
-(``gl_lsu_vp1_vpf0_mdp1``) runs the three ``_vpf0`` tests, because only there do demand loads fill the
+(``gl_lsu_vp1_vpf0_mdp1``) runs the three ``vp_vpf0_`` tests, because only there do demand loads fill the
 value table. The other six builds run no test.

@@ -106,9 +106,17 @@ The model does not check the following:
 * lookups lost to update reads (DR-11), because no port or counter shows them. The model counts confident
   lookups that got no prediction, which also counts value-table misses and store-set blocks,
 * the store-set gate of the use rule, because the model has no store-set predictor,
-* the value-table clear on a satp write, SFENCE.VMA or privilege change (DR-8), because the core model
-  holds satp and the privilege constant and the QEMU trace has one address space. A test needs two
-  mappings of one virtual page with different data, which a trace cannot express.
+* the value-table clear on SFENCE.VMA, because no test changes a mapping under a running program.
+
+The value-table clear on a satp write and on a privilege change (DR-8) is tested by ``vp_switch``. Once a
+marker load has committed and the fence after it holds dispatch, so that no access is in flight, the
+testbench moves satp to a second page table that maps every segment to other physical pages, and later
+moves the privilege to M, where the physical address is the virtual one. It copies the committed contents
+to the new pages first, so the trace stays right. The program then rewrites the array and reads it again.
+A value-table entry left over from the old pages would return the value from before the rewrite, because
+the stores update only entries of the new physical addresses, and the model reports it as older than the
+committed image. The core model itself keeps satp and the privilege constant, so the testbench overrides
+both inputs from the switch on.
 
 Cover points
 ------------
@@ -361,8 +369,8 @@ Predictor and store sets
        built from ``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``
    * - A counter read by a confident load and updated by AMOADD and by LR/SC (DR-3)
      - ``vp_amo_counter`` (known failure while atomics are not built)
-   * - The value table cleared by a satp change, SFENCE.VMA or privilege change (DR-8)
-     - Not covered, for the reason given under the value predictor checks.
+   * - The value table cleared by a satp change or a privilege change (DR-8)
+     - ``vp_switch`` (counted as ``vp_mode_changes``, at least 2). SFENCE.VMA is not covered.
    * - Store-set training and waiting
      - Not covered: ``gl_mdp`` is not built.
 

@@ -99,6 +99,9 @@ struct Options {
   unsigned ops = 2000;
   unsigned lines = 64;
 
+  // Address-space switches at a quiet point after a marker load: SYMBOL:satp or SYMBOL:priv
+  std::vector<std::pair<std::string, std::string>> switches;
+
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
   uint64_t window_to = 0;
@@ -118,7 +121,7 @@ struct Options {
                "  core:   --flush-rate P --backpressure P --window N --reset-at CYCLE --reset-cycles N\n"
                "          --max-cycles N --watchdog N\n"
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
-               "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P\n"
+               "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, pred_latency,\n"
@@ -234,7 +237,12 @@ Options parse(int argc, char **argv) {
         options.tlb_latency_max =
             colon == std::string::npos ? options.tlb_latency_min : unsigned(parse_number(value.substr(colon + 1)));
       } else if (key == "tlb-ready") options.tlb_ready_rate = std::stod(value);
-      else if (key == "ops") options.ops = unsigned(parse_number(value));
+      else if (key == "switch") {
+        size_t colon = value.rfind(':');
+        if (colon == std::string::npos || (value.substr(colon + 1) != "satp" && value.substr(colon + 1) != "priv"))
+          usage("--switch needs SYMBOL:satp or SYMBOL:priv");
+        options.switches.push_back({value.substr(0, colon), value.substr(colon + 1)});
+      } else if (key == "ops") options.ops = unsigned(parse_number(value));
       else if (key == "lines") options.lines = unsigned(parse_number(value));
       else if (key == "target") {
         Target target;
@@ -1559,6 +1567,55 @@ int main(int argc, char **argv) {
     };
   }
 
+  // Address-space switches. Once the marker load has committed and no access is in flight, satp
+  // moves to a second table that maps every segment to other physical pages, or the privilege
+  // moves to M, where PA = VA. The committed contents are copied to the new pages first, so the
+  // trace stays right, while a value-table entry of the old pages would now be stale
+  struct Switch {
+    uint64_t pc;
+    bool satp;
+  };
+  std::deque<Switch> switches;
+  std::unique_ptr<PageTableBuilder> second_space;
+  Privilege current = privilege;
+  bool switched = false;
+  if (!options.switches.empty()) {
+    if (!traced || !builder || options.reset_at || options.invalid_pages)
+      usage("--switch needs a trace run with --satp, and no --reset-at or --invalid-pages");
+    try {
+      for (const auto &entry : options.switches) switches.push_back({program.symbol(entry.first), entry.second == "satp"});
+      PageMapConfig map_config = builder->config();
+      map_config.pa_offset += 0x4000'0000;
+      map_config.asid++;
+      map_config.table_base += 0x1'0000'0000ull;
+      second_space = std::make_unique<PageTableBuilder>(memory, map_config);
+      for (const Segment &segment : program.segments) second_space->map_range(segment.vaddr, segment.vaddr + segment.memsz);
+      for (uint64_t pa = map_config.table_base; pa < map_config.table_base + second_space->table_pages(); pa += 8)
+        ref.write_physical(pa, 8, memory.read(pa, 8));
+    } catch (const std::exception &error) {
+      std::printf("FAIL %s: switch setup: %s\n", options.name.c_str(), error.what());
+      return 1;
+    }
+  }
+  auto switch_space = [&](bool satp) {
+    Privilege next = current;
+    if (satp) next.satp = second_space->satp();
+    else next.priv = 3;
+    RefModel target(pma, memory, memory);
+    target.set_privilege(next);
+    for (const Segment &segment : program.segments)
+      for (uint64_t va = segment.vaddr & ~uint64_t{7}; va < segment.vaddr + segment.memsz; va += 8) {
+        uint64_t from = ref.translate(va, false, false).pa;
+        uint64_t to = target.translate(va, false, false).pa;
+        uint64_t value = ref.memory().read(from, 8);
+        ref.write_physical(to, 8, value);
+        memory.write(to, 8, value);
+      }
+    current = next;
+    ref.set_privilege(current);
+    switched = true;
+  };
+
   // Cycle loop
   enum class Phase { run, drain, flush, registers, done };
   Phase phase = Phase::run;
@@ -1643,6 +1700,10 @@ int main(int argc, char **argv) {
       failures.fail(cycle, "core", error.what());
       abort_reason = "core model stopped";
     }
+    if (switched) {
+      in.satp = current.satp;
+      in.priv = uint8_t(current.priv);
+    }
     if (in_reset) {
       // Transfers offered on the handshake ports during reset must not be taken
       for (unsigned p = 0; p < LD_PIPES; p++) {
@@ -1719,6 +1780,13 @@ int main(int argc, char **argv) {
     }
     if (!in_reset) chain.clock(cycle, in, settled);
     if (vp && !in_reset) vp->clock(cycle, in, settled);
+    if (!switches.empty() && !in_reset && vp->quiet() && settled.store_path_empty &&
+        vp->last_load_pc() == switches.front().pc) {
+      std::printf("cycle %" PRIu64 ": %s switch after the load at %s\n", cycle, switches.front().satp ? "satp" : "privilege",
+                  hex(switches.front().pc).c_str());
+      switch_space(switches.front().satp);
+      switches.pop_front();
+    }
 
     dut->i_clk = 1;
     dut->eval();
@@ -1850,6 +1918,7 @@ int main(int argc, char **argv) {
                                             ", the L2 sent " + std::to_string(fill_bytes));
   }
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
+  if (!switches.empty()) failures.fail(cycle, "switch", "the run ended before the switch after " + hex(switches.front().pc));
 
   // Figures
   uint64_t cycles = (run_end > run_start ? run_end : cycle) - run_start;

@@ -56,6 +56,7 @@ void VpModel::reset() {
   written_.clear();
   recent_.clear();
   head_write_.reset();
+  last_load_pc_ = 0;
   mode_known_ = false;
 }
 
@@ -310,6 +311,7 @@ void VpModel::commit(const LsuInputs &in) {
       continue;
     }
     if (!load.issued) fail("load at pc " + hex(load.pc) + " commits without an issue");
+    last_load_pc_ = load.pc;
     stats_.loads++;
     if (load.pred_used) {
       stats_.used++;

@@ -53,6 +53,9 @@ class VpModel {
   void reset();
 
   const VpStats &stats() const { return stats_; }
+  // No load or store in flight between dispatch and commit
+  bool quiet() const { return loads_.empty() && stores_.empty(); }
+  uint64_t last_load_pc() const { return last_load_pc_; }
   // Figures by name, for --target; false when the name is not ours or nothing was measured
   bool figure(const std::string &name, double &value) const;
   std::string figures() const;
@@ -155,6 +158,7 @@ class VpModel {
 
   FailureLog &failures_;
   uint64_t cycle_ = 0;
+  uint64_t last_load_pc_ = 0;
   uint8_t head_ = 0;
   bool mode_known_ = false;
   uint64_t satp_ = 0;

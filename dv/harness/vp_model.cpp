@@ -40,6 +40,18 @@ int64_t sign_extend(uint64_t value, unsigned bits) {
 
 bool fits_doubleword(uint64_t addr, unsigned size) { return (addr % 8) + size <= 8; }
 
+// Address-table index {row, bank} and the 12-bit key of the in-flight count, as specified
+unsigned at_index(uint64_t pc) {
+  unsigned bank = (pc >> 2) & 3;
+  unsigned row = ((((pc >> 1) & 1) << 6) | ((pc >> 4) & 0x3f)) ^ ((pc >> 10) & 0x7f);
+  return (row << 2) | bank;
+}
+
+unsigned at_key(uint64_t pc) {
+  unsigned tag = unsigned(((pc >> 10) ^ (pc >> 26) ^ (pc >> 42)) & 0xffff);
+  return (at_index(pc) << 3) | (tag & 7);
+}
+
 // gl_pkg amo_op_e code to the trace's operation
 AmoOp amo_of(uint8_t code) { return code <= 8 ? AmoOp(code + 1) : AmoOp::none; }
 
@@ -53,6 +65,8 @@ void VpModel::reset() {
   window_.clear();
   loads_.clear();
   stores_.clear();
+  pcs_.clear();
+  aliased_.clear();
   written_.clear();
   recent_.clear();
   head_write_.reset();
@@ -135,6 +149,10 @@ void VpModel::check_predictions(const LsuOutputs &out) {
     lookup.answered = true;
     stats_.predictions++;
     stats_.latency_sum += PREDICTION_LATENCY;
+    if (aliased_.count(lookup.pc)) {
+      stats_.aliased_skipped++;
+      continue;
+    }
 
     std::ostringstream detail;
     detail << "prediction " << hex(out.pred_value[lane]) << " for pc " << hex(lookup.pc) << " looked up in cycle "
@@ -264,6 +282,18 @@ std::optional<uint64_t> VpModel::amo_value(const Store &store) const {
   return amo_result(amo_of(store.amo_op), store.size, *old, store.data & mask_of(store.size)) & mask_of(store.size);
 }
 
+// Two load PCs that share an address-table entry or an in-flight key make each other's
+// predictions legal but unpredictable to this model, so their checks are skipped and counted
+void VpModel::note_pc(uint64_t pc) {
+  if (!pcs_.insert(pc).second) return;
+  for (uint64_t other : pcs_) {
+    if (other == pc || (at_index(other) != at_index(pc) && at_key(other) != at_key(pc))) continue;
+    aliased_.insert(other);
+    aliased_.insert(pc);
+  }
+  stats_.aliased_pcs = unsigned(aliased_.size());
+}
+
 // satp and privilege, which clear the value table when they change
 
 void VpModel::watch_mode(const LsuInputs &in) {
@@ -359,6 +389,7 @@ void VpModel::commit(const LsuInputs &in) {
 // Training table of the specification, with the confidence an upper bound: rules that depend on
 // timing (a byte from the STQ) are left out, so they can only lower the design's confidence
 void VpModel::train(const Load &load) {
+  note_pc(load.pc);
   PcEntry &entry = table_[load.pc];
   uint64_t va = load.va & VA_MASK;
   bool wrong = load.pred_used && (!load.wb_seen || load.wb_value != load.pred_value);
@@ -427,6 +458,7 @@ void VpModel::lookup(const LsuInputs &in) {
     lookup.pc = in.dec_ld_pc[lane];
     lookup.size = bytes_of(in.dec_ld_size[lane]);
     lookup.sign = in.dec_ld_signed[lane];
+    note_pc(lookup.pc);
 
     uint64_t in_flight = 0;
     for (const Load &load : loads_) in_flight += load.pc == lookup.pc;
@@ -495,14 +527,16 @@ std::string VpModel::figures() const {
 
 std::string VpModel::summary() const {
   const VpStats &s = stats_;
-  char text[600];
+  char text[800];
   std::snprintf(text, sizeof text,
                 "vp model: %" PRIu64 " lookups, %" PRIu64 " at model confidence 7 (%" PRIu64 " of them not predicted), %" PRIu64
-                " predictions (%" PRIu64 " from an older table version), largest in-flight count %u; committed loads %" PRIu64
+                " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share an entry or key),"
+                " largest in-flight count %u; committed loads %" PRIu64
                 " used %" PRIu64 " correct %" PRIu64 "; store races %" PRIu64 ", used and faulted %" PRIu64
                 ", used and crossing %" PRIu64 ", flushes splitting a load's instances %" PRIu64
                 ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64,
-                s.lookups, s.confident_lookups, s.confident_unpredicted, s.predictions, s.older_version, s.max_in_flight,
+                s.lookups, s.confident_lookups, s.confident_unpredicted, s.predictions, s.older_version, s.aliased_skipped,
+                s.aliased_pcs, s.max_in_flight,
                 s.loads, s.used, s.correct, s.store_races, s.used_faulted, s.used_crossing, s.flush_splits,
                 s.mode_changes, s.atomic_writes);
   return text;

@@ -7,6 +7,7 @@
 #include <functional>
 #include <map>
 #include <optional>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -26,6 +27,8 @@ struct VpStats {
   uint64_t predictions = 0;
   uint64_t latency_sum = 0;
   uint64_t older_version = 0;
+  uint64_t aliased_skipped = 0;
+  unsigned aliased_pcs = 0;
   uint64_t confident_lookups = 0;
   uint64_t confident_unpredicted = 0;
   unsigned max_in_flight = 0;
@@ -149,6 +152,7 @@ class VpModel {
   void results(const LsuOutputs &out);
   void check_predictions(const LsuOutputs &out);
   void watch_mode(const LsuInputs &in);
+  void note_pc(uint64_t pc);
   void watch_head(const LsuOutputs &out);
   std::optional<uint64_t> amo_value(const Store &store) const;
 
@@ -165,6 +169,8 @@ class VpModel {
   uint8_t priv_ = 0;
 
   std::unordered_map<uint64_t, PcEntry> table_;
+  std::set<uint64_t> pcs_;
+  std::set<uint64_t> aliased_;
   std::map<uint8_t, Lookup> lookups_;  // by decode tag
   std::deque<std::pair<uint8_t, uint64_t>> window_;  // decode tag and PC, looked up, not dispatched
   std::deque<Load> loads_;

@@ -139,16 +139,21 @@ void VpModel::check_predictions(const LsuOutputs &out) {
     if (!out.pred_valid[lane]) continue;
     uint8_t tag = out.pred_tag[lane];
     auto found = lookups_.find(tag);
-    if (found == lookups_.end() || found->second.cycle + PREDICTION_LATENCY != cycle_ ||
-        found->second.lane != lane) {
+    if (found == lookups_.end() || found->second.lane != lane) {
       fail("prediction for decode tag " + std::to_string(tag) + " on lane " + std::to_string(lane) +
-           " does not come exactly three cycles after a lookup of that tag on that lane");
+           " without a lookup of that tag on that lane");
       continue;
     }
     Lookup &lookup = found->second;
-    lookup.answered = true;
     stats_.predictions++;
-    stats_.latency_sum += PREDICTION_LATENCY;
+    stats_.latency_sum += cycle_ - lookup.cycle;
+    if (lookup.cycle + PREDICTION_LATENCY != cycle_ || lookup.answered) {
+      fail("prediction for decode tag " + std::to_string(tag) + " on lane " + std::to_string(lane) + " comes " +
+           std::to_string(cycle_ - lookup.cycle) + " cycles after its lookup, not exactly three" +
+           (lookup.answered ? " (a second prediction)" : ""));
+      continue;
+    }
+    lookup.answered = true;
     if (aliased_.count(lookup.pc)) {
       stats_.aliased_skipped++;
       continue;

@@ -193,6 +193,12 @@ line was valid, so every load that hit the line has reached LS3 first. It is use
 * the store buffer, whose pinned line or S way may have gone,
 * the LR reservation, which a snoop or eviction of its line clears.
 
+The event can come many cycles after the line became invalid, because a snoop waits for the line engine
+and an eviction waits in the eviction queue. The cache therefore also raises ``o_line_leave_pending``
+from the compare cycle of every snoop, and from the cycle after every eviction's allocation, until that
+snoop or eviction has been through the line engine and its event, if any, has been raised. The LDQ uses
+it to keep the loads that a leaving line may expose (``spec_ordering.rst``).
+
 MSHRs
 -----
 
@@ -366,4 +372,4 @@ Snoops are taken one at a time, in arrival order, from the snoop buffer of gl_l2
 against the write-back buffer and otherwise looked up in the cache, and the answer goes out on the data
 channel ahead of any write-back beat. A snoop waits while a write-back entry in its set has no tag yet,
 and no victim is taken from the snooped set until the cache has answered. Snoops never wait behind
-requests. The one other delay is the LR hold-off (``spec_ordering.rst``), which is not built.
+requests. The one other delay is the LR hold-off (``spec_ordering.rst``).

@@ -99,15 +99,13 @@ What is built
 
 The memory path is built and runs at the top level: gl_agu, gl_ldq (with its replay scheduler, the
 prediction check and the store-load and load-load ordering checks that drive ``o_flush_req_valid``),
-gl_stq, gl_sbuf, gl_dc, gl_mshr, gl_l2if and the register block. The following parts are specified in
-full here but are not built yet:
+gl_stq, gl_sbuf, gl_dc, gl_mshr, gl_l2if and the register block, with atomics, the LR reservation and
+its snoop hold-off and I/O accesses run at the ROB head by gl_sbuf_amo. The following parts are specified
+in full here but are not built yet:
 
 * the value predictor, that is the address table (gl_at), the value table (gl_vt) and the value
   prefetch engine (gl_vpf),
-* the store-set predictor (gl_mdp),
-* atomics (LR, SC and AMO) and the LR reservation,
-* the LR snoop hold-off,
-* accesses to I/O regions.
+* the store-set predictor (gl_mdp).
 
 Until they are built, ``o_pred_valid``, ``o_head_started`` and ``o_head_cmpl_valid`` stay low, and the
 counters of the missing units read zero. Atomics and I/O accesses do not behave as specified. An atomic's
@@ -116,12 +114,6 @@ store part and an I/O store commit, coalesce and drain like cacheable stores, an
 flush counters read zero as well, because gl_ldq does not yet tell the register block which check raised
 a flush request. The store buffer has two known weaknesses on ownership errors, described in
 ``spec_store.rst``.
-
-The top-level testbench issues a load only after the address of every older store is known. This is a
-policy of the testbench, not a mode of the design. It means the store-load check is not exercised at the
-top level, and so far it has run only in a stand-alone bench of gl_ldq that is not part of ``make test``.
-The load-load check is stimulated at the top level by snoops and evictions, but no test checks yet that a
-required flush happens.
 
 Addresses and geometry
 ----------------------
@@ -360,4 +352,4 @@ Further documents
 * ``spec_translation.rst``: DTLB, walks and permissions
 * ``protocol_models.rst``: the Rumur models of the link protocol and the load pipeline, and the rules
   they found
-* ``test_plan.rst``: the testbenches, the testbench policy and the cover points
+* ``test_plan.rst``: the testbenches, the RVWMO checker and the cover points

@@ -9,6 +9,14 @@ VERILATOR ?= verilator
 TB_FILELIST ?= rtl/gl_lsu.f
 TB_BUILD := $(abspath $(BUILD_DIR))/tb
 TB_BIN := $(TB_BUILD)/tb_top
+# A second harness on the build without the store-set predictor; a test picks it with --tb mdp0
+TB_MDP0_FILELIST ?= rtl/builds/gl_lsu_vp1_vpf1_mdp0.f
+TB_MDP0_BUILD := $(abspath $(BUILD_DIR))/tb_mdp0
+TB_MDP0_BIN := $(TB_MDP0_BUILD)/tb_top
+# A third on the build with value prediction but without the prefetch engine (--tb vpf0)
+TB_VPF0_FILELIST ?= rtl/builds/gl_lsu_vp1_vpf0_mdp1.f
+TB_VPF0_BUILD := $(abspath $(BUILD_DIR))/tb_vpf0
+TB_VPF0_BIN := $(TB_VPF0_BUILD)/tb_top
 TB_LIST ?= $(TESTS_DIR)/tests.list
 TB_RESULTS := $(abspath $(BUILD_DIR))/tests
 KNOWN_FAILURES ?= $(TESTS_DIR)/known_failures.txt
@@ -26,7 +34,7 @@ endif
 TB_PROGRAMS := $(shell awk '!/^\#/ && NF >= 3 && $$2 != "-" { print $$2 }' $(TB_LIST) 2>/dev/null | sort -u)
 
 TB_SOURCES := $(addprefix $(HARNESS_DIR)/,tb_top.cpp l2_model.cpp tlb_model.cpp ref_model.cpp scoreboard.cpp trace.cpp \
-  core_model.cpp release_agent.cpp holdoff_monitor.cpp vp_model.cpp)
+  core_model.cpp release_agent.cpp holdoff_monitor.cpp agent.cpp rvwmo.cpp vp_model.cpp)
 TB_HEADERS := $(wildcard $(HARNESS_DIR)/*.h)
 TB_RTL := $(shell cd $(HARNESS_ROOT) && find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
@@ -34,47 +42,49 @@ TB_RTL := $(shell cd $(HARNESS_ROOT) && find rtl -name '*.sv' -o -name '*.svh' -
 # -O1 and the run-once code at -O0: that builds in a third of the time of -O2, and the tests run
 # as fast
 TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-TB_VERILATOR_COMMON := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
+TB_VERILATOR_FLAGS := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
   --assert --x-assign unique --x-initial unique -O2 \
   -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-std=c++17 -DGL_HAVE_CORE_MODEL" -MAKEFLAGS "$(TB_OPT)" -o tb_top
-TB_VERILATOR_FLAGS := $(TB_VERILATOR_COMMON) -Mdir $(TB_BUILD)
-
-# Tests that name --build NAME in tests.list run on a harness built from rtl/builds/gl_lsu_NAME.f
-TB_OTHER_BUILDS := $(shell awk '!/^\#/ { for (i = 4; i < NF; i++) if ($$i == "--build") print $$(i + 1) }' $(TB_LIST) 2>/dev/null | sort -u)
-TB_OTHER_BINS := $(TB_OTHER_BUILDS:%=$(abspath $(BUILD_DIR))/tb_%/tb_top)
+  -CFLAGS "-std=c++17 -DGL_HAVE_CORE_MODEL" -MAKEFLAGS "$(TB_OPT)" \
+  -o tb_top
 
 .PHONY: harness tb-tests test-summary
 
-harness: $(TB_BIN) $(TB_OTHER_BINS)
+harness: $(TB_BIN) $(TB_MDP0_BIN) $(TB_VPF0_BIN)
 
 $(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
 	@mkdir -p $(TB_BUILD)
-	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -f $(TB_FILELIST) -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_BUILD) -f $(TB_FILELIST) \
+	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
 
-$(abspath $(BUILD_DIR))/tb_%/tb_top: $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
-	@mkdir -p $(dir $@)
-	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_COMMON) -Mdir $(dir $@) -f rtl/builds/gl_lsu_$*.f \
+$(TB_MDP0_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
+	@mkdir -p $(TB_MDP0_BUILD)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_MDP0_BUILD) -f $(TB_MDP0_FILELIST) \
+	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+
+$(TB_VPF0_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
+	@mkdir -p $(TB_VPF0_BUILD)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_VPF0_BUILD) -f $(TB_VPF0_FILELIST) \
 	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
 
 # One line per test in tests.list: name, program (- for a directed test), seed, options. The runner
 # prints XFAIL for a failing test listed in known_failures.txt and fails on any other failure
-tb-tests: $(TB_BIN) $(TB_OTHER_BINS) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
+tb-tests: $(TB_BIN) $(TB_MDP0_BIN) $(TB_VPF0_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
 	@awk -v bin=$(TB_BIN) -v dir=$(abspath $(BUILD_DIR)) -v only=" $(TB_TESTS) " ' \
 	  /^#/ || NF < 3 { next } \
 	  only != "  " && index(only, " " $$1 " ") == 0 { next } \
 	  { files = $$2 == "-" ? "" : " --elf " dir "/" $$2 ".elf --log " dir "/" $$2 ".log"; \
-	    binary = bin; options = ""; \
+	    harness = bin; options = ""; \
 	    for (i = 4; i <= NF; i++) \
-	      if ($$i == "--build" && i < NF) binary = dir "/tb_" $$(++i) "/tb_top"; \
-	      else options = options " " $$i; \
-	    print $$1, binary " --name " $$1 " --seed " $$3 files options \
+	      if ($$i == "--tb") harness = dir "/tb_" $$(++i) "/tb_top"; else options = options " " $$i; \
+	    print $$1, harness " --name " $$1 " --seed " $$3 files options \
 	      " +verilator+rand+reset+2 +verilator+seed+" $$3 }' $(TB_LIST) | \
 	  sh $(RUN_TESTS) tb-tests $(TB_RESULTS) $(KNOWN_FAILURES) $(TB_JOBS) $(TB_TIMEOUT)
 
 # Closing summary of both benches and the measured targets
 test-summary:
-	@sh $(TESTS_DIR)/summary.sh $(TB_RESULTS) $(abspath $(BUILD_DIR))/unit_dc/logs
+	@sh $(TESTS_DIR)/summary.sh $(TB_RESULTS) $(abspath $(BUILD_DIR))/unit_dc/logs \
+	  $(abspath $(BUILD_DIR))/unit_mdp/logs
 
 # The predictor model's own checks, on hand-made port sequences
 VP_MODEL_CHECK := $(abspath $(BUILD_DIR))/vp_model_check

@@ -17,6 +17,10 @@ module gl_ldq
     input ld_disp_t i_disp[DEC_LOADS],
     input stq_ptr_t i_disp_stq_ptr[DEC_LOADS],
 
+    // Store-set dependence of each dispatched load
+    input logic [DEC_LOADS-1:0] i_disp_st_wait,
+    input logic [STQ_IDX_WIDTH-1:0] i_disp_st_wait_idx[DEC_LOADS],
+
     // Load pipes
     input logic [LD_PIPES-1:0] i_ls0_valid,
     input logic [LD_PIPES-1:0] i_ls0_prefetch,
@@ -75,12 +79,25 @@ module gl_ldq
     output logic o_flush_req_valid,
     output rob_id_t o_flush_req_rob_id,
 
+    // Ordering events for store-set training and the counters
+    input logic i_line_leave_pending,
+    output logic o_violation_valid,
+    output logic [LDQ_IDX_WIDTH-1:0] o_violation_ldq_idx,
+    output logic [STQ_IDX_WIDTH-1:0] o_violation_stq_idx,
+    output logic o_exposed_flush,
+
     // Flush and commit
     input logic i_flush_valid,
     input rob_id_t i_flush_rob_id,
     input logic i_flush_inclusive,
     input rob_id_t i_rob_head,
     input logic [LD_PIPES-1:0] i_commit_valid,
+
+    // Accesses at the ROB head
+    output gl_sbuf_pkg::head_ld_t o_head,
+    input logic i_head_done_valid,
+    input logic [LDQ_IDX_WIDTH-1:0] i_head_done_idx,
+    output logic [LD_PIPES-1:0] o_wb_slot_busy,
 
     output logic o_empty
 );
@@ -231,6 +248,9 @@ module gl_ldq
         leave[idx] = 1'b1;
       end
     end
+    if (i_head_done_valid) begin
+      leave[i_head_done_idx] = 1'b1;
+    end
   end
 
   // LS1 and LS2 stage registers
@@ -269,6 +289,43 @@ module gl_ldq
     end
   end
 
+  // Store-set dependences, set at dispatch and cleared when the named store's
+  // address arrives. Atomics wait at the ROB head instead.
+  logic [LDQ_DEPTH-1:0] st_wait_r;
+  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[LDQ_DEPTH];
+  logic [LD_PIPES-1:0] ls2_st_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_wait_r <= '0;
+    end else begin
+      for (int i = 0; i < LDQ_DEPTH; i++) begin
+        if (i_st_addr_wake_valid && (st_wait_idx_r[i] == i_st_addr_wake_idx)) begin
+          st_wait_r[i] <= 1'b0;
+        end
+      end
+      for (int k = 0; k < DEC_LOADS; k++) begin
+        if (disp_fire[k]) begin
+          st_wait_r[disp_slot[k]] <= i_disp_st_wait[k] && (i_disp[k].atomic == ATOMIC_NONE);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        st_wait_idx_r[disp_slot[k]] <= i_disp_st_wait_idx[k];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls2_st_wait[p] = st_wait_r[ls2_r[p].idx];
+    end
+  end
+
   // LS3 per pipe
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_ls3
     gl_ldq_ls3 u_ls3 (
@@ -283,6 +340,8 @@ module gl_ldq
         .i_ls2(i_ls2[p]),
         .i_ls2_va_high(i_ls2_va_high[p]),
         .i_ls2_info(info_r[ls2_r[p].idx]),
+        .i_ls2_st_wait(ls2_st_wait[p]),
+        .i_ls2_st_wait_idx(st_wait_idx_r[ls2_r[p].idx]),
         .i_dc(i_dc_ls3[p]),
         .i_stq_fwd(i_stq_fwd[p]),
         .i_sbuf_fwd(i_sbuf_fwd[p]),
@@ -345,6 +404,10 @@ module gl_ldq
           state_r[ls3_idx[p]] <= ENTRY_PARKED;
         end
       end
+      if (i_head_done_valid) begin
+        state_r[i_head_done_idx] <= ENTRY_DONE;
+        exec_r[i_head_done_idx]  <= 1'b0;
+      end
       for (int i = 0; i < LDQ_DEPTH; i++) begin
         if (squash[i] || commit_free[i]) begin
           valid_r[i] <= 1'b0;
@@ -372,7 +435,7 @@ module gl_ldq
       if (ls3_live[p]) begin
         va_r[ls3_idx[p]] <= ls3_va[p];
       end
-      if (ls3_done[p]) begin
+      if (ls3_done[p] || (ls3_park[p] && (ls3_park_reason[p] == WAIT_HEAD))) begin
         dw_r[ls3_idx[p]] <= ls3_dw[p];
       end
     end
@@ -407,6 +470,7 @@ module gl_ldq
       .i_tlb_wake(i_tlb_wake),
       .i_st_data_wake_valid(i_st_data_wake_valid),
       .i_st_data_wake_idx(i_st_data_wake_idx),
+      .i_st_addr_ready(~st_wait_r),
       .o_reason(wait_reason),
       .o_fault(wait_fault),
       .i_head(head_r.idx),
@@ -425,9 +489,11 @@ module gl_ldq
       .i_rst_n(i_rst_n),
       .i_st_search(i_st_search),
       .i_line_left(i_line_left),
+      .i_line_leave_pending(i_line_leave_pending),
       .o_line_prev_valid(line_prev_valid),
       .o_line_prev_line(line_prev_line),
       .i_ls2_live(ls2_translated),
+      .i_ls2_st_wait(ls2_st_wait),
       .i_ls2_dw(ls2_dw),
       .i_ls2_mask(ls2_mask),
       .i_ls2_stq_ptr(ls2_stq_ptr),
@@ -443,15 +509,49 @@ module gl_ldq
       .i_stq_ptr(stq_ptr_r),
       .i_rob_id(entry_rob_id),
       .o_flush_req_valid(o_flush_req_valid),
-      .o_flush_req_rob_id(o_flush_req_rob_id)
+      .o_flush_req_rob_id(o_flush_req_rob_id),
+      .o_violation_valid(o_violation_valid),
+      .o_violation_ldq_idx(o_violation_ldq_idx),
+      .o_violation_stq_idx(o_violation_stq_idx),
+      .o_exposed_flush(o_exposed_flush)
   );
 
-  // Dispatch fields for atomics and predictor training, and the store-set
-  // address wake, are consumed by parts that are not built yet
+  // Accesses at the ROB head: an atomic that has not run, or an I/O load parked
+  // for the head. They finish on the head port, which marks the entry done.
+  always_comb begin
+    ldq_idx_t idx;
+    idx = head_r.idx;
+    o_head.waiting = valid_r[idx] &&
+        (((info_r[idx].atomic != ATOMIC_NONE) && (state_r[idx] == ENTRY_ISSUE)) ||
+         ((state_r[idx] == ENTRY_PARKED) && (wait_reason[idx] == WAIT_HEAD)));
+    o_head.idx = idx;
+    o_head.rob_id = info_r[idx].rob_id;
+    o_head.has_dest = info_r[idx].has_dest;
+    o_head.ptag = info_r[idx].ptag;
+    o_head.size = info_r[idx].size;
+    o_head.is_signed = info_r[idx].is_signed;
+    o_head.atomic = info_r[idx].atomic;
+    o_head.va = va_r[idx];
+    o_head.dw = dw_r[idx];
+  end
+
+  // A pipe whose LS3 has no wakeup to resolve can carry the head's writeback
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wb_slot_busy <= '0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        o_wb_slot_busy[p] <= ls2_r[p].valid && ls2_r[p].woke;
+      end
+    end
+  end
+
+  // Dispatch fields for predictor training are consumed by parts that are
+  // not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   always_comb begin
-    unused_inputs = i_st_addr_wake_valid ^ (^i_st_addr_wake_idx);
+    unused_inputs = 1'b0;
     for (int k = 0; k < DEC_LOADS; k++) begin
       unused_inputs = unused_inputs ^
           (^{i_disp[k].amo_op, i_disp[k].aq, i_disp[k].rl, i_disp[k].pc, i_disp[k].dec_tag});
@@ -484,6 +584,9 @@ module gl_ldq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_disp_valid) |-> o_disp_ready);
   a_disp_lanes_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_disp_valid[1] |-> i_disp_valid[0]);
+  a_head_done_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_head_done_valid |-> o_head.waiting && (o_head.idx == i_head_done_idx));
   a_commit_lanes_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid[1] |-> i_commit_valid[0]);
   a_commit_only_done :

@@ -10,8 +10,8 @@ private L2, and a 32-entry DTLB. The design is SystemVerilog for one clock near 
                   |                |               |                 |                  |
                   v                v               v                 v                  v
    +---------------------------------------------------------------------------------------+
-   |  (gl_at, gl_vt, gl_vpf,   +---------+    +---------+        +---------+              |
-   |   gl_mdp: not built)      | gl_ldq  |<-->| gl_agu  |<------>| gl_stq  |              |
+   |  gl_mdp (store sets)      +---------+    +---------+        +---------+              |
+   |  (gl_at, gl_vt, gl_vpf)   | gl_ldq  |<-->| gl_agu  |<------>| gl_stq  |              |
    |                           | 64 ent. |    | LS0/LS1 |        | 48 ent. |              |
    |                           +----+----+    | DTLB 32 |        +----+----+              |
    |                                |  LS3    +----+----+             | commit            |
@@ -46,6 +46,9 @@ Built and running at the top level:
   forwarded data, prediction verification, and the store-load and load-load ordering checks that raise
   flush requests.
 - A 48-entry store queue with byte-mask forwarding from several older stores and partial overlaps.
+- A store-set dependence predictor (1,024-entry SSIT, 64-entry LFST) that makes loads wait for the
+  address of a store they conflicted with before, trains on store-load violations, clears itself every
+  2^20 cycles and withholds value predictions from loads that depend on a store in flight.
 - A 16-line store buffer that coalesces by physical line, forwards to loads, and drains doublewords into
   the cache with read-merge-write, line pinning, ownership requests, a watermark and an age limit.
 - A 64 KiB, 4-way, 64-byte-line VIPT data cache with eight data banks of one-port macros, three tag
@@ -54,15 +57,15 @@ Built and running at the top level:
 - 16 MSHRs with one allocator for both pipes and the store buffer, merging of up to 8 loads, victim
   eviction at allocation, an 8-entry write-back buffer, and snoop resolution against both.
 - The L2 link with four credited channels and a 256-bit data path.
+- Atomics (every RV64A AMO, LR and SC) and I/O loads run at the ROB head in the store buffer's drain
+  path, with an LR reservation and a 64-cycle snoop hold-off. I/O stores drain in commit order as
+  uncached writes.
 - A register block with run-time enables, an imprecise-error log and event counters (`sw/gl_lsu_regs.h`).
 
 Not built yet (the top level drives their outputs idle, and `doc/` specifies them):
 
 - The load value predictor: address table, value table and value prefetch engine. `o_pred_valid` is
   always low.
-- The store-set dependence predictor. Loads never wait on predicted store dependences.
-- Atomics (LR, SC, AMO) and I/O accesses, which execute at the ROB head. They are dispatched and park
-  in the queues, and never complete.
 
 The build options `VP_EN`, `VPF_EN` and `MDP_EN` select the predictors. Each combination has its own file
 list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
@@ -77,12 +80,17 @@ calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PA
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the eight builds |
 | `make elab` | Yosys reads the design and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Programs built and traced, the cache-cluster unit bench and the top-level test list |
+| `make test` | Programs built and traced, the cache-cluster and store-set unit benches and the top-level test list |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
 the harness replays. The test programs are the project's own and live in `dv/tests/cases/`.
+
+The core model issues loads ahead of older store addresses and carries out the LSU's flush requests. A
+second hart in the L2 model writes and reads the data that the programs use, and an RVWMO checker decides
+every committed load of a trace run from the L2's order of writes (`doc/test_plan.rst`). A second harness,
+built without the store-set predictor, runs the tests that end in `_mdp0`.
 
 ## Results
 
@@ -97,9 +105,10 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 105 tests: 87 passed, none failed unexpectedly, and 18 are expected failures listed in
-`dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
-loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
+`make test` ran 133 tests: 122 passed, none failed unexpectedly, and 11 are expected failures listed in
+`dv/tests/known_failures.txt`. Its trace runs counted 11,171 store-load violations and 5,951 exposed-load
+flushes, and the RVWMO checker accepted every committed load. `make lint` is clean on all eight builds
+and `make elab` finds no latch, loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives
 95,894 um2 in all, of which 30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 40,109,
@@ -118,18 +127,20 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
   The margin over 80% is small: the stream is bound by the MSHR busy time of about 37 cycles.
 - Two loads and one store per cycle reach 1.874 loads and 0.937 stores per cycle
   (`perf_bank_stream`). No change has been tried for this yet.
-- The violation and exposed-load counters read zero, because the load queue does not report those
-  events to the register block yet.
-- Atomics, I/O accesses, the value predictor, the value prefetch engine and the store-set predictor are
-  not built. The sixteen atomics and I/O tests (`prog_atomics`, `prog_amo_*`, `prog_lrsc*`,
-  `prog_lr_spin`, `prog_acquire_litmus`, `prog_io_*`, `dir_io`) fail for that reason.
-- Until the ordering checks are verified at the top level, the core model issues a load only after every
-  older store's address is known. This is a testbench policy, not a mode of the design.
+- The value predictor and the value prefetch engine are not built.
+- Atomics and I/O accesses run without flushes around the start of an access from the second hart's
+  random traffic. An ownership error on an atomic under translation reports the physical address as its
+  exception value, because the STQ keeps no virtual address.
+- A committed store makes no progress while the second hart reads its line every few cycles
+  (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
+  written. Nothing in the specification bounds the time a store takes to drain.
+- The periodic clear of the store-set table needs 2^20 cycles, which take minutes in the harness, so its
+  test (`ss_clear`) sits in `dv/tests/long_tests.list` outside `make test`. It has not been run.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant
   table has three survivors (m21, m31, m39) that need new tests, and the table was first run before it
   was committed (`dv/mutants/README.md`).
-- Only the default build runs the tests. The other seven builds are linted, and they differ only in
-  units that are not built yet.
+- Only the default build runs the tests. The other seven builds are linted. They differ in gl_mdp, which
+  the builds without `MDP_EN` leave out, and in units that are not built yet.
 - Timing at 425 MHz is not met after synthesis (`make synth`, worst setup slack -730 ps). Almost every
   failing path is the LS3 miss allocation, which runs from the load queue through the MSHR allocator,
   the cache's victim choice and back to the load queue's replay state in one cycle. The victim choice

@@ -91,14 +91,17 @@ Any recent version is accepted because the design counts the instances whose upd
 all versions of a steady stride give the same address, and after a change of stride an older version
 legally gives an address that the newer one would not. Such a prediction is wrong and the LDQ check
 catches it. Sixty-four versions is a bound of the model, not of the specification. The committed image is
-this hart's committed stores over the L2 model's memory, read through the current translation. The
-second-hart agent gives its lines back unchanged, so a snoop never changes data here, and a write by
-another hart to a byte that this hart also wrote is not modelled.
+kept by physical address. It holds this hart's committed stores and every write of a second-hart agent
+(the L2 model tells the predictor model of each one before it changes memory), over the L2 model's memory,
+and it is read through the current translation. An agent writes only while it holds the line unique, so
+the L1 and the value table have given the line up and the write is the latest value of its bytes.
 
 ``make vp-model-check``, part of ``make test``, feeds the model hand-made port sequences and confirms
-that it accepts a confident prediction of the committed value and of a value just stored, and that it
-rejects a prediction from the wrong address, one below confidence 7, one older than a committed store and
-one that comes two cycles after its lookup.
+that it accepts a confident prediction of the committed value, of a value just stored and of a value the
+second hart wrote, and that it
+rejects a prediction from the wrong address, one below confidence 7, one older than a committed store, one
+that returns this hart's store after the second hart overwrote it, and one that comes two cycles after its
+lookup.
 
 The core model checks the rest of the recovery: that a wrong used prediction completes with
 ``o_ld_cmpl_flush_younger``, and that no instruction that consumed a wrong value commits.

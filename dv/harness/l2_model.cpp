@@ -859,6 +859,7 @@ void L2Model::agent_write(uint64_t pa, unsigned size, uint64_t value) {
   DirEntry &entry = dir(line_of(pa));
   if (!entry.agent_held || entry.state != LineState::I)
     return fail("agent writes " + hex(pa) + " without holding the line unique");
+  if (on_agent_write) on_agent_write(pa, size, value);
   memory_.write(pa, size, value);
 }
 

@@ -302,6 +302,8 @@ class L2Model {
   void agent_release(uint64_t line_addr);
   // Only while held unique; changes memory under the program, so the caller owns the consequences
   void agent_write(uint64_t pa, unsigned size, uint64_t value);
+  // Told of every agent write before it changes memory
+  std::function<void(uint64_t pa, unsigned size, uint64_t value)> on_agent_write;
   // Sends a snoop for a line the directory says the L1 does not hold; false if it does or is busy
   bool agent_probe_absent(uint64_t line_addr, uint8_t colour, bool invalidate);
   std::mt19937_64 &rng() { return rng_; }

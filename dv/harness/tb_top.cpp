@@ -1859,6 +1859,13 @@ int main(int argc, char **argv) {
       if (program_image.contains(va, 1)) return program_image.byte(va);
       return std::nullopt;
     };
+    vp->translate = [&ref](uint64_t va) -> std::optional<uint64_t> {
+      Translation translation = ref.translate(va, false, false);
+      if (translation.cause != CAUSE_NONE) return std::nullopt;
+      return translation.pa;
+    };
+    vp->physical = [&memory](uint64_t pa) { return memory.byte(pa); };
+    l2.on_agent_write = [&vp](uint64_t pa, unsigned size, uint64_t value) { vp->external_write(pa, size, value); };
   }
 
   // Address-space switches. Once the marker load has committed and no access is in flight, satp

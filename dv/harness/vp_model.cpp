@@ -95,8 +95,11 @@ void VpModel::clock(uint64_t cycle, const LsuInputs &in, const LsuOutputs &out) 
 // Committed memory image
 
 std::optional<uint8_t> VpModel::byte_now(uint64_t va) const {
-  auto found = written_.find(va);
-  if (found != written_.end()) return found->second;
+  std::optional<uint64_t> pa = translate ? translate(va) : std::optional<uint64_t>(va);
+  if (pa) {
+    auto found = written_.find(*pa);
+    if (found != written_.end()) return found->second;
+  }
   if (!backing) return std::nullopt;
   return backing(va);
 }
@@ -112,9 +115,9 @@ std::optional<uint64_t> VpModel::read_at(uint64_t va, unsigned size, uint64_t th
   for (auto write = recent_.rbegin(); write != recent_.rend(); ++write) {
     if (write->cycle <= through_cycle) break;
     for (unsigned i = 0; i < size; i++) {
-      uint64_t byte = va + i;
-      if (byte >= write->va && byte < write->va + write->size)
-        bytes[i] = uint8_t(write->old_bytes >> (8 * (byte - write->va)));
+      std::optional<uint64_t> byte = translate ? translate(va + i) : std::optional<uint64_t>(va + i);
+      if (byte && *byte >= write->pa && *byte < write->pa + write->size)
+        bytes[i] = uint8_t(write->old_bytes >> (8 * (*byte - write->pa)));
     }
   }
   uint64_t value = 0;
@@ -122,14 +125,33 @@ std::optional<uint64_t> VpModel::read_at(uint64_t va, unsigned size, uint64_t th
   return value;
 }
 
+// Stores of this hart are kept by physical address, so that a write of the second hart to the same
+// bytes replaces them and a change of translation finds them under the new mapping's pages
 void VpModel::write(uint64_t va, unsigned size, uint64_t value) {
-  uint64_t old_bytes = 0;
   for (unsigned i = 0; i < size; i++) {
-    std::optional<uint8_t> byte = byte_now(va + i);
-    old_bytes |= uint64_t{byte.value_or(0)} << (8 * i);
-    written_[va + i] = uint8_t(value >> (8 * i));
+    std::optional<uint64_t> pa = translate ? translate(va + i) : std::optional<uint64_t>(va + i);
+    if (!pa) {
+      fail("store at " + hex(va) + " commits without a translation");
+      return;
+    }
+    uint64_t old_byte = byte_now(va + i).value_or(0);
+    written_[*pa] = uint8_t(value >> (8 * i));
+    recent_.push_back({cycle_, *pa, 1, old_byte});
   }
-  recent_.push_back({cycle_, va, size, old_bytes});
+}
+
+void VpModel::write_physical(uint64_t pa, unsigned size, uint64_t value) {
+  for (unsigned i = 0; i < size; i++) {
+    auto found = written_.find(pa + i);
+    uint8_t old_byte = found != written_.end() ? found->second : physical ? physical(pa + i) : 0;
+    written_[pa + i] = uint8_t(value >> (8 * i));
+    recent_.push_back({cycle_, pa + i, 1, old_byte});
+  }
+}
+
+void VpModel::external_write(uint64_t pa, unsigned size, uint64_t value) {
+  stats_.agent_writes++;
+  write_physical(pa, size, value);
 }
 
 // Predictions: confidence, address and value against the model
@@ -539,11 +561,11 @@ std::string VpModel::summary() const {
                 " largest in-flight count %u; committed loads %" PRIu64
                 " used %" PRIu64 " correct %" PRIu64 "; store races %" PRIu64 ", used and faulted %" PRIu64
                 ", used and crossing %" PRIu64 ", flushes splitting a load's instances %" PRIu64
-                ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64,
+                ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64 ", second-hart writes %" PRIu64,
                 s.lookups, s.confident_lookups, s.confident_unpredicted, s.predictions, s.older_version, s.aliased_skipped,
                 s.aliased_pcs, s.max_in_flight,
                 s.loads, s.used, s.correct, s.store_races, s.used_faulted, s.used_crossing, s.flush_splits,
-                s.mode_changes, s.atomic_writes);
+                s.mode_changes, s.atomic_writes, s.agent_writes);
   return text;
 }
 

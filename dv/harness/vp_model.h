@@ -40,15 +40,22 @@ struct VpStats {
   uint64_t flush_splits = 0;
   uint64_t mode_changes = 0;
   uint64_t atomic_writes = 0;
+  uint64_t agent_writes = 0;
 };
 
 class VpModel {
  public:
   explicit VpModel(FailureLog &failures) : failures_(failures) {}
 
-  // Byte of memory at a virtual address that this hart never wrote: the L2 image through the
-  // current translation. Empty when the address has no backing
+  // Byte of memory at a virtual address that no hart wrote during the run: the L2 image through
+  // the current translation. Empty when the address has no backing
   std::function<std::optional<uint8_t>(uint64_t va)> backing;
+  // Current translation, and the L2 image by physical address
+  std::function<std::optional<uint64_t>(uint64_t va)> translate;
+  std::function<uint8_t(uint64_t pa)> physical;
+
+  // A write by the second hart, before it reaches the L2 image
+  void external_write(uint64_t pa, unsigned size, uint64_t value);
 
   // After the driver has sampled the outputs of the cycle
   void clock(uint64_t cycle, const LsuInputs &in, const LsuOutputs &out);
@@ -127,7 +134,7 @@ class VpModel {
 
   struct Write {
     uint64_t cycle;
-    uint64_t va;
+    uint64_t pa;
     unsigned size;
     uint64_t old_bytes;
   };
@@ -159,6 +166,7 @@ class VpModel {
   std::optional<uint8_t> byte_now(uint64_t va) const;
   std::optional<uint64_t> read_at(uint64_t va, unsigned size, uint64_t through_cycle) const;
   void write(uint64_t va, unsigned size, uint64_t value);
+  void write_physical(uint64_t pa, unsigned size, uint64_t value);
 
   FailureLog &failures_;
   uint64_t cycle_ = 0;
@@ -176,7 +184,7 @@ class VpModel {
   std::deque<Load> loads_;
   std::deque<Store> stores_;
 
-  std::unordered_map<uint64_t, uint8_t> written_;
+  std::unordered_map<uint64_t, uint8_t> written_;  // by physical address
   std::deque<Write> recent_;
   std::optional<HeadWrite> head_write_;
   VpStats stats_;

@@ -17,6 +17,8 @@ class Bench {
  public:
   Bench() : model_(failures_) {
     model_.backing = [](uint64_t va) -> std::optional<uint8_t> { return uint8_t(va * 7 + 1); };
+    model_.translate = [](uint64_t va) -> std::optional<uint64_t> { return va; };
+    model_.physical = [](uint64_t pa) { return uint8_t(pa * 7 + 1); };
   }
 
   // One cycle with the given inputs and outputs
@@ -195,6 +197,26 @@ int main() {
     bench.run_store(BASE + 72, 0x1234);
     bench.run_load(PC, BASE + 72, true, 0x1234);
     results.push_back({"value of the last committed store", false, bench.failures()});
+  }
+  {
+    Bench bench;
+    train(bench);
+    bench.run_store(BASE + 72, 0x1234);
+    bench.model().external_write(BASE + 72, 8, 0x5678);
+    bench.idle();
+    bench.idle();
+    bench.run_load(PC, BASE + 72, true, 0x1234);
+    results.push_back({"own store that a later write of the second hart replaced", true, bench.failures()});
+  }
+  {
+    Bench bench;
+    train(bench);
+    bench.run_store(BASE + 72, 0x1234);
+    bench.model().external_write(BASE + 72, 8, 0x5678);
+    bench.idle();
+    bench.idle();
+    bench.run_load(PC, BASE + 72, true, 0x5678);
+    results.push_back({"value of the second hart's write", false, bench.failures()});
   }
   {
     Bench bench;

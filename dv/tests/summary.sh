@@ -119,14 +119,16 @@ accuracy=$(awk '{
     if (used != "") { runs++; all += used; right += correct }
   } END { if (all > 0) printf "%.3f %d %d %d", 100 * right / all, right, all, runs; else printf "- 0 0 %d", runs }' \
   "$tb/results.txt" 2>/dev/null)
-set -- $accuracy
-if [ "${1:-}" = "-" ] && [ -z "$unexplained" ] && [ -n "$coverage_tests" ]; then
-  printf '  accuracy (all %s trace runs): not measured, no run used a prediction and the coverage tests are expected failures\n' "${4:-0}"
-elif [ "${1:-}" = "-" ] || [ -z "${1:-}" ]; then
-  report "accuracy" "all ${4:-0} trace runs" "" "%" 99.5 min
+read -r acc_value acc_right acc_used acc_runs <<END
+$accuracy
+END
+if [ "${acc_value:-}" = "-" ] && [ -z "$unexplained" ] && [ -n "$coverage_tests" ]; then
+  printf '  accuracy (all %s trace runs): not measured, no run used a prediction and the coverage tests are expected failures\n' "${acc_runs:-0}"
+elif [ "${acc_value:-}" = "-" ] || [ -z "${acc_value:-}" ]; then
+  report "accuracy" "all ${acc_runs:-0} trace runs" "" "%" 99.5 min
 else
-  report "accuracy" "all $4 trace runs" "$1" "%" 99.5 min
-  printf '    (%s of %s used predictions correct)\n' "$2" "$3"
+  report "accuracy" "all $acc_runs trace runs" "$acc_value" "%" 99.5 min
+  printf '    (%s of %s used predictions correct)\n' "$acc_right" "$acc_used"
 fi
 # Further unit benches, each named by its results directory
 others=""

@@ -92,8 +92,8 @@ run that covers the case; where that test has not landed yet, it says so.
      - high
      - A carry-save tree forms last + stride x count + stride with one final add. Stride x distance is
        formed in parallel and the prefetch address is added in P2.
-     - Built in ``gl_at`` as described. No ``make synth`` timing report of the predictor paths has been
-       run yet.
+     - Built in ``gl_at`` as described. On the ``make synth`` netlist before placement (WC), no ``gl_at``
+       endpoint fails. Its worst path, the P0 count from ``i_dec_ld_pc``, has 394 ps of slack.
    * - DR-11
      - A loop load that commits every cycle needs two address-table reads per cycle, so updates take the
        read port and no lookup predicts.
@@ -106,7 +106,9 @@ run that covers the case; where that test has not landed yet, it says so.
        logic and read ports are counted.
      - high
      - The value table keeps a 16-bit hashed virtual tag next to the exact physical address.
-     - Not landed: ``make synth`` area report per unit.
+     - Partly: ``make synth`` gives ``gl_at`` 6,792 um2 (2,202 of it in eight macros), 6.3% of a
+       107,314 um2 LSU without ``gl_vt``, ``gl_vpf`` and ``gl_mdp``. The share of the three units is not
+       measured until they land.
    * - DR-13
      - The prediction leaves no slack before dispatch if it is combinational in the dispatch cycle.
      - medium

@@ -167,6 +167,13 @@ while the load was still in the pipe. The replay sees the store in the forwardin
 violate again. To the core, a waiting load is one that cancelled its wakeup (``o_wb_cancel``) and writes
 back later, like a load that waits for store data.
 
+A load waits only for the store that the LFST names, which is the last dispatched store of its set, and
+the core may send the addresses of a set's stores out of order. When an older store of the set gets its
+address after the named one, the load can execute ahead of it and violate again. That violation trains
+a pair that is already in one set, so nothing changes. For example, a load that depends on the store in
+STQ slot 15 replays once that address is known, and the store in slot 12 of the same set gets its address
+three cycles later and flags the load.
+
 Training
 ~~~~~~~~
 
@@ -197,8 +204,18 @@ Periodic clear
 All SSIT valid bits are cleared at the end of every cycle n with n mod 2^20 = 2^20 - 1, where n counts from
 0 in the first cycle after reset. A lookup in that cycle still sees the old entries, and a lookup in the
 next cycle finds none. A training write in the same cycle stands. The LFST is not cleared and empties as
-its stores resolve. The period is the ``CLEAR_PERIOD`` parameter of gl_mdp, which only the unit testbench
-changes (to 256).
+its stores resolve.
+
+A pair that violated before the clear violates again after it, and the training puts both into a new
+set. Stores of the pair that were dispatched before that training are not named in the LFST under the
+new set, so the load can violate once more for each of them that is still in flight. In ``ss_clear``
+about eight iterations are in flight, and the load violates seven times after the clear before it waits
+again (``make test``).
+
+The period is the ``MDP_CLEAR_PERIOD`` parameter of gl_lsu, which sets ``CLEAR_PERIOD`` of gl_mdp. The
+product keeps the default of 2^20 cycles. Testbenches shorten it, because 2^20 cycles take minutes in the
+harness. The unit testbench builds gl_mdp with a period of 256 cycles, and the top-level clear test
+(``ss_clear``) runs on a harness built with 16,384. No test runs a period of 2^20 cycles.
 
 What the core sees
 ~~~~~~~~~~~~~~~~~~

@@ -244,14 +244,17 @@ Ordering tests
        early at rates 0, 0.25, 0.5, 0.75 and 1. At most one violation is allowed with store sets, and
        none at rate 0.
    * - ``ss_clear``
-     - ``ss_once`` with a 90-cycle ALU, 1,000 times, so that it runs past the periodic clear at
-       2\ :sup:`20` cycles and must violate exactly twice. A million cycles take minutes in the
-       harness, so it sits in ``dv/tests/long_tests.list`` and runs only with
-       ``make tb-tests TB_LIST=dv/tests/long_tests.list``, not in ``make test``. It has not been run yet,
-       because it can only pass once ``gl_mdp`` lands.
+     - ``ss_once`` 1,000 times with a 13-cycle ALU, on a harness whose store-set table clears every
+       16,384 cycles (``--tb clear``). The run takes 24,785 cycles (``make test``), so the clear falls
+       between its first and last iteration, and it must violate exactly twice, once before the clear
+       and once after. The cycle limit of 32,000 keeps a second clear out of the run. It fails today with
+       seven violations after the clear (``dv/tests/known_failures.txt``).
 
 The tests that end in ``_mdp0`` run on a second harness built from
 ``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f`` (``--tb mdp0`` in ``tests.list``) and check that BUILD reads 3.
+``ss_clear`` runs on a third harness, the default build with ``-GMDP_CLEAR_PERIOD=16384``
+(``TB_CLEAR_PERIOD`` in ``dv/harness/harness.mk``), because the product period of 2\ :sup:`20` cycles
+takes minutes in the harness. No test runs that period.
 
 Cover points
 ------------
@@ -486,8 +489,9 @@ coverage and accuracy figures on the strided kernels, and a predicted pointer in
 
 Store sets are tested by the gl_mdp unit bench (``make unit-mdp``, ``dv/unit/mdp``). It drives gl_mdp's
 ports from C++ and compares every output in every cycle with a C++ model of the rules in
-``spec_ordering.rst``. The bench is built with a clear period of 256 cycles. At the top level the ``ss_*`` tests run store sets with loads issued
-ahead of older store addresses.
+``spec_ordering.rst``. The bench is built with a clear period of 256 cycles, and at the top level
+``ss_clear`` runs with 16,384. The other ``ss_*`` tests run store sets at the top level with loads
+issued ahead of older store addresses.
 
 .. list-table::
    :header-rows: 1
@@ -505,7 +509,7 @@ ahead of older store addresses.
    * - The STQ slot named for a waiting load
      - ``alloc``, ``merge``, ``lfst``, and every wait in ``random``
    * - Periodic clear, in the last cycle of the period and the first of the next
-     - ``clear``, ``random``
+     - ``clear``, ``random``, and ``ss_clear`` at the top level
    * - Prediction gate in D+2, and no gate or wait while disabled
      - ``gate``, ``disable``
    * - Violations during training, entries sharing a row or an entry, reset in mid-traffic

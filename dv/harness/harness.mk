@@ -13,6 +13,12 @@ TB_BIN := $(TB_BUILD)/tb_top
 TB_MDP0_FILELIST ?= rtl/builds/gl_lsu_vp1_vpf1_mdp0.f
 TB_MDP0_BUILD := $(abspath $(BUILD_DIR))/tb_mdp0
 TB_MDP0_BIN := $(TB_MDP0_BUILD)/tb_top
+# A third on the default build with a short store-set clear period, so that a test can run past
+# the clear in seconds (--tb clear); the product keeps 2^20
+TB_CLEAR_FILELIST ?= rtl/gl_lsu.f
+TB_CLEAR_PERIOD ?= 16384
+TB_CLEAR_BUILD := $(abspath $(BUILD_DIR))/tb_clear
+TB_CLEAR_BIN := $(TB_CLEAR_BUILD)/tb_top
 TB_LIST ?= $(TESTS_DIR)/tests.list
 TB_RESULTS := $(abspath $(BUILD_DIR))/tests
 KNOWN_FAILURES ?= $(TESTS_DIR)/known_failures.txt
@@ -46,7 +52,7 @@ TB_VERILATOR_FLAGS := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
 
 .PHONY: harness tb-tests test-summary
 
-harness: $(TB_BIN) $(TB_MDP0_BIN)
+harness: $(TB_BIN) $(TB_MDP0_BIN) $(TB_CLEAR_BIN)
 
 $(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
 	@mkdir -p $(TB_BUILD)
@@ -58,9 +64,14 @@ $(TB_MDP0_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RT
 	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_MDP0_BUILD) -f $(TB_MDP0_FILELIST) \
 	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
 
+$(TB_CLEAR_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
+	@mkdir -p $(TB_CLEAR_BUILD)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -GMDP_CLEAR_PERIOD=$(TB_CLEAR_PERIOD) \
+	  -Mdir $(TB_CLEAR_BUILD) -f $(TB_CLEAR_FILELIST) -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+
 # One line per test in tests.list: name, program (- for a directed test), seed, options. The runner
 # prints XFAIL for a failing test listed in known_failures.txt and fails on any other failure
-tb-tests: $(TB_BIN) $(TB_MDP0_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
+tb-tests: $(TB_BIN) $(TB_MDP0_BIN) $(TB_CLEAR_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
 	@awk -v bin=$(TB_BIN) -v dir=$(abspath $(BUILD_DIR)) -v only=" $(TB_TESTS) " ' \
 	  /^#/ || NF < 3 { next } \
 	  only != "  " && index(only, " " $$1 " ") == 0 { next } \

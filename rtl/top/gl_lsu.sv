@@ -3,10 +3,11 @@
 module gl_lsu
   import gl_pkg::*;
 #(
-    parameter paddr_t PMA_MEM_BASE = 56'h0,
-    parameter paddr_t PMA_MEM_MASK = 56'h3f_ffff_ffff,
-    parameter paddr_t PMA_IO_BASE  = 56'h40_0000_0000,
-    parameter paddr_t PMA_IO_MASK  = 56'h00_3fff_ffff
+    parameter paddr_t PMA_MEM_BASE     = 56'h0,
+    parameter paddr_t PMA_MEM_MASK     = 56'h3f_ffff_ffff,
+    parameter paddr_t PMA_IO_BASE      = 56'h40_0000_0000,
+    parameter paddr_t PMA_IO_MASK      = 56'h00_3fff_ffff,
+    parameter int     MDP_CLEAR_PERIOD = 1 << 20
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -672,7 +673,9 @@ module gl_lsu
 
   // Store-set predictor; without it loads never wait and violations still flush
   if (MDP_EN) begin : g_mdp
-    gl_mdp u_mdp (
+    gl_mdp #(
+        .CLEAR_PERIOD(MDP_CLEAR_PERIOD)
+    ) u_mdp (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_enable(mdp_enable),

@@ -90,7 +90,8 @@ the harness replays. The test programs are the project's own and live in `dv/tes
 The core model issues loads ahead of older store addresses and carries out the LSU's flush requests. A
 second hart in the L2 model writes and reads the data that the programs use, and an RVWMO checker decides
 every committed load of a trace run from the L2's order of writes (`doc/test_plan.rst`). A second harness,
-built without the store-set predictor, runs the tests that end in `_mdp0`.
+built without the store-set predictor, runs the tests that end in `_mdp0`, and a third, with a store-set
+clear period of 16,384 cycles instead of 2^20, runs `ss_clear`.
 
 ## Results
 
@@ -134,8 +135,13 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - A committed store makes no progress while the second hart reads its line every few cycles
   (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
   written. Nothing in the specification bounds the time a store takes to drain.
-- The periodic clear of the store-set table needs 2^20 cycles, which take minutes in the harness, so its
-  test (`ss_clear`) sits in `dv/tests/long_tests.list` outside `make test`. It has not been run.
+- `ss_late_25` and `ss_late_100` see two store-load violations where the test allows one. A load waits
+  only for the last dispatched store of its set, and when an older store of the set gets its address
+  later than that one, the load runs ahead of it and violates again. The specification allows this.
+- The periodic clear of the store-set table is tested at a period of 16,384 cycles (`ss_clear`, on a
+  third harness) and at 256 in the unit bench. No test runs the product period of 2^20 cycles.
+  `ss_clear` sees seven violations after the clear where the test allows one, because the stores
+  already in flight are not named in the LFST under the pair's new set.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant
   table has three survivors (m21, m31, m39) that need new tests, and the table was first run before it
   was committed (`dv/mutants/README.md`).

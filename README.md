@@ -106,8 +106,8 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 133 tests: 122 passed, none failed unexpectedly, and 11 are expected failures listed in
-`dv/tests/known_failures.txt`. Its trace runs counted 11,171 store-load violations and 5,951 exposed-load
+`make test` ran 160 tests: 155 passed, none failed unexpectedly, and 5 are expected failures listed in
+`dv/tests/known_failures.txt`. Its trace runs counted 3,966 store-load violations and 7,170 exposed-load
 flushes, and the RVWMO checker accepted every committed load. `make lint` is clean on all eight builds
 and `make elab` finds no latch, loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 

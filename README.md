@@ -88,7 +88,8 @@ the harness replays. The test programs are the project's own and live in `dv/tes
 The core model issues loads ahead of older store addresses and carries out the LSU's flush requests. A
 second hart in the L2 model writes and reads the data that the programs use, and an RVWMO checker decides
 every committed load of a trace run from the L2's order of writes (`doc/test_plan.rst`). A second harness,
-built without the store-set predictor, runs the tests that end in `_mdp0`.
+built without the store-set predictor, runs the tests that end in `_mdp0`, and a third, with a store-set
+clear period of 16,384 cycles instead of 2^20, runs `ss_clear`.
 
 ## Results
 
@@ -103,8 +104,8 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 133 tests: 122 passed, none failed unexpectedly, and 11 are expected failures listed in
-`dv/tests/known_failures.txt`. Its trace runs counted 11,171 store-load violations and 5,951 exposed-load
+`make test` ran 160 tests: 155 passed, none failed unexpectedly, and 5 are expected failures listed in
+`dv/tests/known_failures.txt`. Its trace runs counted 3,966 store-load violations and 7,170 exposed-load
 flushes, and the RVWMO checker accepted every committed load. `make lint` is clean on all eight builds
 and `make elab` finds no latch, loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
@@ -131,8 +132,13 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - A committed store makes no progress while the second hart reads its line every few cycles
   (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
   written. Nothing in the specification bounds the time a store takes to drain.
-- The periodic clear of the store-set table needs 2^20 cycles, which take minutes in the harness, so its
-  test (`ss_clear`) sits in `dv/tests/long_tests.list` outside `make test`. It has not been run.
+- `ss_late_25` and `ss_late_100` see two store-load violations where the test allows one. A load waits
+  only for the last dispatched store of its set, and when an older store of the set gets its address
+  later than that one, the load runs ahead of it and violates again. The specification allows this.
+- The periodic clear of the store-set table is tested at a period of 16,384 cycles (`ss_clear`, on a
+  third harness) and at 256 in the unit bench. No test runs the product period of 2^20 cycles.
+  `ss_clear` sees seven violations after the clear where the test allows one, because the stores
+  already in flight are not named in the LFST under the pair's new set.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant
   table has three survivors (m21, m31, m39) that need new tests, and the table was first run before it
   was committed (`dv/mutants/README.md`).

@@ -505,20 +505,35 @@ module gl_ldq
   assign o_vt_fill = ls3_vt_fill[0].valid ? ls3_vt_fill[0] : ls3_vt_fill[1];
 
   // Training records of the committed loads; atomics never train
+  at_train_t commit_train[LD_PIPES];
+
   always_comb begin
     for (int k = 0; k < LD_PIPES; k++) begin
       ldq_idx_t slot;
       slot = head_r.idx + ldq_idx_t'(k);
-      o_at_train[k].valid = AT_EN && i_commit_valid[k] && exec_r[slot] &&
+      commit_train[k].valid = AT_EN && i_commit_valid[k] && exec_r[slot] &&
           (info_r[slot].atomic == ATOMIC_NONE);
-      o_at_train[k].index = at_index_r[slot];
-      o_at_train[k].tag = at_tag_r[slot];
-      o_at_train[k].va = va_r[slot];
-      o_at_train[k].used_wrong = pred_wrong_r[slot];
-      o_at_train[k].from_stq = from_stq_r[slot];
-      o_at_train[k].confident = at_info_r[slot].confident;
-      o_at_train[k].vt_hit = at_info_r[slot].vt_hit;
-      o_at_train[k].pred_right = at_info_r[slot].pred_check == va_r[slot][PRED_CHECK_WIDTH-1:0];
+      commit_train[k].index = at_index_r[slot];
+      commit_train[k].tag = at_tag_r[slot];
+      commit_train[k].va = va_r[slot];
+      commit_train[k].used_wrong = pred_wrong_r[slot];
+      commit_train[k].from_stq = from_stq_r[slot];
+      commit_train[k].confident = at_info_r[slot].confident;
+      commit_train[k].vt_hit = at_info_r[slot].vt_hit;
+      commit_train[k].pred_right = at_info_r[slot].pred_check == va_r[slot][PRED_CHECK_WIDTH-1:0];
+    end
+  end
+
+  // An atomic or an I/O load, which completes at the ROB head, leaves its lane
+  // empty, and the younger record moves down into it
+  always_comb begin
+    if (commit_train[0].valid) begin
+      o_at_train[0] = commit_train[0];
+      o_at_train[1] = commit_train[1];
+    end else begin
+      o_at_train[0] = commit_train[1];
+      o_at_train[1] = commit_train[1];
+      o_at_train[1].valid = 1'b0;
     end
   end
 

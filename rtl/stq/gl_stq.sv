@@ -611,6 +611,7 @@ module gl_stq
     end
   end
 
+  // A prefetch slot has no place in store order, so it never forwards
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_fwd
     gl_stq_fwd u_fwd (
         .i_clk(i_clk),
@@ -627,7 +628,7 @@ module gl_stq
         .i_ls1_offset(i_ls1_va[p][PAGE_OFFSET_WIDTH-1:0]),
         .i_ls1_size(i_ls1_size[p]),
         .i_ls1_stq_ptr(i_ls1_stq_ptr[p]),
-        .i_ls2_valid(i_ls2[p].valid && !i_ls2[p].tlb_miss),
+        .i_ls2_valid(i_ls2[p].valid && !i_ls2[p].prefetch && !i_ls2[p].tlb_miss),
         .i_ls2_tag(i_ls2[p].pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH]),
         .o_ls3_fwd(o_ls3_fwd[p])
     );

@@ -157,7 +157,9 @@ Training at commit
 
 Every committed load that executed and is not an atomic sends a training record to the AT update queue: the
 AT index and tag, the committed virtual address, and the flags above. A load that takes an exception never
-commits and is not trained. Each record is one read-modify-write of the load's entry.
+commits and is not trained. Each record is one read-modify-write of the load's entry. The records of a
+commit group fill the lanes from lane 0 in commit order, so an atomic or an I/O load on lane 0 (neither
+trains) moves the record of lane 1 down to lane 0.
 
 .. list-table::
    :header-rows: 1

@@ -68,7 +68,8 @@ module gl_vt
 
   // Table
   logic [ENTRIES-1:0] valid_r;
-  vt_entry_t entry_r[ENTRIES];
+  // Packed, so synthesis keeps the entries as flops rather than inferring a memory
+  vt_entry_t [ENTRIES-1:0] entry_r;
   vt_way_t victim_r[VT_SETS];
 
   // Lookups and probes
@@ -301,7 +302,7 @@ module gl_vt
 
   // Entry next state: invalidations, then store bytes, then allocation
   logic [ENTRIES-1:0] valid_nxt;
-  vt_entry_t entry_nxt[ENTRIES];
+  vt_entry_t [ENTRIES-1:0] entry_nxt;
 
   always_comb begin
     for (int s = 0; s < VT_SETS; s++) begin

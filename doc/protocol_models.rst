@@ -169,6 +169,14 @@ and ways, tree-PLRU (the lowest allowed way is the victim), value prefetches, th
 (read-modify-write), the victim and snoop read engine and its bank use, SC, error responses, MSHR merge
 limits and reset. Polling loads in pipe_poll only take banks and are not checked.
 
+The model also leaves out the head hold of atomics and the drain hold of a store-buffer line
+(``spec_store.rst``), so it does not check that a committed store drains while the second hart keeps
+snooping its line, nor that the hold cannot block a fill or a write-back. Its snoops reach the tags
+whenever no fill writes them and no LR hold-off applies. Rumur's liveness check would not catch the
+livelock that the drain hold removes anyway, because it only asks whether the drain can still finish, and
+a run of snoops that happen to come late always lets it. That progress is tested in ``lit_sb_tight`` and
+argued in ``spec_store.rst``.
+
 The properties are:
 
 * ownership: no two valid ways hold one line, and no MSHR is allocated for a way that another MSHR fills,

@@ -373,4 +373,4 @@ against the write-back buffer and otherwise looked up in the cache, and the answ
 channel ahead of any write-back beat. A snoop waits while a write-back entry in its set has no tag yet,
 and no victim is taken from the snooped set until the cache has answered. Snoops never wait behind
 requests. The other delays are the LR hold-off and the head hold of an atomic on its line
-(``spec_ordering.rst``).
+(``spec_ordering.rst``) and the drain hold of a store-buffer line (``spec_store.rst``).

@@ -114,8 +114,10 @@ Rules of the L1
 * A miss to a line in the write-back buffer is not sent until the WriteBackAck.
 * Two misses to one line under different colours are never outstanding together.
 * Snoops are answered one at a time, in order, and never wait behind requests. A snoop is delayed only
-  by the LR hold-off and the head hold of an atomic (``spec_ordering.rst``) and by a dirty eviction in its set whose data and
-  tag have not yet reached the write-back buffer (``spec_cache.rst``).
+  by the LR hold-off and the head hold of an atomic (``spec_ordering.rst``), by the drain hold of a
+  store-buffer line that has just got ownership, for at most 32 cycles (``spec_store.rst``), and by a
+  dirty eviction in its set whose data and tag have not yet reached the write-back buffer
+  (``spec_cache.rst``).
 * The L1 takes GrantData as the answer to any Upgrade. It cannot rely on knowing that it lost the S copy,
   because a snoop that invalidates that copy in the cycle the Upgrade's MSHR is allocated is not seen by
   the MSHR.

@@ -304,7 +304,8 @@ An atomic also holds snoops to its own line for the few cycles between getting t
 The hold starts with the ownership fill of the atomic, or with the lookup that finds the line in E or M,
 and ends when an AMO or SC has written the doubleword, when an LR has read it, or when the atomic is
 cancelled or has to ask for ownership again. It uses the same check-stage stall as the hold-off
-(``i_head_hold``, ``i_head_line``), but it does not depend on waiting snoops.
+(``i_head_hold``, ``i_head_line``), but it does not depend on waiting snoops. The store buffer drives the
+same ports for its drain hold while its lines hold data (``spec_store.rst``).
 
 We need it because the L2 may send a snoop for the line right after our GrantAck, when another hart has
 asked for the line in the meantime. Without the hold such a snoop takes the line before the lookup after

@@ -184,6 +184,48 @@ splits it. A victim taken in c or c+1 is no longer valid in c+2, so the lookup m
 that is kept off by the pin of an E or M line, and for a line that needs ownership it makes the request
 withdrawn or stale.
 
+Drain hold
+~~~~~~~~~~
+
+A line that has just got ownership must reach the banks before a snoop can take it back. Otherwise a
+hart that reads the line every few cycles snoops it back to S between each grant and our write, the
+write is refused, the drain asks for ownership again, and the store never drains (``lit_sb_tight``). So
+from the clean ownership fill of a line, or from a lookup that finds the line in E or M, gl_mshr keeps
+snoops to that line in its check stage. This drain hold uses the stall of the head hold
+(``spec_ordering.rst``) and its ports, which are free because the head engine runs only while the lines are
+empty.
+
+While the hold lasts, the held line is looked up ahead of the other lines, its doublewords go ahead of
+theirs (a merge already under way finishes first), and the drain's bank operations go ahead of loads like
+an urgent drain. One line is held at a time. A line that gets ownership while another line is held is not
+held then, but a later lookup that finds it in E or M can start a hold for it.
+
+The hold ends at the end of the first cycle in which one of these holds:
+
+* the line has no bytes left,
+* the line leaves the path to the banks, that is a write is refused, the line gets a line-left event, a
+  lookup answer is stale or the lookup finds the line without ownership,
+* the hold has lasted 32 cycles.
+
+The first held cycle is the one after the fill or the lookup answer, so a snoop waits at most 32 cycles
+for a drain hold. A hold does not start on a line while a snoop to that line is in the check stage, so a
+hold that has run out cannot start again on that line ahead of the snoop, and a snoop waits for one drain
+hold at most. The 32 cycles cover a lookup, a few cycles of waiting for the tag and bank ports, and a line
+of eight partial doublewords that are each read, merged and written in about three cycles. A line that
+keeps taking stores can use the whole 32 cycles, after which the snoop goes ahead.
+
+The hold cannot deadlock, because while it lasts the drain waits only for the write-side tag port and the
+bank port and never for the link. A held snoop sits in the check stage and uses neither port. It does not
+keep victims out of its set, and it takes no write-back entry. Fills and write-backs go on while it waits,
+because every response is consumed on arrival and write-back beats and snoop responses have separate
+credit pools. The snoops queued behind the held one wait in gl_l2if's buffer, but the drain never waits
+for a snoop or for a snoop credit. The L2 takes no read for the held line while its snoop is out, but the hold ends in the
+cycle in which the line needs ownership again, before any request for the line is made, and a line held
+in E or M gets no load or prefetch miss in the L1 while it stays in the cache. If the line leaves by
+eviction before the lookup pins it, its line-left event ends the hold. The 32-cycle limit applies whatever
+the drain is doing, so a dependence that this argument has missed would cost time but could not hang the
+link. The load-pipe model leaves the drain hold out (``protocol_models.rst``).
+
 Drain priority
 ~~~~~~~~~~~~~~
 

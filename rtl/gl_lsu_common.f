@@ -22,6 +22,7 @@ rtl/ldq/gl_ldq_replay.sv
 rtl/stq/gl_stq.sv
 rtl/stq/gl_stq_fwd.sv
 rtl/sbuf/gl_sbuf_pick.sv
+rtl/sbuf/gl_sbuf_hold.sv
 rtl/sbuf/gl_sbuf_amo.sv
 rtl/sbuf/gl_sbuf.sv
 rtl/sbuf/gl_sbuf_drain.sv

@@ -3,6 +3,8 @@
 // line or takes a free one. Every line is looked up on the write-side tag
 // copy, asks the MSHRs for ownership when the cache lacks it, and once owned
 // in E or M stays pinned in its way while gl_sbuf_drain writes its doublewords.
+// From the moment a line gets ownership, gl_sbuf_hold keeps snoops to it away
+// for a few cycles, so that its first writes land.
 // A line leaves one cycle after its last byte is written, so a load that read
 // the bank just before that write still finds the byte here. I/O stores skip
 // the lines and queue for their WriteNC, and gl_sbuf_amo runs the accesses at
@@ -106,7 +108,7 @@ module gl_sbuf
     input logic i_nc_rsp_error,
     input xlen_t i_nc_rsp_data,
 
-    // Snoop hold-off and head hold
+    // Snoop hold-off, and head or drain hold
     input logic i_snoop_check_valid,
     input line_addr_t i_snoop_check_line,
     output logic o_resv_hold,
@@ -227,6 +229,8 @@ module gl_sbuf
   xlen_t line_bank_wdata;
   logic head_bank_valid;
   logic head_rdata_expected;
+  logic amo_head_hold;
+  line_addr_t amo_head_line;
   logic written_valid;
   sbuf_id_t written_line;
   dc_bank_t written_dw;
@@ -234,6 +238,9 @@ module gl_sbuf
   logic refused_valid;
   sbuf_id_t refused_line;
   sbuf_vec_t line_ready;
+  logic drain_hold;
+  sbuf_vec_t drain_hold_onehot;
+  line_addr_t drain_hold_line;
 
   always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
@@ -245,6 +252,7 @@ module gl_sbuf
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ready(line_ready),
+      .i_first(drain_hold_onehot),
       .i_older(older_r),
       .i_line_mask(mask_r),
       .i_line_data(data_r),
@@ -281,7 +289,11 @@ module gl_sbuf
     end
   end
 
-  assign lookup_want = lookup_in_state & mask_any;
+  // The held line looks up ahead of the others
+  sbuf_vec_t lookup_held;
+
+  assign lookup_held = lookup_in_state & mask_any & drain_hold_onehot;
+  assign lookup_want = (lookup_held != '0) ? lookup_held : (lookup_in_state & mask_any);
   assign lookup_granted = lookup_present && i_drain_lookup_grant;
 
   gl_sbuf_pick u_lookup_pick (
@@ -576,7 +588,35 @@ module gl_sbuf
     end
   end
 
-  assign o_drain_bank_urgent = urgent_r || head_bank_valid;
+  assign o_drain_bank_urgent = urgent_r || head_bank_valid || drain_hold;
+
+  // Drain hold. It starts with a clean ownership fill or a lookup that finds
+  // the line owned, and lasts while the line is on its way to the banks.
+  sbuf_vec_t hold_start;
+  sbuf_vec_t hold_keep;
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      hold_start[line] = (fill_hit[line] && !i_fill_done.error) ||
+          (line_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line)) && !rsp_stale && rsp_owned);
+      hold_keep[line] = valid_nxt[line] && !alloc_onehot[line] && (mask_nxt[line] != '0) &&
+          !left_line[line] && (state_nxt[line] inside {DRAIN_IDLE, DRAIN_LOOKUP, DRAIN_READY}) &&
+          !((state_r[line] != DRAIN_IDLE) && (state_nxt[line] == DRAIN_IDLE));
+    end
+  end
+
+  gl_sbuf_hold u_hold (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(hold_start),
+      .i_keep(hold_keep),
+      .i_line_addr(line_addr_r),
+      .i_snoop_check_valid(i_snoop_check_valid),
+      .i_snoop_check_line(i_snoop_check_line),
+      .o_hold(drain_hold),
+      .o_hold_onehot(drain_hold_onehot),
+      .o_hold_line(drain_hold_line)
+  );
 
   // Bytes written last cycle, still forwarded this cycle
   logic recent_valid_r;
@@ -769,8 +809,8 @@ module gl_sbuf
       .i_snoop_check_line(i_snoop_check_line),
       .o_resv_hold(o_resv_hold),
       .o_resv_line(o_resv_line),
-      .o_head_hold(o_head_hold),
-      .o_head_line(o_head_line),
+      .o_head_hold(amo_head_hold),
+      .o_head_line(amo_head_line),
       .o_started(o_head_started),
       .o_started_rob_id(o_head_started_rob_id),
       .o_cmpl_valid(o_head_cmpl_valid),
@@ -799,6 +839,11 @@ module gl_sbuf
   assign o_drain_bank_bank = head_bank_valid ? head_bank_bank : line_bank_bank;
   assign o_drain_bank_wdata = head_bank_valid ? head_bank_wdata : line_bank_wdata;
 
+  // The head engine runs only while the lines are empty, so its hold and the
+  // drain hold share gl_mshr's head hold port
+  assign o_head_hold = amo_head_hold || drain_hold;
+  assign o_head_line = drain_hold ? drain_hold_line : amo_head_line;
+
   assign o_empty = lines_empty && head_nc_empty;
 
   // Atomics leave the STQ without entering the store buffer
@@ -806,6 +851,9 @@ module gl_sbuf
   assign unused_inputs = ^{stage_r.atomic, stage_r.amo_op, io_push_ready};
 
 `ifndef SYNTHESIS
+  sbuf_id_t drain_hold_idx;
+  assign drain_hold_idx = sbuf_encode(drain_hold_onehot);
+
   a_write_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_valid |-> o_write_ready);
   a_stage_lands :
@@ -832,6 +880,12 @@ module gl_sbuf
   a_pins_on_valid_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_pin_valid & ~valid_r & ~SBUF_LINES'(head_pin_valid)) == '0);
+  a_holds_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(amo_head_hold && drain_hold));
+  a_drain_hold_on_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_hold |-> valid_r[drain_hold_idx] && (line_addr_r[drain_hold_idx] == drain_hold_line) &&
+          (state_r[drain_hold_idx] inside {DRAIN_IDLE, DRAIN_LOOKUP, DRAIN_READY}));
   a_head_pin_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pin_valid |-> valid_r == '0);
   for (genvar line = 0; line < SBUF_LINES; line++) begin : g_line_checks

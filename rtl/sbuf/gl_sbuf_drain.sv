@@ -13,6 +13,7 @@ module gl_sbuf_drain
 
     // Lines owned in E or M and pinned
     input sbuf_vec_t i_ready,
+    input sbuf_vec_t i_first,
     input sbuf_vec_t i_older[SBUF_LINES],
     input line_mask_t i_line_mask[SBUF_LINES],
     input line_data_t i_line_data[SBUF_LINES],
@@ -165,9 +166,10 @@ module gl_sbuf_drain
     end
   end
 
-  // Oldest line with work, full doublewords before reads. Whether a read may
-  // start depends on this cycle's grant, so both picks are formed and the grant
-  // only selects between them.
+  // Oldest line with work, full doublewords before reads, and a held line
+  // before any other. Whether a read may start depends on this cycle's grant,
+  // so both picks are formed and the grant only selects between them.
+  sbuf_vec_t pick_req[2];
   sbuf_vec_t pick_line[2];
   sbuf_id_t pick_idx[2];
   logic pick_valid[2];
@@ -176,8 +178,12 @@ module gl_sbuf_drain
 
   always_comb begin
     for (int with_reads = 0; with_reads < 2; with_reads++) begin
-      pick_line[with_reads] = sbuf_oldest(has_full | (with_reads != 0 ? has_partial : '0), i_older);
-      pick_idx[with_reads] = sbuf_encode(pick_line[with_reads]);
+      pick_req[with_reads] = has_full | (with_reads != 0 ? has_partial : '0);
+      if ((pick_req[with_reads] & i_first) != '0) begin
+        pick_req[with_reads] = pick_req[with_reads] & i_first;
+      end
+      pick_line[with_reads]  = sbuf_oldest(pick_req[with_reads], i_older);
+      pick_idx[with_reads]   = sbuf_encode(pick_line[with_reads]);
       pick_valid[with_reads] = (pick_line[with_reads] != '0);
       pick_write[with_reads] = ((pick_line[with_reads] & has_full) != '0);
       for (int bit_pos = 0; bit_pos < DC_BANK_WIDTH; bit_pos++) begin

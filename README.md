@@ -131,9 +131,6 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - Atomics and I/O accesses run without flushes around the start of an access from the second hart's
   random traffic. An ownership error on an atomic under translation reports the physical address as its
   exception value, because the STQ keeps no virtual address.
-- A committed store makes no progress while the second hart reads its line every few cycles
-  (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
-  written. Nothing in the specification bounds the time a store takes to drain.
 - The periodic clear of the store-set table needs 2^20 cycles, which take minutes in the harness, so its
   test (`ss_clear`) sits in `dv/tests/long_tests.list` outside `make test`. It has not been run.
 - Coverage, formal and mutant runs are not yet part of CI. The cache cluster's share of the mutant

@@ -241,6 +241,7 @@ module gl_sbuf
   logic drain_hold;
   sbuf_vec_t drain_hold_onehot;
   line_addr_t drain_hold_line;
+  logic hold_snooped_r;
 
   always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
@@ -588,7 +589,7 @@ module gl_sbuf
     end
   end
 
-  assign o_drain_bank_urgent = urgent_r || head_bank_valid || drain_hold;
+  assign o_drain_bank_urgent = urgent_r || head_bank_valid || (drain_hold && hold_snooped_r);
 
   // Drain hold. It starts with a clean ownership fill or a lookup that finds
   // the line owned, and lasts while the line is on its way to the banks.
@@ -617,6 +618,16 @@ module gl_sbuf
       .o_hold_onehot(drain_hold_onehot),
       .o_hold_line(drain_hold_line)
   );
+
+  // A held line goes ahead of loads only once a snoop waits for it, so that a
+  // store stream without snoops leaves the banks to loads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_snooped_r <= 1'b0;
+    end else begin
+      hold_snooped_r <= drain_hold && i_snoop_check_valid && (i_snoop_check_line == drain_hold_line);
+    end
+  end
 
   // Bytes written last cycle, still forwarded this cycle
   logic recent_valid_r;

@@ -195,10 +195,10 @@ snoops to that line in its check stage. This drain hold uses the stall of the he
 (``spec_ordering.rst``) and its ports, which are free because the head engine runs only while the lines are
 empty.
 
-While the hold lasts, the held line is looked up ahead of the other lines and its doublewords go ahead of
-theirs (a merge already under way finishes first). From the cycle after a snoop to the line reaches the
-check stage, the drain's bank operations also go ahead of loads like an urgent drain. They do not before,
-so that a store stream without snoops leaves the banks to loads. One line is held at a time. A line that gets ownership while another line is held is not
+From the cycle after a snoop to the held line reaches the check stage, the held line is looked up ahead
+of the other lines, its doublewords go ahead of theirs (a merge already under way finishes first), and the
+drain's bank operations go ahead of loads like an urgent drain. Before that the drain runs as usual, so
+that a store stream without snoops keeps the bank order that loads need (``perf_bank_stream``). One line is held at a time. A line that gets ownership while another line is held is not
 held then, but a later lookup that finds it in E or M can start a hold for it.
 
 The hold ends at the end of the first cycle in which one of these holds:

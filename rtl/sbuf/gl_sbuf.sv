@@ -242,6 +242,7 @@ module gl_sbuf
   sbuf_vec_t drain_hold_onehot;
   line_addr_t drain_hold_line;
   logic hold_snooped_r;
+  sbuf_vec_t hold_first;
 
   always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
@@ -253,7 +254,7 @@ module gl_sbuf
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ready(line_ready),
-      .i_first(drain_hold_onehot),
+      .i_first(hold_first),
       .i_older(older_r),
       .i_line_mask(mask_r),
       .i_line_data(data_r),
@@ -293,7 +294,7 @@ module gl_sbuf
   // The held line looks up ahead of the others
   sbuf_vec_t lookup_held;
 
-  assign lookup_held = lookup_in_state & mask_any & drain_hold_onehot;
+  assign lookup_held = lookup_in_state & mask_any & hold_first;
   assign lookup_want = (lookup_held != '0) ? lookup_held : (lookup_in_state & mask_any);
   assign lookup_granted = lookup_present && i_drain_lookup_grant;
 
@@ -590,6 +591,7 @@ module gl_sbuf
   end
 
   assign o_drain_bank_urgent = urgent_r || head_bank_valid || (drain_hold && hold_snooped_r);
+  assign hold_first = hold_snooped_r ? drain_hold_onehot : '0;
 
   // Drain hold. It starts with a clean ownership fill or a lookup that finds
   // the line owned, and lasts while the line is on its way to the banks.
@@ -619,8 +621,8 @@ module gl_sbuf
       .o_hold_line(drain_hold_line)
   );
 
-  // A held line goes ahead of loads only once a snoop waits for it, so that a
-  // store stream without snoops leaves the banks to loads
+  // A held line goes ahead of other lines and of loads only once a snoop waits
+  // for it, so that a store stream without snoops drains as before
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_snooped_r <= 1'b0;

@@ -132,9 +132,6 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
 - Atomics and I/O accesses run without flushes around the start of an access from the second hart's
   random traffic. An ownership error on an atomic under translation reports the physical address as its
   exception value, because the STQ keeps no virtual address.
-- A committed store makes no progress while the second hart reads its line every few cycles
-  (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
-  written. Nothing in the specification bounds the time a store takes to drain.
 - `ss_late_25` and `ss_late_100` see two store-load violations where the test allows one. A load waits
   only for the last dispatched store of its set, and when an older store of the set gets its address
   later than that one, the load runs ahead of it and violates again. The specification allows this.

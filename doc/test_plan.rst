@@ -118,6 +118,8 @@ Cache and MSHRs
      - Stimulated by ``random_mixed`` and ``dir_evict_dirty``
    * - An Upgrade lost to a snoop, answered with GrantData
      - ``upgrade_lost``
+   * - Tree-PLRU victims after hits in random order, checked against a PLRU model
+     - ``plru_hit_touch``
    * - Urgent drain ahead of loads
      - ``urgent_drain``
    * - Drain pin against an allocation in the same set, and a held ownership request
@@ -152,7 +154,9 @@ Link protocol
    * - Colour snoop before a grant under a new colour
      - ``dir_alias_sv39``, ``colour_alias``
    * - A protocol error setting the sticky error bit
-     - Not covered: the L2 model sends only legal messages. Every run checks that the bit stays clear.
+     - ``upgrade_bare_grant`` raises gl_mshr's protocol error with a Grant for an Upgrade whose S copy
+       was snooped out. The sticky bit in ERR_STATUS is not covered, because the top-level L2 model sends
+       only legal messages. Every other run checks that the bit stays clear.
 
 Translation
 ~~~~~~~~~~~

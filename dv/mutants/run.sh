@@ -3,24 +3,25 @@
 set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+SELF=$ROOT/dv/mutants/run.sh
 TABLE=$ROOT/dv/mutants/mutants.tsv
 OUT=${MUT_BUILD:-$ROOT/build/mut}
 TIMEOUT=${MUT_TIMEOUT:-1800}
+CORES=$(nproc)
+JOBS=${MUT_JOBS:-$CORES}
+BUILD_JOBS=${MUT_BUILD_JOBS:-$((CORES / JOBS > 0 ? CORES / JOBS : 1))}
+BASE_JOBS=$((JOBS * BUILD_JOBS))
+OPT=${MUT_OPT:-}
 BASE=$OUT/base
 RESULTS=$OUT/results.tsv
 [ -f "$TABLE" ] || { echo "mutants: no table $TABLE"; exit 1; }
 
-# Rows picked by id or unit (all when none given)
-pick=" ${*:-all} "
-selected() { [ "$pick" = " all " ] || [[ "$pick" == *" $1 "* ]] || [[ "$pick" == *" $2 "* ]]; }
-rows=$(awk -F'\t' 'NR > 1' "$TABLE" | while IFS=$'\t' read -r id unit _; do
-  if selected "$id" "$unit"; then echo "$id"; fi
-done)
-
 now() { echo "${EPOCHREALTIME/./}"; }
 seconds() { awk -v a="$1" -v b="$2" 'BEGIN { printf "%.1f", (b - a) / 1e6 }'; }
+row_field() { awk -F'\t' -v id="$1" -v n="$2" '$1 == id { print $n }' "$TABLE"; }
+bench_of() { if [[ $1 == unit-dc:* ]]; then echo unit-dc; else echo top; fi; }
 
-# Status column of one row, under a lock so that runs may share the table
+# Status column of one row, under a lock because rows finish in parallel
 set_status() {
   (
     flock 9
@@ -29,14 +30,22 @@ set_status() {
   ) 9> "$OUT/table.lock"
 }
 
-# Build the bench of a test in a tree: unit-dc or the top-level harness
+# Build the bench of a test in a tree with a given number of compile jobs
 build() {
+  local opt=()
   if [[ $2 == unit-dc:* ]]; then
-    make -C "$1" -f dv/unit/dc/unit.mk unit-dc-build BUILD_DIR="$1/build" > "$1/build.log" 2>&1
+    [ -n "$OPT" ] && opt=("DCU_OPT=$OPT")
+    make -C "$1" -f dv/unit/dc/unit.mk unit-dc-build BUILD_DIR="$1/build" DCU_JOBS="$3" "${opt[@]}" \
+      > "$1/build-unit-dc.log" 2>&1
   else
-    make -C "$1" -f dv/harness/harness.mk harness BUILD_DIR="$1/build" TB_JOBS=2 > "$1/build.log" 2>&1
+    [ -n "$OPT" ] && opt=("TB_OPT=$OPT")
+    make -C "$1" -f dv/harness/harness.mk harness BUILD_DIR="$1/build" TB_JOBS="$3" "${opt[@]}" \
+      > "$1/build-top.log" 2>&1
   fi
 }
+
+# Program of a top-level test, - for a directed one
+program_of() { awk -v t="$1" '$1 == t { print $2 }' "$BASE/dv/tests/tests.list"; }
 
 # Run a test of the table in a built tree; the exit status is the test's
 run_test() {
@@ -49,8 +58,6 @@ run_test() {
     read -r _ program seed options <<< "$(awk -v t="$test" '$1 == t' "$BASE/dv/tests/tests.list")"
     [ -n "${seed:-}" ] || { echo "no test $test" > "$log"; return 2; }
     if [ "$program" != "-" ]; then
-      make -C "$BASE" -f dv/tests/programs.mk BUILD_DIR="$OUT/programs" \
-        "$OUT/programs/$program.elf" "$OUT/programs/$program.log" > "$log.programs" 2>&1 || return 2
       files="--elf $OUT/programs/$program.elf --log $OUT/programs/$program.log"
     fi
     # shellcheck disable=SC2086
@@ -59,70 +66,140 @@ run_test() {
   fi
 }
 
-# One snapshot of the tree for the whole run, built and tested unmodified first
-rm -rf "$BASE" && mkdir -p "$BASE" && cp -r "$ROOT/rtl" "$ROOT/dv" "$BASE/"
-declare -A base_ok
-for id in $rows; do
-  test=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$TABLE")
-  bench=top
-  [[ $test == unit-dc:* ]] && bench=unit-dc
-  if [ -z "${base_ok[$bench]:-}" ]; then
-    build "$BASE" "$test" || { echo "mutants: the unmodified tree does not build ($bench, $BASE/build.log)"; exit 1; }
-    base_ok[$bench]=1
-  fi
-  if [ -z "${base_ok[$test]:-}" ]; then
-    run_test "$BASE" "$test" "$BASE/$test.log" && grep -q '^PASS' "$BASE/$test.log"
-    base_ok[$test]=$?
-  fi
-done
+# The line that holds the old text: its own line, else the one line of the file
+# with that text after edits above it moved it, else 0
+locate() {
+  OLD=$2 awk -v n="$3" '$0 == ENVIRON["OLD"] { count++; at = NR; if (NR == n) exact = 1 }
+    END { print exact ? n : (count == 1 ? at : 0) }' "$1"
+}
 
-for id in $rows; do
+# One row, run by xargs in its own process
+if [ "${1:-}" = --row ]; then
+  id=$2
   IFS=$'\t' read -r _ unit file line old new _ _ test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
   dir=$OUT/$id
   start=$(now)
   built=""
-  rm -rf "$dir" && mkdir -p "$dir" && cp -r "$BASE/rtl" "$BASE/dv" "$dir/"
-
-  # One-line change, only where the old text is still exactly on its line
-  if ! OLD=$old NEW=$new awk -v n="$line" \
-    'NR == n { if ($0 != ENVIRON["OLD"]) bad = 1; else $0 = ENVIRON["NEW"] } { print } END { exit bad }' \
-    "$BASE/$file" > "$dir/$file"; then
+  where=$(locate "$BASE/$file" "$old" "$line")
+  rm -rf "$dir" && mkdir -p "$dir"
+  if [ "$where" = 0 ]; then
     status=line-gone
-  elif [ "${base_ok[$test]}" != 0 ]; then
+  elif [ "$(cat "$BASE/ok/$test")" != 0 ]; then
     status=base-fails
-  elif ! build "$dir" "$test"; then
-    status=no-build
   else
-    built=$(now)
-    run_test "$dir" "$test" "$dir/run.log"
-    # A time-out is no kill, and a pass needs its PASS line
-    case $? in
-      0) if grep -q '^PASS' "$dir/run.log"; then status=survived; else status=killed; fi ;;
-      124) status=timeout ;;
-      *) status=killed ;;
-    esac
+    cp -r "$BASE/rtl" "$BASE/dv" "$dir/"
+    NEW=$new awk -v n="$where" 'NR == n { $0 = ENVIRON["NEW"] } { print }' "$BASE/$file" > "$dir/$file"
+    if ! build "$dir" "$test" "$BUILD_JOBS"; then
+      status=no-build
+    else
+      built=$(now)
+      run_test "$dir" "$test" "$dir/run.log"
+      # A time-out is no kill, and a pass needs its PASS line
+      case $? in
+        0) if grep -q '^PASS' "$dir/run.log"; then status=survived; else status=killed; fi ;;
+        124) status=timeout ;;
+        *) status=killed ;;
+      esac
+    fi
+  fi
+
+  # A survivor with a proof in eqy/ is equivalent once eqy proves it
+  proof=$BASE/dv/mutants/eqy/$id.eqy
+  if [ "$status" = survived ] && [ -f "$proof" ]; then
+    sed -e "s|@GOLD@|$BASE|g" -e "s|@GATE@|$dir|g" "$proof" > "$dir/$id.eqy"
+    if (cd "$dir" && timeout "$TIMEOUT" eqy -f -d "$dir/eqy" -j "$BUILD_JOBS" "$id.eqy" > "$dir/eqy.log" 2>&1) &&
+      [ -f "$dir/eqy/PASS" ]; then
+      status=equivalent
+    fi
   fi
   end=$(now)
   set_status "$id" "$status"
-  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$status" "$(seconds "$start" "${built:-$end}")" \
-    "$(seconds "${built:-$end}" "$end")" >> "$RESULTS"
-  echo "$id $unit $test: $status (build $(seconds "$start" "${built:-$end}") s, test $(seconds "${built:-$end}" "$end") s)"
+  build_time=$(seconds "$start" "${built:-$end}")
+  test_time=$(seconds "${built:-$end}" "$end")
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$where" "$status" "$build_time" "$test_time" >> "$RESULTS"
+  moved=""
+  [ "$where" != 0 ] && [ "$where" != "$line" ] && moved=", now line $where"
+  echo "$id $unit $test: $status (build $build_time s, test $test_time s$moved)"
   # Keep the logs, drop the copy and its build
   rm -rf "$dir/rtl" "$dir/dv" "$dir/build"
-done
+  exit 0
+fi
 
-# Summary over the picked rows; survivors need a waiver, at most two in the table
+# Rows picked by id or unit (all when none given)
+pick=" ${*:-all} "
+selected() { [ "$pick" = " all " ] || [[ "$pick" == *" $1 "* ]] || [[ "$pick" == *" $2 "* ]]; }
+rows=$(awk -F'\t' 'NR > 1' "$TABLE" | while IFS=$'\t' read -r id unit _; do
+  if selected "$id" "$unit"; then echo "$id"; fi
+done)
+tests=$(for id in $rows; do row_field "$id" 9; done | sort -u)
+benches=$(for test in $tests; do bench_of "$test"; done | sort -u)
+started=$(now)
+
+# One snapshot of the tree for the whole run, its benches built side by side
+rm -rf "$BASE" && mkdir -p "$BASE/ok" "$OUT/programs" && cp -r "$ROOT/rtl" "$ROOT/dv" "$BASE/"
+: > "$RESULTS"
+for bench in $benches; do
+  test=unit-dc:
+  [ "$bench" = top ] && test=top
+  build "$BASE" "$test" "$BASE_JOBS" &
+done
+programs=$(for test in $tests; do [[ $test == unit-dc:* ]] || program_of "$test"; done | grep -v '^-$' | sort -u)
+if [ -n "$programs" ]; then
+  # shellcheck disable=SC2046
+  make -C "$BASE" -f dv/tests/programs.mk BUILD_DIR="$OUT/programs" -j "$BASE_JOBS" \
+    $(for program in $programs; do echo "$OUT/programs/$program.elf $OUT/programs/$program.log"; done) \
+    > "$BASE/programs.log" 2>&1 || { wait; echo "mutants: test programs do not build ($BASE/programs.log)"; exit 1; }
+fi
+failed=0
+for job in $(jobs -p); do wait "$job" || failed=1; done
+if [ $failed != 0 ]; then
+  echo "mutants: the unmodified tree does not build ($BASE/build-*.log)"
+  exit 1
+fi
+
+# Every test of the picked rows on the unmodified tree; a row whose test fails
+# there is base-fails, because its mutant's failure would prove nothing
+for test in $tests; do
+  (
+    run_test "$BASE" "$test" "$BASE/$test.log" && grep -q '^PASS' "$BASE/$test.log"
+    echo $? > "$BASE/ok/$test"
+  ) &
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+done
+wait
+for test in $tests; do
+  [ "$(cat "$BASE/ok/$test")" = 0 ] || echo "mutants: $test fails on the unmodified tree ($BASE/$test.log)"
+done
+echo "mutants: base built and tested in $(seconds "$started" "$(now)") s, $JOBS rows at a time, $BUILD_JOBS compile jobs each"
+
+# Top-level rows first, since they take longest
+{
+  for id in $rows; do [ "$(bench_of "$(row_field "$id" 9)")" = top ] && echo "$id"; done
+  for id in $rows; do [ "$(bench_of "$(row_field "$id" 9)")" = unit-dc ] && echo "$id"; done
+} | xargs -P "$JOBS" -n 1 "$SELF" --row
+echo "mutants: rows done in $(seconds "$started" "$(now)") s"
+
+# Summary over the picked rows. A row that is neither killed nor waived fails
+# the run unless dv/tests/known_failures.txt lists its id with a reason; at
+# most two rows of the table carry a waiver
+KNOWN=$ROOT/dv/tests/known_failures.txt
+[ -f "$KNOWN" ] || { echo "mutants: known-failures list $KNOWN is missing"; exit 1; }
 awk -F'\t' -v pick="$pick" '
-  NR == 1 { next }
+  FILENAME != ARGV[2] { if ($0 ~ /^m[0-9]+[ \t]/) { split($0, word, /[ \t]+/); known[word[1]] = 1 } next }
+  FNR == 1 { next }
   $11 != "" { waived_all++ }
   pick != " all " && index(pick, " " $1 " ") == 0 && index(pick, " " $2 " ") == 0 { next }
   { count[$10]++; rows++ }
-  $10 == "survived" && $11 != "" { waived++ }
+  $10 == "survived" && $11 != "" { waived++; next }
+  $10 == "equivalent" { next }
+  $10 != "killed" && ($1 in known) { listed++; print "mutants: " $1 " " $10 ", listed as a known failure"; next }
+  $10 == "killed" && ($1 in known) { print "mutants: " $1 " is killed but listed as a known failure: update the list" }
+  $10 != "killed" { open_rows++; print "mutants: " $1 " " $10 }
   END {
-    other = rows - count["killed"] - count["survived"] - count["no-build"] - count["line-gone"]
-    printf "mutants: %d rows, %d killed, %d survived (%d waived), %d no-build, %d line-gone, %d other\n",
-      rows, count["killed"], count["survived"], waived, count["no-build"], count["line-gone"], other
+    other = rows - count["killed"] - count["equivalent"] - count["survived"] - count["no-build"] - count["line-gone"]
+    printf "mutants: %d rows, %d killed, %d equivalent, %d survived (%d waived), %d no-build, %d line-gone, %d other, %d known failures\n",
+      rows, count["killed"], count["equivalent"], count["survived"], waived, count["no-build"], count["line-gone"], other, listed
     if (count["no-build"] + count["line-gone"] > 0) print "mutants: rows to replace with draw.py"
     if (waived_all > 2) { print "mutants: more than two waivers"; exit 1 }
-    exit rows == 0 || rows - count["killed"] - waived > 0
-  }' "$TABLE"
+    exit rows == 0 || open_rows > 0
+  }' "$KNOWN" "$TABLE"

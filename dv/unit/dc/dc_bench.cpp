@@ -323,7 +323,8 @@ void Bench::wake_loads() {
       if (s.st == SbLine::OWN_WAIT && s.mshr == int(m)) stale_possible = stale_possible || m == 0;
     uint64_t grant = l2_->last_grant_cycle(m);
     bool recent = grant != 0 && cycle_ <= grant + 16;
-    if (ev.fill_error && !(recent && l2_->last_grant_error(m)))
+    // After a protocol fault the MSHR's outcome is not defined
+    if (ev.fill_error && !(recent && l2_->last_grant_error(m)) && protocol_errs == 0)
       fail("fill_done with error for MSHR " + std::to_string(m) + " but the L2 sent no error");
     if (!ev.fill_error && recent && l2_->last_grant_error(m) && !stale_possible)
       fail("the L2 sent an error to MSHR " + std::to_string(m) + " but fill_done has error=0");
@@ -950,7 +951,8 @@ void Bench::step() {
     printf("  [%llu] lookup rsp hit %d way %u state %u\n", (unsigned long long)cycle_, t->o_drain_lookup_rsp_hit, t->o_drain_lookup_rsp_way, t->o_drain_lookup_rsp_state);
   if (ev.line_left) line_left_log.push_back({ev.left_line, ev.left_way});
   if (ev.err) err_log.push_back({ev.err_addr, ev.err_op});
-  if (t->o_mshr_protocol_err) fail("gl_mshr o_protocol_err");
+  if (t->o_mshr_protocol_err && allow_protocol_err) protocol_errs++;
+  else if (t->o_mshr_protocol_err) fail("gl_mshr o_protocol_err");
   if (t->o_l2if_protocol_err) fail("gl_l2if o_protocol_err");
   if (t->o_busy_count > MSHRS) fail("o_busy_count above 16");
 
@@ -974,7 +976,8 @@ void Bench::step() {
   ctx_->timeInc(1);
   cycle_++;
   if (ctx_->gotError()) {
-    fail("RTL assertion failed (see the %Error line above)");
+    // o_protocol_err is registered at the edge where gl_mshr's assertion on it fires
+    if (!(allow_protocol_err && t->o_mshr_protocol_err)) fail("RTL assertion failed (see the %Error line above)");
     ctx_->gotError(false);
   }
   for (unsigned p = 0; p < PIPES; p++) {

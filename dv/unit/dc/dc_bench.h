@@ -163,6 +163,9 @@ class Bench {
   uint64_t rsp_credits_seen = 0, snp_credits_seen = 0;
   bool trace = false;
   bool alias_mode = false;
+  // Tests of protocol faults count gl_mshr's protocol errors, and its assertion on them, instead of failing
+  bool allow_protocol_err = false;
+  unsigned protocol_errs = 0;
   uint64_t own_timeout = 0;
   uint64_t last_own_zero_ = ~uint64_t{0};   // pipe 1 must lose only to pipe 0 on the same bank
 

@@ -590,7 +590,8 @@ void L2Model::build_grant(Job &job) {
 
   bool data = true;
   uint8_t state;
-  if (m.op == REQ_UPG && d.l1 == ST_S && d.colour == m.colour) {
+  bool bare = m.op == REQ_UPG && bare_grant_once_.erase(m.line) != 0;
+  if (m.op == REQ_UPG && ((d.l1 == ST_S && d.colour == m.colour) || bare)) {
     data = false;
     state = roll(cfg_.modified_rate) ? ST_M : ST_E;
   } else if (m.op == REQ_UPG) {

@@ -118,6 +118,8 @@ class L2Model {
   void hold_wb_ack(uint64_t line, bool hold);         // WriteBackAck for the line waits while held
   void share_line(uint64_t line) { shared_lines_.insert(line); }
   void error_once(uint64_t line, int req_op);         // next grant for the line (and op, -1 any)
+  // Protocol fault: the next Upgrade of the line gets a Grant without data, whatever the directory shows
+  void bare_grant_once(uint64_t line) { bare_grant_once_.insert(line); }
   int force_snoop(uint64_t line, uint8_t op, int write_dw = -1, uint64_t value = 0);
   const SnoopRecord &snoop_record(int token) const { return snoop_log_[token]; }
   bool wb_seen(uint64_t line) const { return wb_lines_seen_.count(line) != 0; }
@@ -260,6 +262,7 @@ class L2Model {
   std::set<uint64_t> shared_lines_;
   std::set<uint64_t> wb_lines_seen_;
   std::vector<std::pair<uint64_t, int>> error_once_;
+  std::set<uint64_t> bare_grant_once_;
   std::vector<uint64_t> last_error_;  // by MSHR id
   std::pair<uint64_t, bool> last_grant_[MSHRS] = {};
   std::map<uint64_t, uint64_t> last_inv_;

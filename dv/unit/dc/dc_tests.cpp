@@ -1,4 +1,5 @@
 // Cache-cluster unit tests; one test per run, selected by name
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -489,6 +490,96 @@ bool test_upgrade_lost(Ctx &c) {
   return b.final_check();
 }
 
+// The L2 answers an Upgrade whose S copy it has just snooped out with a Grant
+// without data, which the MSHR must report as a protocol error
+bool test_upgrade_bare_grant(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  b.allow_protocol_err = true;
+  uint64_t x = pa_of(132, 4);
+  uint64_t line = line_of(x);
+  b.l2().share_line(line);
+  unsigned l0 = issue(b, 0, x);
+  if (!wait_load(b, l0)) return false;
+  check(b, b.ld(l0).history.back().state == ST_S, "line held in S");
+  b.l2().hold_line(line, true);
+  b.store(x + 16, 3, 0x0123456789abcdefull);
+  if (!b.run_until([&] { return b.l2().upgrade_waiting(line); }, 500, "Upgrade at the L2")) return false;
+  int token = b.l2().force_snoop(line, SNP_INVALID);
+  if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 500, "snoop")) return false;
+  check(b, b.protocol_errs == 0, "no protocol error before the Grant");
+  b.l2().bare_grant_once(line);
+  b.l2().hold_line(line, false);
+  if (!b.run_until([&] { return b.protocol_errs > 0; }, 2000, "protocol error on the Grant")) return false;
+  b.run(20);
+  check(b, b.protocol_errs == 1, "one protocol error, saw " + std::to_string(b.protocol_errs));
+  return !b.failed();
+}
+
+// Granted hits touch the PLRU state of their set. Rounds of hits in random
+// order, each followed by a miss, must evict the way that a tree PLRU of the
+// same touches picks, and the lines it keeps must still hit.
+bool test_plru_hit_touch(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  const unsigned set = 77;
+  const unsigned ways = 4;
+
+  // Tree PLRU: the root names the half to evict, each half bit the way in it
+  unsigned root = 0, half[2] = {0, 0};
+  auto touch = [&](unsigned way) {
+    root = (way >> 1) ^ 1;
+    half[way >> 1] = (way & 1) ^ 1;
+  };
+  auto victim = [&] { return root * 2 + half[root]; };
+
+  // Fills of an empty set take the lowest invalid way
+  std::vector<unsigned> tag(ways);
+  for (unsigned w = 0; w < ways; w++) {
+    tag[w] = w + 1;
+    unsigned id = issue(b, w & 1, pa_of(set, tag[w]));
+    if (!wait_load(b, id)) return false;
+    check(b, !b.ld(id).history[0].hit, "first load of tag " + std::to_string(tag[w]) + " misses");
+    touch(w);
+    b.run(20);
+  }
+
+  unsigned next_tag = ways + 1;
+  for (unsigned round = 0; round < 8 && !b.failed(); round++) {
+    std::vector<unsigned> order(ways);
+    for (unsigned w = 0; w < ways; w++) order[w] = w;
+    std::shuffle(order.begin(), order.end(), b.rng());
+    unsigned hits = 1 + unsigned(b.rng()() % ways);
+    for (unsigned k = 0; k < hits; k++) {
+      unsigned w = order[k];
+      unsigned id = issue(b, k & 1, pa_of(set, tag[w], k));
+      if (!wait_load(b, id)) return false;
+      check(b, b.ld(id).history[0].hit,
+            "round " + std::to_string(round) + ": tag " + std::to_string(tag[w]) + " still present");
+      touch(w);
+      b.run(4);
+    }
+    unsigned w = victim();
+    unsigned id = issue(b, round & 1, pa_of(set, next_tag));
+    if (!wait_load(b, id)) return false;
+    check(b, !b.ld(id).history[0].hit, "new tag " + std::to_string(next_tag) + " misses");
+    tag[w] = next_tag++;
+    touch(w);
+    b.run(20);
+  }
+
+  // Every line the model keeps hits
+  for (unsigned w = 0; w < ways; w++) {
+    unsigned id = issue(b, w & 1, pa_of(set, tag[w]));
+    if (!wait_load(b, id)) return false;
+    check(b, b.ld(id).history[0].hit, "final: tag " + std::to_string(tag[w]) + " still present");
+    touch(w);
+  }
+  return b.final_check();
+}
+
 bool test_urgent_drain(Ctx &c) {
   BenchConfig cfg;
   cfg.seed = c.seed;
@@ -893,6 +984,8 @@ int main(int argc, char **argv) {
       {"ownership_error", test_ownership_error},
       {"snoop_hits_wbb", test_snoop_hits_wbb},
       {"upgrade_lost", test_upgrade_lost},
+      {"upgrade_bare_grant", test_upgrade_bare_grant},
+      {"plru_hit_touch", test_plru_hit_touch},
       {"urgent_drain", test_urgent_drain},
       {"bank_conflict", test_bank_conflict},
       {"pin_alloc_race", test_pin_alloc_race},

@@ -36,6 +36,9 @@ DCU_TESTS := \
   pin_alloc_race:1 \
   own_request_held:1 \
   colour_alias:1 \
+  upgrade_bare_grant:1 \
+  plru_hit_touch:1 \
+  plru_hit_touch:2 \
   random_mixed:1 \
   random_mixed:2 \
   random_mixed:3 \

@@ -69,15 +69,17 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint elab test`. `.ci/run` installs the packages it needs
-(Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `qemu-user`) and
-calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`.
+The test command is `make ci`, which runs `make lint elab test mutants`. `.ci/run` installs the packages
+it needs (Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
+`qemu-user`) and calls it. Verilator 5.052, slang, Yosys with `read_slang` and eqy are expected on `PATH`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the eight builds |
 | `make elab` | Yosys reads the design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | Programs built and traced, the cache-cluster unit bench and the top-level test list |
+| `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time |
+| `make mutants-dc` | The mutant rows of gl_dc, gl_mshr and gl_l2if only |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from

@@ -99,8 +99,9 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 90 tests: 86 passed, none failed unexpectedly, and 4 are expected failures listed in
-`dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
+`make test` ran 93 tests: 90 passed, none failed unexpectedly, and 3 are expected failures listed in
+`dv/tests/known_failures.txt`. `make mutants` results and the survivors it still reports are in
+`dv/mutants/README.md`. `make lint` is clean on all eight builds and `make elab` finds no latch,
 loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives

@@ -32,7 +32,7 @@ A survivor that has a proof in `eqy/ID.eqy` is then given to eqy, with the unmod
 
 ## Run time
 
-A run costs one build of the top-level harness per top-level row and one build of the cache-cluster bench per cache-cluster row, so its length is roughly the total compile time divided by the cores, plus a tail. The tail is the rows whose fault hangs the pipeline, which run to the cycle watchdog of their test. On the shared 8-core machine, loaded by other builds to a load average of about 17, `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` took 429 s to build and test the unmodified tree, about 770 s for each top-level row's build on one compile job, and up to 364 s for a test that ran to its watchdog (m15, in the serial run). An earlier `make mutants` with two compile jobs per build took 45 to 70 s per top-level build and about 10 s per cache-cluster build.
+A run costs one build of the top-level harness per top-level row and one build of the cache-cluster bench per cache-cluster row, so its length is roughly the total compile time divided by the cores, plus a tail. The tail is the rows whose fault hangs the pipeline, which run to the cycle watchdog of their test. On the shared 8-core machine, loaded by other builds to a load average of about 17, `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` took 3,306 s. Of that, 429 s went to building and testing the unmodified tree. A top-level row's build on one compile job took between 197 and 780 s and a cache-cluster row's about 60 s, depending on the load, and a test that ran to its watchdog took up to 585 s (m23). An earlier `make mutants` with two compile jobs per build took 45 to 70 s per top-level build and about 10 s per cache-cluster build.
 
 No run on an idle machine has been timed, so CI's share is an estimate from the earlier build times: 1,700 to 2,400 CPU-seconds of builds, which is 5 to 10 minutes on 8 cores with the default `MUT_JOBS`, about 10 to 15 minutes on 4 cores and 20 to 25 minutes on 2. The target of about ten minutes for all of `make ci` on 8 cores is therefore likely to be exceeded. `MUT_OPT` with `-O0` builds faster and runs the watchdog tails slower, and has not been measured.
 
@@ -40,43 +40,43 @@ No run on an idle machine has been timed, so CI's share is an estimate from the 
 
 The table was drawn and run several times while the RTL was still changing, before the repository had its first commit, and its last run then was on a tree whose top-level tests failed, so eleven rows showed base-fails. None of those runs count.
 
-On 2026-12-20, on the committed tree (2524d17), `make mutants` was started with the serial runner of that commit. Every test of the table passed on the unmodified tree there. That runner wanted the old text on its recorded line, and later commits had moved the lines of ten rows (m07, m09, m17, m21, m23, m29, m35, m43, m45, m46), so it called them line-gone. Only m29's text has left its file. The run was stopped after ten rows, and the runner now follows a moved line by its text. The RTL has not changed since, and the rows were run again on it with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` and, for m21, m31 and m36 first, with `run.sh m21 m31` and `run.sh m21 m36`.
+On 2026-12-20, on the committed tree (2524d17), `make mutants` was started with the serial runner of that commit. Every test of the table passed on the unmodified tree there. That runner wanted the old text on its recorded line, and later commits had moved the lines of ten rows (m07, m09, m17, m21, m23, m29, m35, m43, m45, m46), so it called them line-gone. Only m29's text has left its file. The run was stopped after ten rows, and the runner now follows a moved line by its text. The RTL has not changed since, and every row was run again on it with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1`, after m21, m31 and m36 had been tried alone with `run.sh`.
 
 Two rows got new tests, because the test chosen for their file cannot see their fault. m21 ties the set of the PLRU touch of a load hit to all ones, and random_mixed never checks which way is evicted, so its test is now `plru_hit_touch`, which checks every victim against a tree-PLRU model. m31 stops an Upgrade from being marked lost, which matters only if the L2 answers it with a Grant, so its test is now `upgrade_bare_grant`, in which the L2 model does that and gl_mshr must report a protocol error. m19 is proved equivalent by `eqy/m19.eqy`.
 
 | id | unit | file | test | status | run |
 | --- | --- | --- | --- | --- | --- |
-| m01 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | serial runner of 2524d17 |
+| m01 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | `make mutants MUT_JOBS=3` |
 | m03 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | killed | `make mutants MUT_JOBS=3` |
 | m07 | agu | gl_agu.sv | `dir_random_sv39_4k` | survived | `make mutants MUT_JOBS=3` |
 | m09 | ldq | gl_ldq_replay.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3` |
-| m11 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | serial runner of 2524d17 |
-| m12 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | serial runner of 2524d17 |
-| m14 | dc | gl_dc_tags.sv | `unit-dc:random_mixed:4` | killed | serial runner of 2524d17 |
+| m11 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | `make mutants MUT_JOBS=3` |
+| m12 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `make mutants MUT_JOBS=3` |
+| m14 | dc | gl_dc_tags.sv | `unit-dc:random_mixed:4` | killed | `make mutants MUT_JOBS=3` |
 | m15 | sbuf | gl_sbuf_drain.sv | `dir_random` | killed | `make mutants MUT_JOBS=3` |
-| m17 | dc | gl_dc_load.sv | `unit-dc:random_mixed:3` | not-run | not reached |
+| m17 | dc | gl_dc_load.sv | `unit-dc:random_mixed:3` | killed | `make mutants MUT_JOBS=3` |
 | m19 | stq | gl_stq_fwd.sv | `prog_forward_partial` | equivalent | `make mutants MUT_JOBS=3` |
 | m20 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | survived | `make mutants MUT_JOBS=3` |
-| m21 | dc | gl_dc_load.sv | `unit-dc:plru_hit_touch:1` | killed | `run.sh m21 m31` |
-| m23 | sbuf | gl_sbuf.sv | `dir_random_agent_written` | not-run | not reached |
+| m21 | dc | gl_dc_load.sv | `unit-dc:plru_hit_touch:1` | killed | `make mutants MUT_JOBS=3` |
+| m23 | sbuf | gl_sbuf.sv | `dir_random_agent_written` | killed | `make mutants MUT_JOBS=3` |
 | m24 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | killed | `make mutants MUT_JOBS=3` |
-| m30 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | not-run | not reached |
-| m31 | mshr | gl_mshr.sv | `unit-dc:upgrade_bare_grant:1` | killed | `run.sh m21 m31` |
-| m34 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | not-run | not reached |
-| m35 | ldq | gl_ldq_replay.sv | `dir_random_flush` | not-run | not reached |
-| m36 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed | `run.sh m21 m36` |
-| m37 | ldq | gl_ldq_order.sv | `dir_random_agent` | not-run | not reached |
-| m38 | l2if | gl_l2if.sv | `unit-dc:random_mixed:2` | not-run | not reached |
-| m39 | mshr | gl_mshr_alloc.sv | `unit-dc:random_mixed:1` | not-run | not reached |
-| m40 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | not-run | not reached |
-| m41 | sbuf | gl_sbuf_drain.sv | `dir_random` | not-run | not reached |
-| m42 | dc | gl_dc_data.sv | `unit-dc:random_mixed:2` | not-run | not reached |
-| m43 | stq | gl_stq.sv | `dir_random_flush` | not-run | not reached |
-| m44 | agu | gl_agu_walk.sv | `dir_random_sv48_2m` | not-run | not reached |
-| m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | not-run | not reached |
-| m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | not-run | not reached |
-| m47 | stq | gl_stq.sv | `dir_random_flush` | not-run | not reached |
+| m30 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `make mutants MUT_JOBS=3` |
+| m31 | mshr | gl_mshr.sv | `unit-dc:upgrade_bare_grant:1` | killed | `make mutants MUT_JOBS=3` |
+| m34 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | survived | `make mutants MUT_JOBS=3` |
+| m35 | ldq | gl_ldq_replay.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3` |
+| m36 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed | `make mutants MUT_JOBS=3` |
+| m37 | ldq | gl_ldq_order.sv | `dir_random_agent` | survived | `make mutants MUT_JOBS=3` |
+| m38 | l2if | gl_l2if.sv | `unit-dc:random_mixed:2` | killed | `make mutants MUT_JOBS=3` |
+| m39 | mshr | gl_mshr_alloc.sv | `unit-dc:random_mixed:1` | survived | `make mutants MUT_JOBS=3` |
+| m40 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | killed | `make mutants MUT_JOBS=3` |
+| m41 | sbuf | gl_sbuf_drain.sv | `dir_random` | survived | `make mutants MUT_JOBS=3` |
+| m42 | dc | gl_dc_data.sv | `unit-dc:random_mixed:2` | killed | `make mutants MUT_JOBS=3` |
+| m43 | stq | gl_stq.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3` |
+| m44 | agu | gl_agu_walk.sv | `dir_random_sv48_2m` | survived | `make mutants MUT_JOBS=3` |
+| m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3` |
+| m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | killed | `make mutants MUT_JOBS=3` |
+| m47 | stq | gl_stq.sv | `dir_random_flush` | not-run | drawn after the run |
 
-The rows marked not reached were still waiting in the parallel run when its results were taken, and they are not-run in the table. They run in the next `make mutants`, as does m47, drawn to replace m29. m01, m11, m12 and m14 were not moved, so their results from the serial runner stand.
+The parallel run took 3,306 s in all, 429 s of it for the unmodified tree. It killed 18 rows, proved m19 equivalent, found m29 line-gone and left 10 survivors. m47 was drawn afterwards to replace m29 and has not been run. The rows that showed base-fails before the first commit have now run against a passing base: m03, m15, m23, m24 and m45 are killed, and m07, m09, m35, m37, m41 and m44 survive.
 
-The survivors are listed in `dv/tests/known_failures.txt` with their reason, so that `make ci` reports them without failing. m07 waits for the value prefetch engine. m09 makes a parked load replay at once, which costs only pipe slots. m20 differs only on a data output while its valid is low. m34 and m39 survived every run before the first commit and were not reached on the committed tree. m39 changes only timing. m34 ties `o_fill_next_mshr_id` to zero, a signal that is used at the top level, where gl_ldq_replay sends waiting loads to meet a fill beat. Its row's test runs in the cache-cluster bench, which leaves that port open, so the logic should stay and the row needs a top-level test.
+The survivors are listed in `dv/tests/known_failures.txt` with their reason, so that `make ci` reports them without failing. m07 waits for the value prefetch engine. m09 and m35 make a parked load replay early and m37 adds load-load flushes, which cost only time in their tests. m20 differs only on a data output while its valid is low, and m41 indexes one entry past its arrays, which is probably equivalent. m43 needs a test with store replays, which dir_random_flush has none of, and why m44 survives has not been analysed. m39 changes only timing. m34 ties `o_fill_next_mshr_id` to zero, a signal that is used at the top level, where gl_ldq_replay sends waiting loads to meet a fill beat. Its row's test runs in the cache-cluster bench, which leaves that port open, so the logic should stay and the row needs a top-level test.

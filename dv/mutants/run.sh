@@ -176,7 +176,7 @@ echo "mutants: base built and tested in $(seconds "$started" "$(now)") s, $JOBS 
 {
   for id in $rows; do [ "$(bench_of "$(row_field "$id" 9)")" = top ] && echo "$id"; done
   for id in $rows; do [ "$(bench_of "$(row_field "$id" 9)")" = unit-dc ] && echo "$id"; done
-} | xargs -P "$JOBS" -n 1 "$SELF" --row
+} | xargs -r -P "$JOBS" -n 1 "$SELF" --row
 echo "mutants: rows done in $(seconds "$started" "$(now)") s"
 
 # Summary over the picked rows. A row that is neither killed nor waived fails

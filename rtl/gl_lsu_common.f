@@ -16,6 +16,7 @@ rtl/agu/gl_agu_pma.sv
 rtl/agu/gl_agu_walk.sv
 rtl/ldq/gl_ldq.sv
 rtl/ldq/gl_ldq_ls3.sv
+rtl/ldq/gl_ldq_ls4.sv
 rtl/ldq/gl_ldq_order.sv
 rtl/ldq/gl_ldq_replay.sv
 rtl/stq/gl_stq.sv

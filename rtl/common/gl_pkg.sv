@@ -81,6 +81,10 @@ package gl_pkg;
   localparam int L1_SNP_CREDITS = 2;
   localparam int VPF_MSHR_LIMIT = 4;
 
+  // Requests that the cache proposes a victim for: each load pipe, then the store buffer
+  localparam int VICTIM_REQS = LD_PIPES + 1;
+  localparam int VICTIM_OWN = LD_PIPES;
+
   // Translation
   localparam int DTLB_ENTRIES = 32;
   localparam int TLB_MISS_SLOTS = 2;

@@ -45,11 +45,12 @@ module gl_dc
     input dc_set_t i_pin_set[SBUF_LINES],
     input dc_way_t i_pin_way[SBUF_LINES],
 
-    // Victim choice and allocation, from the MSHR allocator
-    input dc_set_t i_victim_set,
-    output logic o_victim_valid,
-    output dc_way_t o_victim_way,
-    output line_state_e o_victim_state,
+    // Victim proposal: sets in LS3, checked victims in LS4; allocation from the
+    // MSHR allocator
+    input dc_set_t i_victim_set[VICTIM_REQS],
+    output logic [VICTIM_REQS-1:0] o_victim_valid,
+    output dc_way_t o_victim_way[VICTIM_REQS],
+    output line_state_e o_victim_state[VICTIM_REQS],
     input logic i_alloc_valid,
     input dc_set_t i_alloc_set,
     input dc_way_t i_alloc_way,
@@ -303,6 +304,12 @@ module gl_dc
   assign o_drain_lookup_rsp_hit = (lookup2_hit_ways != '0);
   assign o_drain_lookup_rsp_way = way_encode(lookup2_hit_ways);
 
+  line_ref_t lookup_hit;
+
+  assign lookup_hit.valid = lookup2_valid_r && o_drain_lookup_rsp_hit;
+  assign lookup_hit.set   = lookup2_set_r;
+  assign lookup_hit.way   = o_drain_lookup_rsp_way;
+
   always_comb begin
     o_drain_lookup_rsp_state = LINE_I;
     if (o_drain_lookup_rsp_hit) begin
@@ -385,6 +392,7 @@ module gl_dc
       .i_pin_valid(i_pin_valid),
       .i_pin_set(i_pin_set),
       .i_pin_way(i_pin_way),
+      .i_lookup_hit(lookup_hit),
       .i_mshr_way_valid(i_mshr_way_valid),
       .i_mshr_way_set(i_mshr_way_set),
       .i_mshr_way_way(i_mshr_way_way),

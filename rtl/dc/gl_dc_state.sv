@@ -1,8 +1,8 @@
 // Line state of the data cache: valid, exclusive and dirty bits for every line
 // and a tree PLRU per set, all in flops. Every reader gets the flops of one set
-// through its own read port, and the victim for a set is picked combinationally
-// from them: an invalid way first, else the PLRU way, never a way that is pinned
-// by the store buffer or reserved by an MSHR.
+// through its own read port. For each miss requester we propose a victim in LS3
+// (an invalid way first, else the PLRU way, never a pinned or reserved way),
+// register it, and check it again in LS4 against what changed in between.
 module gl_dc_state
   import gl_pkg::*;
   import gl_dc_pkg::*;
@@ -21,17 +21,18 @@ module gl_dc_state
     input dc_way_t i_drain_way,
     output logic o_drain_owned,
 
-    // Victim choice
-    input dc_set_t i_victim_set,
+    // Victim proposal in LS3, checked again and presented in LS4
+    input dc_set_t i_victim_set[VICTIM_REQS],
     input logic [SBUF_LINES-1:0] i_pin_valid,
     input dc_set_t i_pin_set[SBUF_LINES],
     input dc_way_t i_pin_way[SBUF_LINES],
+    input line_ref_t i_lookup_hit,
     input logic [MSHR_NUM-1:0] i_mshr_way_valid,
     input dc_set_t i_mshr_way_set[MSHR_NUM],
     input dc_way_t i_mshr_way_way[MSHR_NUM],
-    output logic o_victim_valid,
-    output dc_way_t o_victim_way,
-    output line_state_e o_victim_state,
+    output logic [VICTIM_REQS-1:0] o_victim_valid,
+    output dc_way_t o_victim_way[VICTIM_REQS],
+    output line_state_e o_victim_state[VICTIM_REQS],
 
     // Eviction at allocation
     input  line_ref_t   i_evict,
@@ -69,40 +70,82 @@ module gl_dc_state
   assign o_drain_owned  = state_r[i_drain_set].excl[i_drain_way];
   assign o_evict_state  = way_state(state_r[i_evict.set], i_evict.way);
 
-  // Victim choice
-  set_state_t victim_set_state;
-  way_mask_t  victim_blocked;
-  way_mask_t  victim_allowed;
-  way_mask_t  victim_free;
+  // Victim proposal in LS3
+  way_mask_t propose_blocked[VICTIM_REQS];
+  way_mask_t propose_free[VICTIM_REQS];
+  logic [VICTIM_REQS-1:0] propose_valid;
+  dc_way_t propose_way[VICTIM_REQS];
 
   always_comb begin
-    victim_blocked = '0;
-    for (int i = 0; i < SBUF_LINES; i++) begin
-      if (i_pin_valid[i] && i_pin_set[i] == i_victim_set) begin
-        victim_blocked[i_pin_way[i]] = 1'b1;
+    for (int r = 0; r < VICTIM_REQS; r++) begin
+      propose_blocked[r] = '0;
+      for (int i = 0; i < SBUF_LINES; i++) begin
+        if (i_pin_valid[i] && i_pin_set[i] == i_victim_set[r]) begin
+          propose_blocked[r][i_pin_way[i]] = 1'b1;
+        end
       end
-    end
-    for (int i = 0; i < MSHR_NUM; i++) begin
-      if (i_mshr_way_valid[i] && i_mshr_way_set[i] == i_victim_set) begin
-        victim_blocked[i_mshr_way_way[i]] = 1'b1;
+      for (int i = 0; i < MSHR_NUM; i++) begin
+        if (i_mshr_way_valid[i] && i_mshr_way_set[i] == i_victim_set[r]) begin
+          propose_blocked[r][i_mshr_way_way[i]] = 1'b1;
+        end
+      end
+      propose_free[r]  = ~state_r[i_victim_set[r]].valid & ~propose_blocked[r];
+      propose_valid[r] = (propose_blocked[r] != '1);
+      if (propose_free[r] != '0) begin
+        propose_way[r] = way_first(propose_free[r]);
+      end else begin
+        propose_way[r] = plru_pick(plru_r[i_victim_set[r]], ~propose_blocked[r]);
       end
     end
   end
 
-  assign victim_set_state = state_r[i_victim_set];
-  assign victim_allowed = ~victim_blocked;
-  assign victim_free = ~victim_set_state.valid & victim_allowed;
-  assign o_victim_valid = i_rst_n && (victim_allowed != '0);
+  // LS3 to LS4
+  logic [VICTIM_REQS-1:0] victim_valid_r;
+  dc_set_t victim_set_r[VICTIM_REQS];
+  dc_way_t victim_way_r[VICTIM_REQS];
+  line_ref_t lookup_hit_r;
 
-  always_comb begin
-    if (victim_free != '0) begin
-      o_victim_way = way_first(victim_free);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      victim_valid_r <= '0;
+      lookup_hit_r.valid <= 1'b0;
     end else begin
-      o_victim_way = plru_pick(plru_r[i_victim_set], victim_allowed);
+      victim_valid_r <= propose_valid;
+      lookup_hit_r.valid <= i_lookup_hit.valid;
     end
   end
 
-  assign o_victim_state = way_state(victim_set_state, o_victim_way);
+  always_ff @(posedge i_clk) begin
+    victim_set_r <= i_victim_set;
+    victim_way_r <= propose_way;
+    lookup_hit_r.set <= i_lookup_hit.set;
+    lookup_hit_r.way <= i_lookup_hit.way;
+  end
+
+  // LS4 check. A drain lookup answered in the LS3 or LS4 cycle is treated as a
+  // pin, because its pin shows only after the answer and the answer in LS4 still
+  // reads the line as valid. A tag write into the proposed way also drops it.
+  function automatic logic same_line(input line_ref_t ref_line, input dc_set_t set,
+                                     input dc_way_t way);
+    return ref_line.valid && (ref_line.set == set) && (ref_line.way == way);
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < VICTIM_REQS; r++) begin
+      logic pinned;
+      pinned = 1'b0;
+      for (int i = 0; i < SBUF_LINES; i++) begin
+        pinned |= i_pin_valid[i] && (i_pin_set[i] == victim_set_r[r]) &&
+            (i_pin_way[i] == victim_way_r[r]);
+      end
+      o_victim_valid[r] = victim_valid_r[r] && !pinned &&
+          !same_line(i_lookup_hit, victim_set_r[r], victim_way_r[r]) &&
+          !same_line(lookup_hit_r, victim_set_r[r], victim_way_r[r]) &&
+          !same_line(i_fill, victim_set_r[r], victim_way_r[r]);
+      o_victim_way[r] = victim_way_r[r];
+      o_victim_state[r] = way_state(state_r[victim_set_r[r]], victim_way_r[r]);
+    end
+  end
 
   // Updates, later sources win: eviction, snoop, drain, fill
   always_comb begin

@@ -1,8 +1,9 @@
 // Load queue: 64 entries in program order between a head and a tail pointer.
 // Each entry follows its load from dispatch through the load pipe, parks with
 // one wait reason when LS3 cannot finish it, and is replayed by the LSU itself
-// until it completes. LS3 merges, aligns and writes back the data, checks a
-// used prediction, and the ordering checks ask the core for flushes.
+// until it completes. LS3 merges, aligns and writes back the data and checks a
+// used prediction, LS4 parks a miss with the allocator's outcome, and the
+// ordering checks ask the core for flushes.
 module gl_ldq
   import gl_pkg::*;
   import gl_ldq_pkg::*;
@@ -28,7 +29,8 @@ module gl_ldq
     input stq_fwd_t i_stq_fwd[LD_PIPES],
     input fwd_t i_sbuf_fwd[LD_PIPES],
     output miss_req_t o_ls3_miss[LD_PIPES],
-    input miss_rsp_t i_ls3_miss_rsp[LD_PIPES],
+    input logic [LD_PIPES-1:0] i_miss_rsp_valid,
+    input miss_rsp_t i_miss_rsp[LD_PIPES],
 
     // Replays
     output logic [LD_PIPES-1:0] o_replay_valid,
@@ -141,6 +143,7 @@ module gl_ldq
   logic [LD_PIPES-1:0] ls3_park;
   wait_reason_e ls3_park_reason[LD_PIPES];
   wait_id_t ls3_park_id[LD_PIPES];
+  logic [LD_PIPES-1:0] ls3_miss_live;
   logic line_prev_valid;
   line_addr_t line_prev_line;
 
@@ -287,7 +290,6 @@ module gl_ldq
         .i_stq_fwd(i_stq_fwd[p]),
         .i_sbuf_fwd(i_sbuf_fwd[p]),
         .o_miss(o_ls3_miss[p]),
-        .i_miss_rsp(i_ls3_miss_rsp[p]),
         .i_line_prev_valid(line_prev_valid),
         .i_line_prev_line(line_prev_line),
         .i_flush_valid(i_flush_valid),
@@ -313,8 +315,48 @@ module gl_ldq
         .o_exec(ls3_exec[p]),
         .o_park(ls3_park[p]),
         .o_park_reason(ls3_park_reason[p]),
-        .o_park_id(ls3_park_id[p])
+        .o_park_id(ls3_park_id[p]),
+        .o_miss_live(ls3_miss_live[p])
     );
+  end
+
+  // LS4: misses park with the allocator's outcome
+  logic [LD_PIPES-1:0] ls4_park;
+  ldq_idx_t ls4_idx[LD_PIPES];
+  wait_reason_e ls4_park_reason[LD_PIPES];
+  wait_id_t ls4_park_id[LD_PIPES];
+
+  gl_ldq_ls4 u_ls4 (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ls3_miss_live(ls3_miss_live),
+      .i_ls3_idx(ls3_idx),
+      .i_miss_rsp_valid(i_miss_rsp_valid),
+      .i_miss_rsp(i_miss_rsp),
+      .i_squash(squash),
+      .o_park(ls4_park),
+      .o_park_idx(ls4_idx),
+      .o_park_reason(ls4_park_reason),
+      .o_park_id(ls4_park_id)
+  );
+
+  // Parks of both stages into the replay state
+  logic [PARK_PORTS-1:0] park_valid;
+  ldq_idx_t park_idx[PARK_PORTS];
+  wait_reason_e park_reason[PARK_PORTS];
+  wait_id_t park_id[PARK_PORTS];
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      park_valid[p] = ls3_park[p];
+      park_idx[p] = ls3_idx[p];
+      park_reason[p] = ls3_park_reason[p];
+      park_id[p] = ls3_park_id[p];
+      park_valid[LD_PIPES+p] = ls4_park[p];
+      park_idx[LD_PIPES+p] = ls4_idx[p];
+      park_reason[LD_PIPES+p] = ls4_park_reason[p];
+      park_id[LD_PIPES+p] = ls4_park_id[p];
+    end
   end
 
   // Entry state
@@ -343,6 +385,9 @@ module gl_ldq
         end
         if (ls3_park[p]) begin
           state_r[ls3_idx[p]] <= ENTRY_PARKED;
+        end
+        if (ls4_park[p]) begin
+          state_r[ls4_idx[p]] <= ENTRY_PARKED;
         end
       end
       for (int i = 0; i < LDQ_DEPTH; i++) begin
@@ -391,10 +436,10 @@ module gl_ldq
   gl_ldq_replay u_replay (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_park_valid(ls3_park),
-      .i_park_idx(ls3_idx),
-      .i_park_reason(ls3_park_reason),
-      .i_park_id(ls3_park_id),
+      .i_park_valid(park_valid),
+      .i_park_idx(park_idx),
+      .i_park_reason(park_reason),
+      .i_park_id(park_id),
       .i_leave(leave),
       .i_squash(squash),
       .i_fill_next_valid(i_fill_next_valid),

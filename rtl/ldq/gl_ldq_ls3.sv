@@ -2,7 +2,8 @@
 // end of LS2, then merge the forwarded bytes (STQ over store buffer over
 // cache), align them by VA[2:0] and extend them by size. The load writes back
 // and completes, completes with an exception, or parks with one wait reason,
-// in the priority order of the outcome chain below.
+// in the priority order of the outcome chain below. A miss goes on to LS4,
+// where the allocator's outcome decides how it parks.
 module gl_ldq_ls3
   import gl_pkg::*;
   import gl_ldq_pkg::*;
@@ -26,7 +27,6 @@ module gl_ldq_ls3
     input stq_fwd_t i_stq_fwd,
     input fwd_t i_sbuf_fwd,
     output miss_req_t o_miss,
-    input miss_rsp_t i_miss_rsp,
     input logic i_line_prev_valid,
     input line_addr_t i_line_prev_line,
 
@@ -58,7 +58,8 @@ module gl_ldq_ls3
     output logic o_exec,
     output logic o_park,
     output wait_reason_e o_park_reason,
-    output wait_id_t o_park_id
+    output wait_id_t o_park_id,
+    output logic o_miss_live
 );
 
   localparam int BYTE_BITS = 8;
@@ -97,8 +98,6 @@ module gl_ldq_ls3
   logic park;
   wait_reason_e park_reason;
   wait_id_t park_id;
-  wait_reason_e miss_reason;
-  wait_id_t miss_id;
   xlen_t merged;
   xlen_t aligned;
   xlen_t value;
@@ -185,21 +184,6 @@ module gl_ldq_ls3
     end
   end
 
-  // The allocator answers a miss in this cycle; kept apart from the outcome
-  // chain so that the miss request does not depend on the answer
-  always_comb begin
-    miss_id = wait_id_t'(i_miss_rsp.mshr_id);
-    case (i_miss_rsp.result)
-      MISS_ALLOC, MISS_MERGE: miss_reason = WAIT_FILL;
-      MISS_LINE_BUSY: miss_reason = WAIT_LINE_BUSY;
-      MISS_FULL: miss_reason = WAIT_MSHR_FULL;
-      default: begin
-        miss_reason = WAIT_REPLAY;
-        miss_id = '0;
-      end
-    endcase
-  end
-
   // Miss request; a flush in this cycle does not hold it back
   assign o_miss.valid = valid_r && !killed_r && want_miss;
   assign o_miss.prefetch = 1'b0;
@@ -263,9 +247,10 @@ module gl_ldq_ls3
   assign o_dw = dw_r;
   assign o_done = live && (take_data || take_exc);
   assign o_exec = live && take_data;
-  assign o_park = live && (park || want_miss);
-  assign o_park_reason = want_miss ? miss_reason : park_reason;
-  assign o_park_id = want_miss ? miss_id : park_id;
+  assign o_park = live && park;
+  assign o_park_reason = park_reason;
+  assign o_park_id = park_id;
+  assign o_miss_live = live && want_miss;
 
   // The pipe fields of i_ls2 are tracked in the queue itself, way and state
   // serve the cache, and any_from_stq feeds predictor training, which is not
@@ -285,12 +270,9 @@ module gl_ldq_ls3
   a_wb_has_wakeup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> woke_r);
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_done, o_park}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_done, o_park, o_miss_live}));
   a_park_has_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park |-> (o_park_reason != WAIT_NONE));
-  a_miss_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_miss.valid |-> (i_miss_rsp.result != MISS_NONE));
   a_dc_result_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && !killed_r |-> i_dc.valid);
 `endif

@@ -4,6 +4,9 @@ package gl_ldq_pkg;
 
   localparam int WAIT_ID_WIDTH = (STQ_IDX_WIDTH > MSHR_ID_WIDTH) ? STQ_IDX_WIDTH : MSHR_ID_WIDTH;
 
+  // Entries parked per cycle: LS3 and LS4 of each pipe
+  localparam int PARK_PORTS = 2 * LD_PIPES;
+
   typedef logic [LDQ_IDX_WIDTH-1:0] ldq_idx_t;
   typedef logic [WAIT_ID_WIDTH-1:0] wait_id_t;
 

@@ -11,11 +11,11 @@ module gl_ldq_replay
     input logic i_clk,
     input logic i_rst_n,
 
-    // Parking in LS3, leaving when an op starts in LS0, squash
-    input logic [LD_PIPES-1:0] i_park_valid,
-    input ldq_idx_t i_park_idx[LD_PIPES],
-    input wait_reason_e i_park_reason[LD_PIPES],
-    input wait_id_t i_park_id[LD_PIPES],
+    // Parking in LS3 or LS4, leaving when an op starts in LS0, squash
+    input logic [PARK_PORTS-1:0] i_park_valid,
+    input ldq_idx_t i_park_idx[PARK_PORTS],
+    input wait_reason_e i_park_reason[PARK_PORTS],
+    input wait_id_t i_park_id[PARK_PORTS],
     input logic [LDQ_DEPTH-1:0] i_leave,
     input logic [LDQ_DEPTH-1:0] i_squash,
 
@@ -71,8 +71,8 @@ module gl_ldq_replay
   logic miss_wake_recent;
   logic tlb_wake_recent;
 
-  logic [LD_PIPES-1:0] park_ready;
-  logic [LD_PIPES-1:0] park_fault;
+  logic [PARK_PORTS-1:0] park_ready;
+  logic [PARK_PORTS-1:0] park_fault;
 
   logic [LDQ_DEPTH-1:0] presented;
   logic [LDQ_DEPTH-1:0] candidates;
@@ -132,7 +132,7 @@ module gl_ldq_replay
   // seen, because a unit may have sampled its state before the event while the
   // load was still in LS1 or LS2.
   always_comb begin
-    for (int p = 0; p < LD_PIPES; p++) begin
+    for (int p = 0; p < PARK_PORTS; p++) begin
       logic fill_hit;
       logic st_hit;
       fill_hit = fill_matches(i_fill_done.valid, i_fill_done.mshr_id, i_park_id[p]);
@@ -160,7 +160,7 @@ module gl_ldq_replay
       fault_nxt[i] = fault_r[i] || ((reason_r[i] == WAIT_FILL) && fill_hit && i_fill_done.error);
     end
 
-    for (int p = 0; p < LD_PIPES; p++) begin
+    for (int p = 0; p < PARK_PORTS; p++) begin
       if (i_park_valid[p]) begin
         reason_nxt[i_park_idx[p]] = i_park_reason[p];
         id_nxt[i_park_idx[p]] = i_park_id[p];
@@ -300,13 +300,21 @@ module gl_ldq_replay
       fault_r[i] |-> (reason_r[i] == WAIT_FILL) && ready_r[i]);
   end
 
-  for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe_checks
+  for (genvar p = 0; p < PARK_PORTS; p++) begin : g_park_checks
     a_park_into_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_park_valid[p] |-> (reason_r[i_park_idx[p]] == WAIT_NONE));
     a_park_has_reason :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_park_valid[p] |-> (i_park_reason[p] != WAIT_NONE));
+    for (genvar q = p + 1; q < PARK_PORTS; q++) begin : g_pair
+      a_parks_differ :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_park_valid[p] && i_park_valid[q] |-> (i_park_idx[p] != i_park_idx[q]));
+    end
+  end
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe_checks
     a_replay_is_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_replay_valid[p] && !o_replay_from_fill[p] |-> ready_r[o_replay_idx[p]]);
@@ -323,9 +331,6 @@ module gl_ldq_replay
   a_two_pipes_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &o_replay_valid |-> (o_replay_idx[0] != o_replay_idx[1]));
-  a_parks_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    &i_park_valid |-> (i_park_idx[0] != i_park_idx[1]));
 `endif
 
 endmodule

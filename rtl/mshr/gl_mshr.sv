@@ -1,6 +1,7 @@
 // Miss handling: 16 MSHRs, the write-back buffer, snoop resolution and the
-// uncached port. The allocator takes load misses and store-buffer ownership
-// requests, reserves the victim way and sends ReadShared, ReadUnique or Upgrade.
+// uncached port. The allocator takes load misses in LS4 and store-buffer
+// ownership requests, reserves the victim way and sends ReadShared, ReadUnique
+// or Upgrade.
 // GrantData beats go to the cache as fills, completion is broadcast by MSHR id
 // in the cycle after the last beat, and the MSHR is freed at the end of that
 // cycle. Requests to the L2 are picked in the order GrantAck, WriteBack,
@@ -12,10 +13,11 @@ module gl_mshr
     input logic i_clk,
     input logic i_rst_n,
 
-    // Load pipes: LS2 match, LS3 allocation
+    // Load pipes: LS2 line, LS3 miss, LS4 outcome
     input ls2_t i_ls2[LD_PIPES],
     input miss_req_t i_ls3_miss[LD_PIPES],
-    output miss_rsp_t o_ls3_miss_rsp[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_miss_rsp_valid,
+    output miss_rsp_t o_miss_rsp[LD_PIPES],
 
     // Store-buffer ownership requests
     input logic i_own_valid,
@@ -38,11 +40,11 @@ module gl_mshr
     output logic o_nc_rsp_error,
     output xlen_t o_nc_rsp_data,
 
-    // Victim choice and eviction in the cache
-    output dc_set_t o_victim_set,
-    input logic i_victim_valid,
-    input dc_way_t i_victim_way,
-    input line_state_e i_victim_state,
+    // Victim proposal and eviction in the cache
+    output dc_set_t o_victim_set[VICTIM_REQS],
+    input logic [VICTIM_REQS-1:0] i_victim_valid,
+    input dc_way_t i_victim_way[VICTIM_REQS],
+    input line_state_e i_victim_state[VICTIM_REQS],
     output logic o_alloc_valid,
     output dc_set_t o_alloc_set,
     output dc_way_t o_alloc_way,
@@ -122,12 +124,14 @@ module gl_mshr
   logic [MSHR_ID_WIDTH:0] busy_count_r;
 
   logic [MSHR_NUM-1:0] done;
+  logic [MSHR_NUM-1:0] filling;
   logic [MSHR_NUM-1:0] slots_left;
   logic [MSHR_NUM-1:0] two_slots_left;
 
   always_comb begin
     for (int k = 0; k < MSHR_NUM; k++) begin
       done[k] = (phase_r[k] == MSHR_DONE);
+      filling[k] = (phase_r[k] == MSHR_FILL) || (phase_r[k] == MSHR_DONE);
       slots_left[k] = (count_r[k] < SECONDARY_WIDTH'(MSHR_SECONDARY));
       two_slots_left[k] = (count_r[k] < SECONDARY_WIDTH'(MSHR_SECONDARY - 1));
     end
@@ -179,7 +183,8 @@ module gl_mshr
       .i_rst_n(i_rst_n),
       .i_ls2(i_ls2),
       .i_ls3_miss(i_ls3_miss),
-      .o_ls3_miss_rsp(o_ls3_miss_rsp),
+      .o_miss_rsp_valid(o_miss_rsp_valid),
+      .o_miss_rsp(o_miss_rsp),
       .i_own_valid(i_own_valid),
       .i_own_line(i_own_line),
       .i_own_colour(i_own_colour),
@@ -188,6 +193,7 @@ module gl_mshr
       .o_own_ready(o_own_ready),
       .o_own_mshr_id(o_own_mshr_id),
       .i_mshr_valid(valid_r),
+      .i_mshr_filling(filling),
       .i_mshr_done(done),
       .i_mshr_slots_left(slots_left),
       .i_mshr_two_slots_left(two_slots_left),
@@ -667,18 +673,22 @@ module gl_mshr
     end
   end
 
-  // Wake, errors and protocol faults
+  // Wake, errors and protocol faults. Loads refused an MSHR wake with the
+  // last beat's arrival, two cycles before the MSHR is free, so that their
+  // replay reaches LS4 about when it can be allocated again.
   logic protocol_err_nxt;
+  logic wbb_wake_r;
 
   assign protocol_err_nxt = rsp_unexpected || (snoop_in_grant != '0);
+  assign o_miss_wake = last_take || wbb_wake_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_miss_wake <= 1'b0;
+      wbb_wake_r <= 1'b0;
       o_err_valid <= 1'b0;
       o_protocol_err <= 1'b0;
     end else begin
-      o_miss_wake <= fill_done_r.valid || wbb_freed;
+      wbb_wake_r <= wbb_freed;
       o_err_valid <= (last_take && last_error && own_r[rsp_id]) || wbb_err_valid ||
           (i_rsp_valid && nc_expected && nc_write_r && i_rsp.error);
       o_protocol_err <= protocol_err_nxt;

@@ -1,8 +1,9 @@
-// MSHR allocator. In LS2 each load pipe's line is compared with every MSHR and
-// write-back entry and the result is registered. In LS3 one decision covers both
-// pipes and the store buffer's ownership request, with at most one new MSHR per
-// cycle. The other pipe's miss and the previous cycle's allocation are compared
-// too, so two misses to one line always share one MSHR.
+// MSHR allocator. A load miss is registered in LS3 together with its line's
+// match against every MSHR and write-back entry and the victim way that the
+// cache proposes, and LS4 decides for both pipes and the store buffer's
+// ownership request from those registers, with at most one new MSHR per cycle.
+// Every request of the cycle is compared by line with the others and with the
+// previous cycle's allocation, so misses to one line always share one MSHR.
 module gl_mshr_alloc
   import gl_pkg::*;
   import gl_mshr_pkg::*;
@@ -10,10 +11,11 @@ module gl_mshr_alloc
     input logic i_clk,
     input logic i_rst_n,
 
-    // Load pipes
+    // Load pipes: line in LS2, miss in LS3, outcome in LS4
     input ls2_t i_ls2[LD_PIPES],
     input miss_req_t i_ls3_miss[LD_PIPES],
-    output miss_rsp_t o_ls3_miss_rsp[LD_PIPES],
+    output logic [LD_PIPES-1:0] o_miss_rsp_valid,
+    output miss_rsp_t o_miss_rsp[LD_PIPES],
 
     // Store-buffer ownership request
     input logic i_own_valid,
@@ -26,6 +28,7 @@ module gl_mshr_alloc
 
     // MSHR state
     input logic [MSHR_NUM-1:0] i_mshr_valid,
+    input logic [MSHR_NUM-1:0] i_mshr_filling,
     input logic [MSHR_NUM-1:0] i_mshr_done,
     input logic [MSHR_NUM-1:0] i_mshr_slots_left,
     input logic [MSHR_NUM-1:0] i_mshr_two_slots_left,
@@ -53,11 +56,11 @@ module gl_mshr_alloc
     input logic i_snoop_busy,
     input dc_set_t i_snoop_set,
 
-    // Victim choice and eviction
-    output dc_set_t o_victim_set,
-    input logic i_victim_valid,
-    input dc_way_t i_victim_way,
-    input line_state_e i_victim_state,
+    // Victim proposal (sets in LS3, checked victims in LS4) and eviction
+    output dc_set_t o_victim_set[VICTIM_REQS],
+    input logic [VICTIM_REQS-1:0] i_victim_valid,
+    input dc_way_t i_victim_way[VICTIM_REQS],
+    input line_state_e i_victim_state[VICTIM_REQS],
     output logic o_alloc_valid,
     output dc_set_t o_alloc_set,
     output dc_way_t o_alloc_way,
@@ -78,9 +81,19 @@ module gl_mshr_alloc
     $error("gl_mshr_alloc: the allocator is written for two load pipes");
   end
 
-  // LS2 line match
-  line_addr_t ls2_line[LD_PIPES];
-  colour_t ls2_colour[LD_PIPES];
+  // LS2 to LS3
+  line_addr_t ls3_line_r[LD_PIPES];
+  colour_t ls3_colour_r[LD_PIPES];
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls3_line_r[p]   <= i_ls2[p].pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+      ls3_colour_r[p] <= i_ls2[p].va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
+    end
+  end
+
+  // LS3 line match, registered for LS4
+  dc_set_t ls3_set[LD_PIPES];
   logic [MSHR_NUM-1:0] same_nxt[LD_PIPES];
   logic [MSHR_NUM-1:0] other_nxt[LD_PIPES];
   logic [WBB_NUM-1:0] wbb_nxt[LD_PIPES];
@@ -88,25 +101,24 @@ module gl_mshr_alloc
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      ls2_line[p]   = i_ls2[p].pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
-      ls2_colour[p] = i_ls2[p].va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
+      ls3_set[p] = set_of(ls3_line_r[p][SET_LINE_BITS-1:0], ls3_colour_r[p]);
       for (int k = 0; k < MSHR_NUM; k++) begin
-        same_nxt[p][k] = i_mshr_valid[k] && (i_mshr_line[k] == ls2_line[p]) &&
-            (i_mshr_colour[k] == ls2_colour[p]);
-        other_nxt[p][k] = i_mshr_valid[k] && (i_mshr_line[k] == ls2_line[p]) &&
-            (i_mshr_colour[k] != ls2_colour[p]);
+        same_nxt[p][k] = i_mshr_valid[k] && (i_mshr_line[k] == ls3_line_r[p]) &&
+            (i_mshr_colour[k] == ls3_colour_r[p]);
+        other_nxt[p][k] = i_mshr_valid[k] && (i_mshr_line[k] == ls3_line_r[p]) &&
+            (i_mshr_colour[k] != ls3_colour_r[p]);
       end
       for (int j = 0; j < WBB_NUM; j++) begin
-        wbb_nxt[p][j] = i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == ls2_line[p]);
-        wbb_maybe_nxt[p][j] = i_wbb_valid[j] && !i_wbb_known[j] &&
-            (i_wbb_set[j] == set_of(ls2_line[p][SET_LINE_BITS-1:0], ls2_colour[p]));
+        wbb_nxt[p][j] = i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == ls3_line_r[p]);
+        wbb_maybe_nxt[p][j] = i_wbb_valid[j] && !i_wbb_known[j] && (i_wbb_set[j] == ls3_set[p]);
       end
     end
   end
 
-  // LS2 to LS3
-  line_addr_t ls3_line_r[LD_PIPES];
-  colour_t ls3_colour_r[LD_PIPES];
+  logic [LD_PIPES-1:0] ls4_valid_r;
+  logic [LD_PIPES-1:0] ls4_prefetch_r;
+  line_addr_t ls4_line_r[LD_PIPES];
+  colour_t ls4_colour_r[LD_PIPES];
   logic [MSHR_NUM-1:0] same_r[LD_PIPES];
   logic [MSHR_NUM-1:0] other_r[LD_PIPES];
   logic [WBB_NUM-1:0] wbb_r[LD_PIPES];
@@ -116,31 +128,32 @@ module gl_mshr_alloc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ls4_valid_r <= '0;
       for (int p = 0; p < LD_PIPES; p++) begin
         same_r[p] <= '0;
         other_r[p] <= '0;
         wbb_r[p] <= '0;
         wbb_maybe_r[p] <= '0;
       end
-      pipes_line_eq_r   <= 1'b0;
-      pipes_colour_eq_r <= 1'b0;
     end else begin
       for (int p = 0; p < LD_PIPES; p++) begin
+        ls4_valid_r[p] <= i_ls3_miss[p].valid;
         same_r[p] <= same_nxt[p];
         other_r[p] <= other_nxt[p];
         wbb_r[p] <= wbb_nxt[p];
         wbb_maybe_r[p] <= wbb_maybe_nxt[p];
       end
-      pipes_line_eq_r   <= (ls2_line[0] == ls2_line[1]);
-      pipes_colour_eq_r <= (ls2_colour[0] == ls2_colour[1]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      ls3_line_r[p]   <= ls2_line[p];
-      ls3_colour_r[p] <= ls2_colour[p];
+      ls4_prefetch_r[p] <= i_ls3_miss[p].prefetch;
+      ls4_line_r[p] <= ls3_line_r[p];
+      ls4_colour_r[p] <= ls3_colour_r[p];
     end
+    pipes_line_eq_r   <= (ls3_line_r[0] == ls3_line_r[1]);
+    pipes_colour_eq_r <= (ls3_colour_r[0] == ls3_colour_r[1]);
   end
 
   // Previous cycle's allocation
@@ -151,6 +164,11 @@ module gl_mshr_alloc
   dc_set_t prev_set_r;
   logic prev_evict_r;
   logic prev_writeback_r;
+
+  // Victim proposal for the ownership request, made for the set it showed in
+  // the previous cycle
+  logic own_proposed_r;
+  dc_set_t own_proposed_set_r;
 
   // Ways filled recently
   logic [FRESH_CYCLES-1:0] fresh_valid_r;
@@ -185,10 +203,13 @@ module gl_mshr_alloc
   assign prefetch_room = (i_busy_count < (MSHR_ID_WIDTH + 1)'(VPF_MSHR_LIMIT));
   assign wake_pending = (i_busy_count != '0) || (i_wbb_valid != '0);
 
-  // LS3 line state per pipe
+  // LS4 line state per pipe. A miss merges only before the first fill beat
+  // arrives, because the beat notices and the fill_done that wake waiters may
+  // already have gone by the time its LDQ entry is written.
   logic [MSHR_NUM-1:0] mergeable;
+  logic [MSHR_NUM-1:0] own_mergeable;
   logic [MSHR_NUM-1:0] prev_onehot;
-  dc_set_t ls3_set[LD_PIPES];
+  dc_set_t ls4_set[LD_PIPES];
   logic [MSHR_NUM-1:0] target[LD_PIPES];
   logic [MSHR_NUM-1:0] busy_target[LD_PIPES];
   logic [LD_PIPES-1:0] same_gone;
@@ -202,28 +223,29 @@ module gl_mshr_alloc
   logic [LD_PIPES-1:0] demand_eligible;
 
   always_comb begin
-    mergeable   = i_mshr_valid & ~i_mshr_done;
+    mergeable = i_mshr_valid & ~i_mshr_filling;
+    own_mergeable = i_mshr_valid & ~i_mshr_done;
     prev_onehot = prev_valid_r ? (MSHR_NUM'(1) << prev_id_r) : '0;
     for (int p = 0; p < LD_PIPES; p++) begin
       logic prev_line_eq;
       logic prev_colour_eq;
-      prev_line_eq = prev_valid_r && (prev_line_r == ls3_line_r[p]);
-      prev_colour_eq = (prev_colour_r == ls3_colour_r[p]);
-      ls3_set[p] = set_of(ls3_line_r[p][SET_LINE_BITS-1:0], ls3_colour_r[p]);
+      prev_line_eq = prev_valid_r && (prev_line_r == ls4_line_r[p]);
+      prev_colour_eq = (prev_colour_r == ls4_colour_r[p]);
+      ls4_set[p] = set_of(ls4_line_r[p][SET_LINE_BITS-1:0], ls4_colour_r[p]);
       target[p] = (same_r[p] & mergeable) | ((prev_line_eq && prev_colour_eq) ? prev_onehot : '0);
       busy_target[p] = (other_r[p] & mergeable) |
           ((prev_line_eq && !prev_colour_eq) ? prev_onehot : '0);
       same_gone[p] = (same_r[p] != '0) && ((same_r[p] & mergeable) == '0);
-      other_done[p] = ((other_r[p] & i_mshr_valid & i_mshr_done) != '0);
+      other_done[p] = ((other_r[p] & i_mshr_valid & i_mshr_filling) != '0);
       in_wbb[p] = ((wbb_r[p] & i_wbb_valid) != '0);
       wbb_maybe[p] = ((wbb_maybe_r[p] & i_wbb_valid) != '0) ||
-          (prev_writeback_r && (prev_set_r == ls3_set[p]));
+          (prev_writeback_r && (prev_set_r == ls4_set[p]));
       need_alloc[p] = (target[p] == '0) && !same_gone[p] && (busy_target[p] == '0) &&
           !other_done[p] && !in_wbb[p] && !wbb_maybe[p];
-      blocked[p] = (prev_evict_r && (prev_set_r == ls3_set[p])) ||
-          (i_snoop_busy && (i_snoop_set == ls3_set[p]));
-      prefetch[p] = i_ls3_miss[p].prefetch;
-      eligible[p] = i_ls3_miss[p].valid && need_alloc[p] && !blocked[p] &&
+      blocked[p] = (prev_valid_r && (prev_set_r == ls4_set[p])) ||
+          (i_snoop_busy && (i_snoop_set == ls4_set[p]));
+      prefetch[p] = ls4_prefetch_r[p];
+      eligible[p] = ls4_valid_r[p] && need_alloc[p] && !blocked[p] &&
           (!prefetch[p] || prefetch_room);
       demand_eligible[p] = eligible[p] && !prefetch[p];
     end
@@ -278,7 +300,7 @@ module gl_mshr_alloc
   // so the store buffer looks the line up again.
   assign own_event = (i_install_valid && (i_install_line == i_own_line)) ||
       (i_lost_valid && (i_lost_line == i_own_line));
-  assign own_wait_match = own_line_match & mergeable;
+  assign own_wait_match = own_line_match & own_mergeable;
 
   // Another request evicts an Upgrade's way only in a cycle the Upgrade is not
   // taken as a new MSHR, so that eviction only needs to be remembered
@@ -291,9 +313,10 @@ module gl_mshr_alloc
   assign own_wait = i_own_valid && (own_wait_match != '0);
   assign own_stale_accept = i_own_valid && !own_wait && own_stale && !stale_valid_r;
   assign own_need_alloc = i_own_valid && !own_wait && !own_stale && !own_in_wbb && !own_wbb_maybe;
-  assign own_blocked = !i_own_upgrade && ((prev_evict_r && (prev_set_r == own_set)) ||
+  assign own_blocked = !i_own_upgrade && ((prev_valid_r && (prev_set_r == own_set)) ||
       (i_snoop_busy && (i_snoop_set == own_set)));
-  assign own_eligible = own_need_alloc && !own_blocked;
+  assign own_eligible = own_need_alloc && !own_blocked &&
+      (i_own_upgrade || (own_proposed_r && (own_proposed_set_r == own_set)));
 
   // One allocation slot: ownership request, then demand misses, then prefetches
   logic win_own;
@@ -303,6 +326,9 @@ module gl_mshr_alloc
   line_addr_t win_line;
   colour_t win_colour;
   dc_set_t win_set;
+  logic victim_valid;
+  dc_way_t victim_way;
+  line_state_e victim_state;
   logic victim_dirty;
   logic victim_fresh;
   logic writeback;
@@ -321,14 +347,23 @@ module gl_mshr_alloc
       win_line = i_own_line;
       win_colour = i_own_colour;
       win_set = own_set;
+      victim_valid = i_victim_valid[VICTIM_OWN];
+      victim_way = i_victim_way[VICTIM_OWN];
+      victim_state = i_victim_state[VICTIM_OWN];
     end else if (win[0]) begin
-      win_line = ls3_line_r[0];
-      win_colour = ls3_colour_r[0];
-      win_set = ls3_set[0];
+      win_line = ls4_line_r[0];
+      win_colour = ls4_colour_r[0];
+      win_set = ls4_set[0];
+      victim_valid = i_victim_valid[0];
+      victim_way = i_victim_way[0];
+      victim_state = i_victim_state[0];
     end else begin
-      win_line = ls3_line_r[1];
-      win_colour = ls3_colour_r[1];
-      win_set = ls3_set[1];
+      win_line = ls4_line_r[1];
+      win_colour = ls4_colour_r[1];
+      win_set = ls4_set[1];
+      victim_valid = i_victim_valid[1];
+      victim_way = i_victim_way[1];
+      victim_state = i_victim_state[1];
     end
   end
 
@@ -347,28 +382,35 @@ module gl_mshr_alloc
     end
   end
 
-  assign o_victim_set = win_set;
-  assign victim_dirty = (i_victim_state == LINE_M);
-  assign victim_fresh = fresh_ways[i_victim_way];
+  // Victims are proposed for the LS3 lines and the ownership request as it stands
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      o_victim_set[p] = ls3_set[p];
+    end
+    o_victim_set[VICTIM_OWN] = own_set;
+  end
+
+  assign victim_dirty = (victim_state == LINE_M);
+  assign victim_fresh = fresh_ways[victim_way];
   assign writeback = !win_upgrade && victim_dirty;
   assign resources_ok = free_any &&
-      (win_upgrade || (i_victim_valid && !victim_fresh && (!victim_dirty || wbb_free_any)));
+      (win_upgrade || (victim_valid && !victim_fresh && (!victim_dirty || wbb_free_any)));
   assign alloc_fire = any_win && resources_ok;
 
   // FULL only while a later o_miss_wake is certain. A fresh victim frees itself
   // with time, not with a wake, so that wait is a retry.
-  assign wait_result = (wake_pending && !(i_victim_valid && victim_fresh)) ? MISS_FULL : MISS_RETRY;
+  assign wait_result = (wake_pending && !(victim_valid && victim_fresh)) ? MISS_FULL : MISS_RETRY;
 
   // Misses that join this cycle's new MSHR
   logic [LD_PIPES-1:0] joins;
   logic [LD_PIPES-1:0] joins_colour;
 
   always_comb begin
-    joins[0] = alloc_fire && win_own && (i_own_line == ls3_line_r[0]);
-    joins_colour[0] = (i_own_colour == ls3_colour_r[0]);
+    joins[0] = alloc_fire && win_own && (i_own_line == ls4_line_r[0]);
+    joins_colour[0] = (i_own_colour == ls4_colour_r[0]);
     if (win_own) begin
-      joins[1] = alloc_fire && (i_own_line == ls3_line_r[1]);
-      joins_colour[1] = (i_own_colour == ls3_colour_r[1]);
+      joins[1] = alloc_fire && (i_own_line == ls4_line_r[1]);
+      joins_colour[1] = (i_own_colour == ls4_colour_r[1]);
     end else begin
       joins[1] = alloc_fire && win[0] && pipes_line_eq_r;
       joins_colour[1] = pipes_colour_eq_r;
@@ -380,54 +422,56 @@ module gl_mshr_alloc
   logic merge0;
 
   assign slots_ok[0] = ((target[0] & i_mshr_slots_left) != '0);
-  assign merge0 = i_ls3_miss[0].valid && !prefetch[0] && (target[0] != '0) && slots_ok[0];
+  assign merge0 = ls4_valid_r[0] && !prefetch[0] && (target[0] != '0) && slots_ok[0];
   assign slots_ok[1] = (merge0 && (target[0] == target[1])) ?
       ((target[1] & i_mshr_two_slots_left) != '0) : ((target[1] & i_mshr_slots_left) != '0);
 
-  // LS3 result per pipe
+  // LS4 outcome per pipe
   logic [LD_PIPES-1:0] new_merge;
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      o_ls3_miss_rsp[p].result = MISS_NONE;
-      o_ls3_miss_rsp[p].mshr_id = new_id;
+      o_miss_rsp[p].result = MISS_NONE;
+      o_miss_rsp[p].mshr_id = new_id;
       o_merge[p] = '0;
       new_merge[p] = 1'b0;
-      if (i_ls3_miss[p].valid) begin
+      if (ls4_valid_r[p]) begin
         if (prefetch[p]) begin
-          o_ls3_miss_rsp[p].result = (win[p] && alloc_fire) ? MISS_ALLOC : MISS_FULL;
+          o_miss_rsp[p].result = (win[p] && alloc_fire) ? MISS_ALLOC : MISS_FULL;
         end else if (target[p] != '0) begin
-          o_ls3_miss_rsp[p].mshr_id = mshr_first(target[p]);
+          o_miss_rsp[p].mshr_id = mshr_first(target[p]);
           if (slots_ok[p]) begin
-            o_ls3_miss_rsp[p].result = MISS_MERGE;
+            o_miss_rsp[p].result = MISS_MERGE;
             o_merge[p] = target[p];
           end else begin
-            o_ls3_miss_rsp[p].result = MISS_LINE_BUSY;
+            o_miss_rsp[p].result = MISS_LINE_BUSY;
           end
         end else if (same_gone[p]) begin
-          o_ls3_miss_rsp[p].result = MISS_RETRY;
+          o_miss_rsp[p].result = MISS_RETRY;
         end else if (busy_target[p] != '0) begin
-          o_ls3_miss_rsp[p].result  = MISS_LINE_BUSY;
-          o_ls3_miss_rsp[p].mshr_id = mshr_first(busy_target[p]);
+          o_miss_rsp[p].result  = MISS_LINE_BUSY;
+          o_miss_rsp[p].mshr_id = mshr_first(busy_target[p]);
         end else if (other_done[p]) begin
-          o_ls3_miss_rsp[p].result = MISS_RETRY;
+          o_miss_rsp[p].result = MISS_RETRY;
         end else if (in_wbb[p]) begin
-          o_ls3_miss_rsp[p].result = MISS_FULL;
+          o_miss_rsp[p].result = MISS_FULL;
         end else if (wbb_maybe[p]) begin
-          o_ls3_miss_rsp[p].result = MISS_RETRY;
+          o_miss_rsp[p].result = MISS_RETRY;
         end else if (joins[p]) begin
-          o_ls3_miss_rsp[p].result = joins_colour[p] ? MISS_MERGE : MISS_LINE_BUSY;
+          o_miss_rsp[p].result = joins_colour[p] ? MISS_MERGE : MISS_LINE_BUSY;
           new_merge[p] = joins_colour[p];
         end else if (win[p]) begin
-          o_ls3_miss_rsp[p].result = alloc_fire ? MISS_ALLOC : wait_result;
+          o_miss_rsp[p].result = alloc_fire ? MISS_ALLOC : wait_result;
         end else if (blocked[p] || alloc_fire) begin
-          o_ls3_miss_rsp[p].result = MISS_RETRY;
+          o_miss_rsp[p].result = MISS_RETRY;
         end else begin
-          o_ls3_miss_rsp[p].result = wait_result;
+          o_miss_rsp[p].result = wait_result;
         end
       end
     end
   end
+
+  assign o_miss_rsp_valid = ls4_valid_r;
 
   // Ownership handshake
   assign o_own_ready = own_wait || own_stale_accept || (win_own && alloc_fire);
@@ -445,7 +489,7 @@ module gl_mshr_alloc
   // Eviction in the cache
   assign o_alloc_valid = alloc_fire && !win_upgrade;
   assign o_alloc_set = win_set;
-  assign o_alloc_way = i_victim_way;
+  assign o_alloc_way = victim_way;
   assign o_alloc_writeback = writeback;
   assign o_alloc_wbb_id = wbb_new_id;
 
@@ -455,7 +499,7 @@ module gl_mshr_alloc
     o_new.id = new_id;
     o_new.line = win_line;
     o_new.colour = win_colour;
-    o_new.way = win_upgrade ? i_own_way : i_victim_way;
+    o_new.way = win_upgrade ? i_own_way : victim_way;
     if (!win_own) begin
       o_new.op = L2_REQ_READ_SHARED;
     end else if (i_own_upgrade) begin
@@ -481,7 +525,9 @@ module gl_mshr_alloc
       prev_writeback_r <= 1'b0;
       own_sticky_r <= 1'b0;
       stale_valid_r <= 1'b0;
+      own_proposed_r <= 1'b0;
     end else begin
+      own_proposed_r <= i_own_valid;
       prev_valid_r <= alloc_fire;
       prev_evict_r <= alloc_fire && !win_upgrade;
       prev_writeback_r <= alloc_fire && writeback;
@@ -499,6 +545,7 @@ module gl_mshr_alloc
     prev_line_r <= win_line;
     prev_colour_r <= win_colour;
     prev_set_r <= win_set;
+    own_proposed_set_r <= own_set;
   end
 
   // Recent fills, one stage per cycle
@@ -606,6 +653,11 @@ module gl_mshr_alloc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ls3_miss[p].valid |-> (i_ls3_miss[p].line == ls3_line_r[p]) &&
                               (i_ls3_miss[p].colour == ls3_colour_r[p]));
+    a_ls4_answered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ls4_valid_r[p] |-> (o_miss_rsp[p].result != MISS_NONE));
+    a_merge_before_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_merge[p] & i_mshr_filling) == '0);
     a_merge_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_merge[p] & ~mergeable) == '0);
   end

@@ -262,7 +262,8 @@ module gl_lsu
   stq_fwd_t stq_fwd[LD_PIPES];
   fwd_t sbuf_fwd[LD_PIPES];
   miss_req_t ls3_miss[LD_PIPES];
-  miss_rsp_t ls3_miss_rsp[LD_PIPES];
+  logic [LD_PIPES-1:0] miss_rsp_valid;
+  miss_rsp_t miss_rsp[LD_PIPES];
 
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_issue_size
     assign ld_issue_size[pipe] = mem_size_e'(i_ld_issue_size[pipe]);
@@ -331,10 +332,10 @@ module gl_lsu
   mshr_id_t own_mshr_id;
 
   // Victims, reservations, fills and snoops between the cache and the MSHRs
-  dc_set_t victim_set;
-  logic victim_valid;
-  dc_way_t victim_way;
-  line_state_e victim_state;
+  dc_set_t victim_set[VICTIM_REQS];
+  logic [VICTIM_REQS-1:0] victim_valid;
+  dc_way_t victim_way[VICTIM_REQS];
+  line_state_e victim_state[VICTIM_REQS];
   logic alloc_valid;
   dc_set_t alloc_set;
   dc_way_t alloc_way;
@@ -499,7 +500,8 @@ module gl_lsu
       .i_stq_fwd(stq_fwd),
       .i_sbuf_fwd(sbuf_fwd),
       .o_ls3_miss(ls3_miss),
-      .i_ls3_miss_rsp(ls3_miss_rsp),
+      .i_miss_rsp_valid(miss_rsp_valid),
+      .i_miss_rsp(miss_rsp),
       .o_replay_valid(replay_valid),
       .i_replay_ready(replay_ready),
       .o_replay_ldq_idx(replay_ldq_idx),
@@ -712,7 +714,8 @@ module gl_lsu
       .i_rst_n(i_rst_n),
       .i_ls2(ls2),
       .i_ls3_miss(ls3_miss),
-      .o_ls3_miss_rsp(ls3_miss_rsp),
+      .o_miss_rsp_valid(miss_rsp_valid),
+      .o_miss_rsp(miss_rsp),
       .i_own_valid(own_valid),
       .i_own_line(own_line),
       .i_own_colour(own_colour),
@@ -859,8 +862,8 @@ module gl_lsu
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       events[EVT_HITS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && dc_ls3[pipe].granted &&
                                              dc_ls3[pipe].hit);
-      events[EVT_MISSES] += EVENT_COUNT_WIDTH'(ls3_miss[pipe].valid &&
-                                               (ls3_miss_rsp[pipe].result == MISS_ALLOC));
+      events[EVT_MISSES] += EVENT_COUNT_WIDTH'(miss_rsp_valid[pipe] &&
+                                               (miss_rsp[pipe].result == MISS_ALLOC));
       events[EVT_BANK_CONFLICTS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && !dc_ls3[pipe].granted);
     end
     events[EVT_FILL_BYTES] = (fill.valid && !fill_no_data) ?

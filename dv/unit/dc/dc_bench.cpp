@@ -51,7 +51,8 @@ const char *miss_name(unsigned r) {
                      &t->o_ls3_fill_race_##p, &t->o_ls3_way_##p,      &t->o_ls3_state_##p,     \
                      &t->o_ls3_data_##p,     &t->i_miss_valid_##p,    &t->i_miss_prefetch_##p, \
                      &t->i_miss_colour_##p,  &t->i_miss_set_##p,      &t->o_miss_result_##p,   \
-                     &t->o_miss_id_##p,      &t->i_miss_line_##p}
+                     &t->o_miss_id_##p,      &t->i_miss_line_##p,      &t->i_ls0_from_fill_##p, \
+                     &t->o_miss_rsp_valid_##p}
 
 Bench::Bench(const BenchConfig &config, int argc, char **argv)
     : cfg_(config), ref_(mix64(config.seed * 7 + 3)), rng_(config.seed) {
@@ -106,8 +107,11 @@ unsigned Bench::load_alias(uint64_t va, uint64_t pa, int pipe) {
 
 bool Bench::loads_done() const { return newq_.empty() && live_.empty(); }
 
-void Bench::set_ready(Load &l) {
+// A load parked in cycle c is ready in c+1 and enters LS0 in c+2 at the earliest
+void Bench::set_ready(Load &l, bool expect_miss) {
   l.st = Load::READY;
+  l.expect_miss = expect_miss;
+  if (ldq_timing) l.not_before = std::max(l.not_before, cycle_ + 2);
   ready_.insert(l.id);
 }
 
@@ -128,7 +132,7 @@ void Bench::finish_load(Load &l) {
   last_progress_ = cycle_;
 }
 
-void Bench::start_load(unsigned pipe, Load &l) {
+void Bench::start_load(unsigned pipe, Load &l, bool from_fill) {
   if (l.slot < 0) {
     for (unsigned s = 0; s < LDQ_SLOTS; s++)
       if (!slot_used_[s]) {
@@ -147,11 +151,31 @@ void Bench::start_load(unsigned pipe, Load &l) {
   l.cur = Pass{};
   l.cur.ls0 = cycle_;
   l.cur.pipe = pipe;
+  l.cur.from_fill = from_fill;
   stage_[pipe][0] = int(l.id);
   PipePorts &p = pp_[pipe];
   *p.ls0_valid = 1;
+  *p.ls0_from_fill = from_fill;
   *p.ls0_set = uint8_t((l.va >> 6) & 0xff);
   *p.ls0_bank = uint8_t((l.va >> 3) & 7);
+}
+
+// Loads waiting on the beat written in this cycle whose doubleword it carries meet it in LS0,
+// the two oldest first
+bool Bench::pick_fill(bool used[PIPES]) {
+  if (!notice_.valid || notice_.no_data) return false;
+  std::vector<unsigned> waiters;
+  for (unsigned id : live_) {
+    Load &l = loads_[id];
+    if (l.st == Load::PARK_FILL && l.wait_id == int(notice_.id) && ((l.va >> 5) & 1) == notice_.beat)
+      waiters.push_back(id);
+  }
+  for (unsigned p = 0, k = 0; p < PIPES && k < waiters.size(); p++) {
+    if (used[p]) continue;
+    start_load(p, loads_[waiters[k++]], true);
+    used[p] = true;
+  }
+  return true;
 }
 
 void Bench::pick_issue() {
@@ -171,11 +195,15 @@ void Bench::pick_issue() {
     start_load(p, l);
     used[p] = true;
   }
+  // No load gets a tag port with a last beat, and a replay into the beat's banks would only lose
+  bool beat_data = pick_fill(used);
+  bool closed = beat_data && notice_.last;
   for (unsigned p = 0; p < PIPES; p++) {
-    if (used[p]) continue;
+    if (used[p] || closed) continue;
     for (unsigned id : ready_) {
       Load &l = loads_[id];
-      if ((l.pipe_req < 0 || l.pipe_req == int(p)) && l.not_before <= cycle_) {
+      bool loses = beat_data && ((l.va >> 5) & 1) == notice_.beat && !l.expect_miss;
+      if ((l.pipe_req < 0 || l.pipe_req == int(p)) && l.not_before <= cycle_ && !loses) {
         start_load(p, l);
         used[p] = true;
         break;
@@ -183,7 +211,7 @@ void Bench::pick_issue() {
     }
   }
   for (unsigned p = 0; p < PIPES; p++) {
-    if (used[p] || newq_.empty()) continue;
+    if (used[p] || closed || newq_.empty()) continue;
     Load &l = loads_[newq_.front()];
     if (used_slots_ >= cfg_.max_loads || l.not_before > cycle_) continue;
     if (l.pipe_req >= 0 && l.pipe_req != int(p)) continue;
@@ -221,94 +249,122 @@ void Bench::ls3_decide(bool sent[PIPES]) {
   }
 }
 
+void Bench::finish_pass(unsigned p, Load &l) {
+  const Pass &ps = l.cur;
+  l.history.push_back(ps);
+  if (trace)
+    printf("  [%llu] %s p%u load %u pa %s granted %d hit %d race %d fill %d miss %s id %u\n",
+           (unsigned long long)cycle_, ps.miss_sent ? "ls4" : "ls3", p, l.id, hex(l.pa).c_str(), ps.granted,
+           ps.hit, ps.fill_race, ps.from_fill, ps.miss_sent ? miss_name(ps.result) : "-", ps.id);
+  if (on_ls3) on_ls3(p, l, ps);
+}
+
+// Everything but a miss is decided in LS3
 void Bench::ls3_result(const bool sent[PIPES]) {
+  for (unsigned p = 0; p < PIPES; p++) {
+    int id = stage_[p][3];
+    if (id < 0 || sent[p]) continue;
+    Load &l = loads_[id];
+    Pass &ps = l.cur;
+    std::string who = "load " + std::to_string(l.id) + " (pa " + hex(l.pa) + ", pipe " + std::to_string(p) + ")";
+    if (ps.fill_race) {
+      races++;
+      set_ready(l);
+    } else if (!ps.granted) {
+      conflicts++;
+      set_ready(l);
+    } else {
+      hits++;
+      if (ps.from_fill) from_fill_hits++;
+      uint64_t data = *pp_[p].ls3_data;
+      if (ps.state == 0) fail(who + " hit with state I");
+      if (data != l.expect)
+        fail(who + " hit read " + hex(data) + ", reference " + hex(l.expect) + " (LS0 cycle " +
+             std::to_string(ps.ls0) + (ps.from_fill ? ", from the fill beat)" : ")"));
+      finish_load(l);
+    }
+    finish_pass(p, l);
+  }
+}
+
+// The allocator's outcome for a miss comes in LS4
+void Bench::ls4_result() {
+  for (unsigned p = 0; p < PIPES; p++)
+    if (stage_[p][4] < 0 && *pp_[p].miss_rsp_valid)
+      fail("pipe " + std::to_string(p) + " presents a miss outcome with no miss in LS4");
   // Allocations first, so a merge onto the other pipe's allocation finds it
   for (int round = 0; round < 2; round++) {
     for (unsigned p = 0; p < PIPES; p++) {
-      int id = stage_[p][3];
+      int id = stage_[p][4];
       if (id < 0) continue;
       Load &l = loads_[id];
       Pass &ps = l.cur;
-      if (sent[p]) {
+      if (round == 0) {
+        if (!*pp_[p].miss_rsp_valid) fail("pipe " + std::to_string(p) + " gives no outcome for the miss in LS4");
         ps.result = *pp_[p].miss_result;
         ps.id = *pp_[p].miss_id;
       }
-      bool alloc = sent[p] && ps.result == MISS_ALLOC;
+      bool alloc = ps.result == MISS_ALLOC;
       if ((round == 0) != alloc) continue;
       uint64_t line = l.pa >> 6;
       std::string who = "load " + std::to_string(l.id) + " (pa " + hex(l.pa) + ", pipe " +
                         std::to_string(p) + ")";
-
-      if (ps.fill_race) {
-        races++;
-        set_ready(l);
-      } else if (!ps.granted) {
-        conflicts++;
-        set_ready(l);
-      } else if (ps.hit) {
-        hits++;
-        uint64_t data = *pp_[p].ls3_data;
-        if (ps.state == 0) fail(who + " hit with state I");
-        if (data != l.expect)
-          fail(who + " hit read " + hex(data) + ", reference " + hex(l.expect) + " (LS0 cycle " +
-               std::to_string(ps.ls0) + ")");
-        finish_load(l);
-      } else {
-        misses++;
-        unsigned m = ps.id;
-        switch (ps.result) {
-          case MISS_ALLOC:
-            if (load_ids_[m].active)
-              fail(who + " ALLOC of MSHR " + std::to_string(m) + " still tracking line " +
-                   hex(load_ids_[m].line) + " without its fill_done");
-            for (unsigned j = 0; j < MSHRS; j++)
-              if (j != m && load_ids_[j].active && load_ids_[j].line == line)
-                fail(who + " ALLOC of MSHR " + std::to_string(m) + " while MSHR " +
-                     std::to_string(j) + " holds the same line");
-            load_ids_[m] = IdTrack{true, line, cycle_};
-            handed_[m] = cycle_;
-            l.st = Load::PARK_FILL;
-            l.wait_id = int(m);
-            l.park_cycle = cycle_;
-            break;
-          case MISS_MERGE:
-          case MISS_LINE_BUSY:
-            if (load_ids_[m].active && load_ids_[m].line != line)
-            {
-              uint64_t last_done = NEVER;
-              for (auto &e : fill_done_log)
-                if ((e.second & 0xff) == m) last_done = e.first;
-              fail(who + " " + miss_name(ps.result) + " on MSHR " + std::to_string(m) +
-                   " which a load allocated for another line (load tracker " +
-                   (load_ids_[m].active ? hex(load_ids_[m].line) : std::string("idle")) + ", store tracker " +
-                   (own_ids_[m].active ? hex(own_ids_[m].line) : std::string("idle")) + ", last fill_done " +
-                   (last_done == NEVER ? std::string("never") : std::to_string(last_done)) + ")");
-            }
-            handed_[m] = cycle_;
-            l.st = Load::PARK_FILL;
-            l.wait_id = int(m);
-            l.park_cycle = cycle_;
-            break;
-          case MISS_FULL:
-            fulls++;
+      misses++;
+      unsigned m = ps.id;
+      switch (ps.result) {
+        case MISS_ALLOC:
+          if (load_ids_[m].active)
+            fail(who + " ALLOC of MSHR " + std::to_string(m) + " still tracking line " +
+                 hex(load_ids_[m].line) + " without its fill_done");
+          for (unsigned j = 0; j < MSHRS; j++)
+            if (j != m && load_ids_[j].active && load_ids_[j].line == line)
+              fail(who + " ALLOC of MSHR " + std::to_string(m) + " while MSHR " +
+                   std::to_string(j) + " holds the same line");
+          load_ids_[m] = IdTrack{true, line, cycle_};
+          handed_[m] = cycle_;
+          l.st = Load::PARK_FILL;
+          l.wait_id = int(m);
+          l.park_cycle = cycle_;
+          break;
+        case MISS_MERGE:
+        case MISS_LINE_BUSY:
+          if (load_ids_[m].active && load_ids_[m].line != line) {
+            uint64_t last_done = NEVER;
+            for (auto &e : fill_done_log)
+              if ((e.second & 0xff) == m) last_done = e.first;
+            fail(who + " " + miss_name(ps.result) + " on MSHR " + std::to_string(m) +
+                 " which a load allocated for another line (load tracker " +
+                 (load_ids_[m].active ? hex(load_ids_[m].line) : std::string("idle")) + ", store tracker " +
+                 (own_ids_[m].active ? hex(own_ids_[m].line) : std::string("idle")) + ", last fill_done " +
+                 (last_done == NEVER ? std::string("never") : std::to_string(last_done)) + ")");
+          }
+          handed_[m] = cycle_;
+          l.st = Load::PARK_FILL;
+          l.wait_id = int(m);
+          l.park_cycle = cycle_;
+          break;
+        case MISS_FULL: {
+          // A wake in this cycle or the two before counts as seen, as in the LDQ
+          fulls++;
+          bool seen = false;
+          for (uint64_t w : miss_wake_cycles_) seen = seen || w + 2 >= cycle_;
+          if (seen) {
+            set_ready(l, true);
+          } else {
             l.st = Load::PARK_WAKE;
             l.park_cycle = cycle_;
-            break;
-          case MISS_RETRY:
-            retries++;
-            set_ready(l);
-            break;
-          default:
-            fail(who + " miss answered " + miss_name(ps.result));
-            set_ready(l);
+          }
+          break;
         }
+        case MISS_RETRY:
+          retries++;
+          set_ready(l, true);
+          break;
+        default:
+          fail(who + " miss answered " + miss_name(ps.result));
+          set_ready(l);
       }
-      l.history.push_back(ps);
-      if (trace)
-        printf("  [%llu] ls3 p%u load %u pa %s granted %d hit %d race %d miss %s id %u\n",
-               (unsigned long long)cycle_, p, l.id, hex(l.pa).c_str(), ps.granted, ps.hit, ps.fill_race,
-               ps.miss_sent ? miss_name(ps.result) : "-", ps.id);
-      if (on_ls3) on_ls3(p, l, ps);
+      finish_pass(p, l);
     }
   }
 }
@@ -415,7 +471,8 @@ void Bench::sb_drive() {
   uint32_t pin_way = 0;
   for (unsigned i = 0; i < SBUF_LINES; i++) {
     SbLine &s = sb_[i];
-    if (s.st != SbLine::OWNED) continue;
+    // A line held in E or M, or in S while its Upgrade is not yet taken
+    if (s.st != SbLine::OWNED && !(s.st == SbLine::NEED_OWN && s.upgrade)) continue;
     pin_valid |= uint16_t(1u << i);
     pin_set[i / 8] |= uint64_t(s.set()) << (8 * (i % 8));
     pin_way |= uint32_t(s.way) << (2 * i);
@@ -795,6 +852,7 @@ void Bench::drive_idle() {
   Vgl_dc_cluster_tb *t = top_.get();
   for (auto &p : pp_) {
     *p.ls0_valid = 0;
+    *p.ls0_from_fill = 0;
     *p.ls0_set = 0;
     *p.ls0_bank = 0;
     *p.ls2_valid = 0;
@@ -930,6 +988,8 @@ void Bench::step() {
   ev.err = t->o_err_valid;
   ev.err_addr = t->o_err_addr;
   ev.err_op = t->o_err_op;
+  if (ev.miss_wake) miss_wake_cycles_.push_back(cycle_);
+  while (miss_wake_cycles_.size() > 3) miss_wake_cycles_.pop_front();
   if (ev.fill_done) fill_done_log.push_back({cycle_, ev.fill_id | (ev.fill_error ? 0x100u : 0u)});
   if (trace && ev.fill_done) printf("  [%llu] fill_done %u error %d\n", (unsigned long long)cycle_, ev.fill_id, ev.fill_error);
   if (trace && ev.line_left)
@@ -956,12 +1016,21 @@ void Bench::step() {
 
   sb_own_accept();
   ls3_result(sent);
+  ls4_result();
   wake_loads();
   sb_sample();
   if (ev.fill_done) {
     if (load_ids_[ev.fill_id].since < cycle_) load_ids_[ev.fill_id].active = false;
     if (own_ids_[ev.fill_id].since < cycle_) own_ids_[ev.fill_id].active = false;
   }
+
+  if (t->o_fill_next_valid)
+    fill_next_log.push_back({cycle_, t->o_fill_next_mshr_id | (t->o_fill_next_beat << 8) | (t->o_fill_next_last << 9)});
+  notice_.valid = t->o_fill_next_valid;
+  notice_.id = t->o_fill_next_mshr_id;
+  notice_.beat = t->o_fill_next_beat;
+  notice_.last = t->o_fill_next_last;
+  notice_.no_data = t->o_fill_next_no_data;
 
   L2In in;
   sample_link(in);
@@ -978,6 +1047,8 @@ void Bench::step() {
     ctx_->gotError(false);
   }
   for (unsigned p = 0; p < PIPES; p++) {
+    int ls3 = stage_[p][3];
+    stage_[p][4] = (ls3 >= 0 && loads_[ls3].st == Load::PIPE && loads_[ls3].cur.miss_sent) ? ls3 : -1;
     stage_[p][3] = stage_[p][2];
     stage_[p][2] = stage_[p][1];
     stage_[p][1] = stage_[p][0];
@@ -1085,6 +1156,8 @@ void Bench::reset(unsigned cycles, bool offers) {
   for (auto &s : stage_)
     for (int &x : s) x = -1;
   directed_[0] = directed_[1] = -1;
+  notice_ = Notice{};
+  miss_wake_cycles_.clear();
   for (auto &s : sb_) s = SbLine{};
   lookup_waits_.clear();
   unexplained_.clear();

@@ -34,10 +34,11 @@ struct BenchConfig {
   uint64_t stall_limit = 3000;      // cycles without progress while work is pending
 };
 
-// One pass of a load through LS0..LS3
+// One pass of a load through LS0..LS3, and LS4 for a miss
 struct Pass {
   uint64_t ls0 = 0;
   unsigned pipe = 0;
+  bool from_fill = false;
   bool granted = false, hit = false, fill_race = false, miss_sent = false;
   uint8_t state = 0, result = 0, id = 0;
 };
@@ -57,6 +58,7 @@ struct Load {
   uint64_t first_issue = 0, done_cycle = 0;
   unsigned passes = 0;
   bool fault = false;
+  bool expect_miss = false;   // refused or told to retry: needs only a tag port on its replay
   bool queued = false;
   bool dropped = false;
   Pass cur;
@@ -155,10 +157,18 @@ class Bench {
     unsigned err_op = 0;
     bool wr_ok = false;
   } ev;
-  std::function<void(unsigned pipe, Load &, const Pass &)> on_ls3;
+  std::function<void(unsigned pipe, Load &, const Pass &)> on_ls3;   // every finished pass
+  uint64_t from_fill_hits = 0;
+  bool ldq_timing = true;   // replays leave two cycles after the wake, as in the LDQ
   std::vector<std::pair<uint64_t, unsigned>> line_left_log;   // (line, way)
   std::vector<std::pair<uint64_t, unsigned>> err_log;         // (addr, op)
   std::vector<std::pair<uint64_t, unsigned>> fill_done_log;   // (cycle, id | error << 8)
+  std::vector<std::pair<uint64_t, unsigned>> fill_next_log;   // (cycle, id | beat << 8 | last << 9)
+  uint64_t first_notice(unsigned id, uint64_t after) const {
+    for (auto &e : fill_next_log)
+      if (e.first >= after && (e.second & 0xff) == id) return e.first;
+    return ~uint64_t{0};
+  }
   uint64_t hits = 0, misses = 0, conflicts = 0, completed = 0, races = 0, fulls = 0, retries = 0;
   uint64_t rsp_credits_seen = 0, snp_credits_seen = 0;
   bool trace = false;
@@ -174,6 +184,15 @@ class Bench {
     QData *ls3_data;
     CData *miss_valid, *miss_prefetch, *miss_colour, *miss_set, *miss_result, *miss_id;
     QData *miss_line;
+    CData *ls0_from_fill, *miss_rsp_valid;
+  };
+
+  // Fill beat announced in the previous cycle, written in this one
+  struct Notice {
+    bool valid = false;
+    unsigned id = 0;
+    unsigned beat = 0;
+    bool last = false, no_data = false;
   };
 
   void eval() { top_->eval(); }
@@ -181,6 +200,9 @@ class Bench {
   void pick_issue();
   void ls3_decide(bool sent[PIPES]);
   void ls3_result(const bool sent[PIPES]);
+  void ls4_result();
+  void finish_pass(unsigned pipe, Load &l);
+  bool pick_fill(bool used[PIPES]);
   void wake_loads();
   void sb_drive();
   void sb_sample();
@@ -208,7 +230,9 @@ class Bench {
   // Load side
   std::deque<Load> loads_;
   std::deque<unsigned> newq_;
-  int stage_[PIPES][4];
+  int stage_[PIPES][5];
+  Notice notice_;
+  std::deque<uint64_t> miss_wake_cycles_;
   int directed_[PIPES] = {-1, -1};
   bool slot_used_[LDQ_SLOTS] = {};
   unsigned used_slots_ = 0;
@@ -217,8 +241,8 @@ class Bench {
   uint64_t handed_[MSHRS] = {};
   std::set<unsigned> ready_;
   std::set<unsigned> live_;
-  void set_ready(Load &l);
-  void start_load(unsigned pipe, Load &l);
+  void set_ready(Load &l, bool expect_miss = false);
+  void start_load(unsigned pipe, Load &l, bool from_fill = false);
 
   // Store side
   SbLine sb_[SBUF_LINES];

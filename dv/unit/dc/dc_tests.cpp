@@ -122,7 +122,10 @@ bool test_miss_fill_replay(Ctx &c) {
       }
       check(b, allocs == 1 && retries <= (id == d ? 1u : 0u) && l.history.size() == 2 + retries,
             "load " + std::to_string(id) + " allocates once and replays once: " + pass_text(l.history[0]));
-      check(b, l.history.back().hit && l.history.back().state == ST_E, "replay hits in E: " + pass_text(l.history.back()));
+      // A replay after the tag write hits in E; one that meets the fill beat reports S
+      const Pass &last = l.history.back();
+      check(b, last.hit && last.state == (last.from_fill ? ST_S : ST_E),
+            "replay hits in E, or in S from the fill beat: " + pass_text(last));
       printf("  load %u: issue %llu, done %llu (%llu cycles miss to data, %u retries)\n", id,
              (unsigned long long)l.first_issue, (unsigned long long)l.done_cycle,
              (unsigned long long)(l.done_cycle - l.first_issue), retries);
@@ -220,15 +223,20 @@ bool test_fill_race(Ctx &c) {
     check(b, b.ld(first).history[0].result == MISS_ALLOC, "first load allocates");
     check(b, (b.fill_done_log[fd0].second & 0xff) == m, "first fill_done is the line's MSHR");
     uint64_t f = done_at - 1;  // last fill cycle, tags written at its end
+    // The MSHR takes the first beat in the cycle of its notice and refuses merges after it
+    uint64_t beat0 = b.first_notice(m, t0);
     unsigned in_window = 0, flagged = 0;
     for (unsigned id : stream) {
       const Pass &p = b.ld(id).history[0];
       std::string who = "load with LS0 at f" + std::to_string(int64_t(p.ls0) - int64_t(f)) + ": " + pass_text(p);
       if (p.ls0 + 4 <= f) {
-        if (p.granted)
+        if (p.granted && p.ls0 + 4 <= beat0)
           check(b, !p.hit && !p.fill_race && p.miss_sent &&
                        (p.result == MISS_MERGE || p.result == MISS_LINE_BUSY) && p.id == m,
                 who + " (expected a miss that waits on MSHR " + std::to_string(m) + ")");
+        else if (p.granted)
+          check(b, !p.hit && !p.fill_race && p.miss_sent && p.result == MISS_RETRY,
+                who + " (LS4 after the first beat's notice at " + std::to_string(beat0) + ": retry expected)");
       } else if (p.ls0 < f) {
         if (!p.granted) continue;
         in_window++;

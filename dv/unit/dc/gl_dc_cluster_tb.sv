@@ -7,6 +7,7 @@ module gl_dc_cluster_tb
 
     // Load pipe 0
     input  logic                           i_ls0_valid_0,
+    input  logic                           i_ls0_from_fill_0,
     input  dc_set_t                        i_ls0_set_0,
     input  dc_bank_t                       i_ls0_bank_0,
     input  logic                           i_ls2_valid_0,
@@ -27,11 +28,13 @@ module gl_dc_cluster_tb
     input  line_addr_t                     i_miss_line_0,
     input  colour_t                        i_miss_colour_0,
     input  dc_set_t                        i_miss_set_0,
+    output logic                           o_miss_rsp_valid_0,
     output logic       [              2:0] o_miss_result_0,
     output mshr_id_t                       o_miss_id_0,
 
     // Load pipe 1
     input  logic                           i_ls0_valid_1,
+    input  logic                           i_ls0_from_fill_1,
     input  dc_set_t                        i_ls0_set_1,
     input  dc_bank_t                       i_ls0_bank_1,
     input  logic                           i_ls2_valid_1,
@@ -52,6 +55,7 @@ module gl_dc_cluster_tb
     input  line_addr_t                     i_miss_line_1,
     input  colour_t                        i_miss_colour_1,
     input  dc_set_t                        i_miss_set_1,
+    output logic                           o_miss_rsp_valid_1,
     output logic       [              2:0] o_miss_result_1,
     output mshr_id_t                       o_miss_id_1,
 
@@ -90,7 +94,12 @@ module gl_dc_cluster_tb
     output logic       o_own_ready,
     output mshr_id_t   o_own_mshr_id,
 
-    // Completion and wakes
+    // Fill beat notice, completion and wakes
+    output logic                         o_fill_next_valid,
+    output mshr_id_t                     o_fill_next_mshr_id,
+    output logic                         o_fill_next_beat,
+    output logic                         o_fill_next_last,
+    output logic                         o_fill_next_no_data,
     output logic                         o_fill_done_valid,
     output mshr_id_t                     o_fill_done_id,
     output logic                         o_fill_done_error,
@@ -150,7 +159,11 @@ module gl_dc_cluster_tb
   ls2_t ls2[LD_PIPES];
   dc_ls3_t ls3[LD_PIPES];
   miss_req_t ls3_miss[LD_PIPES];
-  miss_rsp_t ls3_miss_rsp[LD_PIPES];
+  logic [LD_PIPES-1:0] miss_rsp_valid;
+  miss_rsp_t miss_rsp[LD_PIPES];
+  logic [LD_PIPES-1:0] ls0_from_fill;
+
+  assign ls0_from_fill = {i_ls0_from_fill_1, i_ls0_from_fill_0};
 
   always_comb begin
     ls0_req[0] = '{valid: i_ls0_valid_0, set: i_ls0_set_0, bank: i_ls0_bank_0};
@@ -196,8 +209,9 @@ module gl_dc_cluster_tb
   assign o_ls3_way_0 = ls3[0].way;
   assign o_ls3_state_0 = ls3[0].state;
   assign o_ls3_data_0 = ls3[0].data;
-  assign o_miss_result_0 = ls3_miss_rsp[0].result;
-  assign o_miss_id_0 = ls3_miss_rsp[0].mshr_id;
+  assign o_miss_rsp_valid_0 = miss_rsp_valid[0];
+  assign o_miss_result_0 = miss_rsp[0].result;
+  assign o_miss_id_0 = miss_rsp[0].mshr_id;
   assign o_ls3_valid_1 = ls3[1].valid;
   assign o_ls3_granted_1 = ls3[1].granted;
   assign o_ls3_hit_1 = ls3[1].hit;
@@ -205,8 +219,9 @@ module gl_dc_cluster_tb
   assign o_ls3_way_1 = ls3[1].way;
   assign o_ls3_state_1 = ls3[1].state;
   assign o_ls3_data_1 = ls3[1].data;
-  assign o_miss_result_1 = ls3_miss_rsp[1].result;
-  assign o_miss_id_1 = ls3_miss_rsp[1].mshr_id;
+  assign o_miss_rsp_valid_1 = miss_rsp_valid[1];
+  assign o_miss_result_1 = miss_rsp[1].result;
+  assign o_miss_id_1 = miss_rsp[1].mshr_id;
 
   // Pins
   dc_set_t pin_set[SBUF_LINES];
@@ -217,10 +232,10 @@ module gl_dc_cluster_tb
   end
 
   // Victim and allocation path
-  dc_set_t victim_set;
-  logic victim_valid;
-  dc_way_t victim_way;
-  line_state_e victim_state;
+  dc_set_t victim_set[VICTIM_REQS];
+  logic [VICTIM_REQS-1:0] victim_valid;
+  dc_way_t victim_way[VICTIM_REQS];
+  line_state_e victim_state[VICTIM_REQS];
   logic alloc_valid;
   dc_set_t alloc_set;
   dc_way_t alloc_way;
@@ -287,6 +302,7 @@ module gl_dc_cluster_tb
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ls0_req(ls0_req),
+      .i_ls0_from_fill(ls0_from_fill),
       .i_ls2(ls2),
       .o_ls3(ls3),
       .i_drain_lookup_valid(i_drain_lookup_valid),
@@ -346,7 +362,8 @@ module gl_dc_cluster_tb
       .i_rst_n(i_rst_n),
       .i_ls2(ls2),
       .i_ls3_miss(ls3_miss),
-      .o_ls3_miss_rsp(ls3_miss_rsp),
+      .o_miss_rsp_valid(miss_rsp_valid),
+      .o_miss_rsp(miss_rsp),
       .i_own_valid(i_own_valid),
       .i_own_line(i_own_line),
       .i_own_colour(i_own_colour),
@@ -382,6 +399,11 @@ module gl_dc_cluster_tb
       .o_mshr_way_way(mshr_way_way),
       .o_fill(fill),
       .o_fill_no_data(fill_no_data),
+      .o_fill_next_valid(o_fill_next_valid),
+      .o_fill_next_mshr_id(o_fill_next_mshr_id),
+      .o_fill_next_beat(o_fill_next_beat),
+      .o_fill_next_last(o_fill_next_last),
+      .o_fill_next_no_data(o_fill_next_no_data),
       .o_fill_done(fill_done),
       .o_miss_wake(o_miss_wake),
       .o_busy_count(o_busy_count),

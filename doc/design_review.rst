@@ -4,8 +4,10 @@ Design review
 The architecture plan was reviewed before design work. Each reviewer worked concrete cases through the
 plan (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its
 budgets, and reported only faults that could be shown with a failing case. A second reading of the plan
-added the cases marked R2. The plan was fixed for every finding below. The last column names the test or
-run that covers the case; where that test has not landed yet, it says so.
+added the cases marked R2. A second round, after the first synthesis missed setup at 425 MHz by 730 ps
+on the LS3 miss allocation, reviewed the move of allocation into LS4 and the value-table fill without the
+prefetch engine, and added DR-14 to DR-18. The plan was fixed for every finding below. The last column
+names the test or run that covers the case; where that test has not landed yet, it says so.
 
 .. list-table::
    :header-rows: 1
@@ -21,8 +23,8 @@ run that covers the case; where that test has not landed yet, it says so.
        match cannot see an LS3 allocation. The line is installed in two ways and a later drain updates
        only one of them.
      - high
-     - One LS3 allocator serves both pipes and compares each miss with every MSHR, the other pipe's miss
-       and the previous cycle's allocation.
+     - One allocator serves both pipes and compares each miss with every MSHR, the other pipe's miss
+       and the previous cycle's allocation. It decides in LS4 since the second round.
      - Unit bench ``dr1_same_cycle`` and ``dr1_back_to_back``, top-level ``dir_dual_miss``, and the
        gl_dc assertions that a lookup and a fill hit at most one way.
    * - DR-2
@@ -145,3 +147,51 @@ run that covers the case; where that test has not landed yet, it says so.
      - On an ownership error the store buffer discards that line's bytes, releases its pin, invalidates
        matching value-table entries and logs the error.
      - Unit bench ``ownership_error`` and top-level ``dir_ownership_error``.
+   * - DR-14
+     - Both pipes miss two lines of one set in one cycle, both read the same set state and get the same
+       proposed way, and LS4 gives both MSHRs that way. The second fill overwrites the first line
+       without an eviction while the L2 still lists it as held. A store-buffer ownership request and a
+       load miss to one line in one cycle are not compared, so the line lands in two ways.
+     - high
+     - At most one allocation per cycle. Every request of the cycle is compared by line with every
+       other, requests to one line share the allocation, and a request to another line replays.
+     - Unit bench ``dr14_one_allocation`` (same-set misses from both pipes with the set empty and full,
+       and an ownership request and a load miss in one cycle), and the gl_dc_state assertion that a fill
+       hits at most one way.
+   * - DR-15
+     - The drain looks line X up (in E, the PLRU victim) in cycle t and pins it at the end of t. A load
+       missing in the same set proposes X's way in LS3 at t and LS4 evicts X at t+1, while the drain's
+       write still sees E and clears its bytes. The committed store is lost.
+     - high
+     - LS4 checks the proposed victim against the pins, and a drain lookup answered in the LS3 or LS4
+       cycle counts as a pin.
+     - Unit bench ``dr15_lookup_victim`` (the load's LS4 from two cycles before to seven after the
+       lookup) and the load-pipe model's counterexample ``victim_recheck_in_ls4``.
+   * - DR-16
+     - A load matches MSHR M in LS3 in cycle t. M's last beat wakes its waiters in t+1 while the load is
+       in LS4, and the load is written to wait on M only at the end of t+1. M is freed and the load waits
+       forever or takes a reused M's error. The same window loses MSHR frees and prefetch fills.
+     - high
+     - A merge is refused once the MSHR has taken its first fill beat. The MSHR id written in LS4 is
+       compared with that cycle's fill, fill error and free.
+     - Unit bench ``dr16_merge_at_last_beat`` (misses reaching LS4 at every cycle from two before the
+       first beat to the last beat, with and without a gap between the beats), ``fill_race``, and the
+       load-pipe model's counterexample ``merge_refused_after_first_beat``.
+   * - DR-17
+     - On a stream that keeps every MSHR busy, a freed MSHR is reused only after a parked load wakes and
+       replays to LS4, about 39 cycles per use, 82% and not the 91% first claimed. One lost replay per
+       reuse puts it under 80%.
+     - medium
+     - Loads parked on MSHR_FULL wake with the last beat, one beat before the MSHR is freed. The budget
+       was restated.
+     - Unit bench ``dr17_full_wake`` (the refused load allocates four cycles after the fill_done) and
+       ``bw_stream_miss``, top-level ``perf_fill_bw_rotate``. Figures in the README.
+   * - DR-18
+     - Without the prefetch engine each instance of a zero-stride confident load fills the value table
+       again, so one doubleword takes all four ways of its set, and a store that updates one copy leaves
+       another stale.
+     - medium
+     - Every allocation first matches the exact physical address in the set and overwrites that way. A
+       demand fill is skipped when the load's prediction hit, and it takes the cache doubleword before
+       STQ bytes are merged.
+     - To be covered by the predictor's tests, which are not written yet (predictor not built).

@@ -110,7 +110,7 @@ Load-pipe model
 
 The load-pipe model is a single clock rule with the environment's inputs latched between clocks. Every
 flop is read at the start of a cycle and written at its end. It holds one set of two ways with three
-lines, two doublewords per line in two banks, two MSHRs, two load pipes with stages LS0 to LS3, a small
+lines, two doublewords per line in two banks, two MSHRs, two load pipes with stages LS0 to LS4, a small
 LDQ, a one-line store buffer with its drain, one write-back entry, one snoop buffer and an LR
 reservation with its hold-off. Data is tracked per doubleword as in the message model, together with the
 line it belongs to, so a load that reads another line's data is caught as well as a stale one.
@@ -128,20 +128,26 @@ line it belongs to, so a load that reads another line's data is caught as well a
    * - LS1
      - Reads the tag of every way and the data of every matching way.
    * - LS2
-     - Hit is the per-way tag match ANDed with the valid flops of this cycle. Matches every MSHR and the
-       store buffer's pending doublewords (forwarding).
+     - Hit is the per-way tag match ANDed with the valid flops of this cycle. Matches the store buffer's
+       pending doublewords (forwarding).
    * - LS3
      - Completes a hit or forwarded load and checks its data. A load whose line had its tags written
-       since its LS1 replays. A miss merges into the MSHR matched in LS2, the previous cycle's
-       allocation or the other pipe's allocation, waits for a WriteBackAck if its line is in the
-       write-back buffer, or allocates.
+       since its LS1 replays. A miss is matched against every MSHR and gets a victim proposal from the
+       state of this cycle, and goes on to LS4.
+   * - LS4
+     - A miss merges into the MSHR matched in LS3 if that MSHR has taken no beat yet (else it replays),
+       into the previous cycle's allocation or the other pipe's allocation, waits for a WriteBackAck if
+       its line is in the write-back buffer, or allocates with its proposed victim if that way is still
+       allowed in this cycle (else it replays).
 
 Fill beats arrive one cycle before they are written, beat 0 writes doubleword 0 and the last beat writes
 doubleword 1, the tags and the granted state. The MSHR wakes its waiters and is freed in the next cycle.
+Loads waiting for an MSHR or a victim wake when the last beat is announced.
 Snoops use the write-side tag copy in any cycle without a tag write, and the second hart then writes some
 bytes of each doubleword, which makes every L1 copy stale while the L2 still lacks any store of the L1
 it never got. The allocator makes at most one allocation per cycle, for pipe 0, then pipe 1, then the
-store buffer. The drain writes one doubleword per cycle into a bank that no fill and no load uses, and a
+store buffer. The store buffer's ReadUnique takes its victim in the cycle of its request, not from a
+proposal of the cycle before as in the RTL. The drain writes one doubleword per cycle into a bank that no fill and no load uses, and a
 line that has waited ``AGE_LIMIT`` cycles (2) takes its banks ahead of loads.
 
 .. list-table::
@@ -167,7 +173,9 @@ line that has waited ``AGE_LIMIT`` cycles (2) takes its banks ahead of loads.
 Two loads with stores did not finish in five minutes, even at two lines. The model leaves out colours, more sets
 and ways, tree-PLRU (the lowest allowed way is the victim), value prefetches, the STQ, partial doublewords
 (read-modify-write), the victim and snoop read engine and its bank use, SC, error responses, MSHR merge
-limits and reset. Polling loads in pipe_poll only take banks and are not checked.
+limits and reset. For LS4 it also leaves out flushes (a squashed load's dropped outcome), the fill-beat
+notice and loads served from the fill beat, the ownership request's own victim proposal, the write-back
+buffer entries whose tag is not yet known, and the 16-cycle rule for freshly filled ways. Polling loads in pipe_poll only take banks and are not checked.
 
 The properties are:
 
@@ -302,12 +310,14 @@ Load pipes and drain:
 19. A hit is the tag match of a way from the LS1 read ANDed with that way's valid flop in LS2, per way.
     An invalid way can still hold the tag of the line, so one matched way must not be picked in LS1.
 20. A load whose line had its tags written by a fill in its LS1, LS2 or LS3 cycle replays without merging
-    or allocating (fill_race_replay).
-21. The allocator makes one allocation per cycle. A miss merges into the MSHR matched in LS2, the
+    or allocating (fill_race_replay). A miss whose MSHR took its first beat before LS4 replays too
+    (merge_refused_after_first_beat).
+21. The allocator makes one allocation per cycle, in LS4. A miss merges into the MSHR matched in LS3, the
     allocation of the previous cycle (last_allocation_compare) or the other pipe's allocation in the
     same cycle. A miss to another line that loses the slot replays in the next cycle.
 22. The drain's pin holds from the cycle of its lookup: a victim chosen in that same cycle must not be the
-    way the lookup hits (drain_pin_from_lookup_cycle).
+    way the lookup hits (drain_pin_from_lookup_cycle). A victim proposed in LS3 is checked again in LS4
+    against the pins, the reservations and a lookup in the LS4 cycle (victim_recheck_in_ls4).
 23. A drain write re-checks the line state in its own cycle and gives way to a snoop that invalidates the
     same line in that cycle. The bytes stay and the drain looks the line up again
     (drain_write_yields_to_snoop).
@@ -315,11 +325,11 @@ Load pipes and drain:
     has drained (drain_age_priority).
 25. An LR on a line that a snoop is waiting for neither starts nor restarts the hold-off
     (lr_holdoff_yields_to_snoop).
-26. A load parked for lack of an MSHR, a victim or a write-back entry wakes when an MSHR is freed, a
-    WriteBackAck arrives or the store buffer releases its pin. A load parked on a write-back wakes on the
+26. A load parked for lack of an MSHR, a victim or a write-back entry wakes when a last fill beat is
+    announced, a WriteBackAck arrives or the store buffer releases its pin. A load parked on a write-back wakes on the
     WriteBackAck. A load parked on a fill wakes by MSHR id in the cycle the MSHR is freed.
-27. A wake is not seen by a load that parks in the same cycle. A miss whose WriteBackAck, freed MSHR or
-    freed write-back entry comes in its LS3 cycle replays in the next cycle instead of parking
+27. A wake is not seen by a load that parks in the same cycle. A miss whose WriteBackAck comes in its LS4
+    cycle, or that finds an MSHR past its last beat, replays in the next cycle instead of parking
     (park_sees_same_cycle_wake).
 
 Counterexamples and directed tests

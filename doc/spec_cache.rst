@@ -136,10 +136,21 @@ Replacement
 The PLRU state of a set is touched by fills and by granted LS3 hits without a fill race (pipe 0 first when
 both pipes hit one set), and not by drains or snoops.
 
-The MSHR allocator asks for a victim in the set of a new miss. The lowest-numbered invalid way that is
-allowed is chosen first, else the tree-PLRU way with the ways that are pinned by the store buffer or
-reserved by an MSHR masked out. If every way is pinned or reserved there is no victim, and the miss is
-answered with MISS_FULL or MISS_RETRY as described under allocation.
+The cache proposes a victim one cycle before it can be taken. In every cycle it picks one for the set of
+each load pipe's LS3 operation and one for the set of the store buffer's ownership request, from the
+set's state in that cycle: the lowest-numbered invalid way that is allowed first, else the tree-PLRU way
+with the ways that are pinned by the store buffer or reserved by an MSHR masked out. The proposal is
+registered, and in the next cycle, when the allocator may take it, it is dropped if its way
+
+* is pinned by the store buffer now,
+* is the way that a drain lookup answered as a hit in this cycle or in the cycle before, because that
+  line's pin shows only from the cycle after the answer, and the answer in this cycle still reads the
+  line as valid,
+* has its tag written by a fill in this cycle.
+
+The way taken by the previous cycle's allocation is kept off by a stricter rule under allocation. If every
+way is pinned or reserved, or the proposal was dropped, there is no victim, and the miss is answered with
+MISS_FULL or MISS_RETRY as described under allocation.
 
 A way that a fill wrote in the last 16 cycles is not taken as a victim. When the chosen victim is such a
 way, nothing is allocated in that cycle. A load miss gets MISS_RETRY, because the wait ends with time
@@ -203,13 +214,22 @@ on it but do not count against that limit.
 Allocation
 ~~~~~~~~~~
 
-In LS2 each pipe's line and colour are compared with every MSHR and every write-back entry, and the result
-is registered. In LS3 a single allocator decides for both pipes and the store buffer's ownership request,
-with at most one new MSHR per cycle. It also compares each miss with the other pipe's miss in the same
-cycle and with the allocation of the previous cycle, so two loads to one missing line always share one
-MSHR, whether they miss in the same cycle or in neighbouring ones. The allocation slot goes to the
-ownership request first, then to demand misses (pipe 0 before pipe 1), then to prefetches. Each miss is
-answered in the same cycle, and an MSHR id handed out always has its fill still to come:
+A load miss is decided one stage after LS3. In LS3 each pipe's line and colour are compared with every
+MSHR and every write-back entry, and the result is registered together with the miss and the cache's
+victim proposal. In LS4 a single allocator decides for both pipes and the store buffer's ownership
+request from these registers, with at most one new MSHR per cycle. Every request of the cycle is compared
+by line with every other and with the allocation of the previous cycle, which the LS3 compare did not
+see, so two loads to one missing line always share one MSHR, whether they miss in the same cycle or in
+neighbouring ones, and a load miss to the line of an ownership request taken in the same cycle joins it.
+The allocation slot goes to the ownership request first, then to demand misses (pipe 0 before pipe 1),
+then to prefetches. A request to another line than the winner's gets MISS_RETRY. Each pipe's outcome is
+presented at gl_mshr's outputs in LS4 with a valid flag, also for a prefetch, and an MSHR id handed out
+always has its fill still to come:
+
+For example, pipe 0 misses line X and pipe 1 misses line Y of the same set in cycle t (LS3). Both get
+the same victim proposal, because both read the same set state. In t+1 pipe 0 allocates X into that way
+and pipe 1 gets MISS_RETRY. Its replay reaches LS4 no earlier than t+6, when the cache proposes a way from
+a state that shows the reservation of X.
 
 .. list-table::
    :header-rows: 1
@@ -219,8 +239,9 @@ answered in the same cycle, and an MSHR id handed out always has its fill still 
      - When
      - Load waits for
    * - MISS_MERGE
-     - An MSHR holds the same line and colour and fewer than 8 merged loads. This includes a line that the
-       other pipe allocates in this cycle or that was allocated in the previous cycle.
+     - An MSHR that has not yet taken its first fill beat holds the same line and colour and fewer than
+       8 merged loads. This includes a line that another request allocates in this cycle or that was
+       allocated in the previous cycle.
      - The fill of that MSHR id (WAIT_FILL).
    * - MISS_ALLOC
      - A new MSHR was allocated for the miss.
@@ -229,9 +250,9 @@ answered in the same cycle, and an MSHR id handed out always has its fill still 
      - The line is held by an MSHR under another colour, or by one with 8 merged loads.
      - The fill of that MSHR id (WAIT_LINE_BUSY).
    * - MISS_FULL
-     - The line is in the write-back buffer, no MSHR is free, or the victim is dirty and no write-back
-       entry is free. It is given only while some MSHR or write-back entry is busy.
-     - A freed MSHR or write-back entry (WAIT_MSHR_FULL).
+     - The line is in the write-back buffer, no MSHR is free, there is no victim, or the victim is dirty
+       and no write-back entry is free. It is given only while some MSHR or write-back entry is busy.
+     - The miss wake (WAIT_MSHR_FULL).
    * - MISS_RETRY
      - Any of the cases below.
      - The next cycle (WAIT_REPLAY).
@@ -240,23 +261,28 @@ A miss gets MISS_RETRY when:
 
 * it lost the allocation slot,
 * the victim chosen for it was filled in the last 16 cycles,
-* an eviction in its set happened in the previous cycle,
+* an allocation in its set (an eviction or an Upgrade's reservation) happened in the previous cycle,
 * a snoop to its set is being resolved,
-* the MSHR it matched in LS2 finished its last beat before LS3 or is between its last beat and its fill,
+* the MSHR it matched in LS3 has taken its first fill beat or has been freed, so that no load joins an
+  MSHR whose waiters may already have been woken,
+* the line is held by an MSHR under another colour that has taken its first fill beat,
 * a write-back entry in its set still waits for its tag,
 * no victim way is allowed because every way of the set is pinned or reserved and no MSHR or write-back
   entry is busy.
 
 Because MISS_FULL is given only while an MSHR or write-back entry is busy, a later miss wake is certain and
-a load never waits for a wake that cannot come. A miss to a line in the write-back buffer waits in this way
-for the WriteBackAck. Two misses to one line under different colours never merge. The second waits for the
+a load never waits for a wake that cannot come. An MSHR raises the miss wake when it takes its last beat
+and is free two cycles later, so an MSHR still busy at the park took its last beat in the park cycle, in
+one of the two cycles before, which the LDQ counts as seen, or not yet. A miss to a line in the write-back
+buffer waits in this way for the WriteBackAck. Two misses to one line under different colours never merge. The second waits for the
 first fill and then misses again, and the L2 snoops out the first copy before it grants the second.
 
 A prefetch miss never merges. It allocates only while fewer than four MSHRs are busy and only if it wins
 the allocation slot, and otherwise it is answered with MISS_FULL and dropped.
 
 The store buffer's request is accepted with an MSHR id (``o_own_ready``, ``o_own_mshr_id``). A ReadUnique
-takes a victim like a load miss. An Upgrade takes no victim and reserves the way that holds the line in S.
+takes a victim like a load miss, proposed for the set that the request showed in the previous cycle, so a
+new ReadUnique request waits at least one cycle. An Upgrade takes no victim and reserves the way that holds the line in S.
 If any MSHR already holds the same line, under any colour and for any request, the store buffer waits on
 that MSHR and no request is sent. A request for a line in the write-back buffer is held until the
 WriteBackAck, and a ReadUnique is also held in the cases in which a load miss would retry for its set (an
@@ -328,7 +354,11 @@ The timeline of a beat that arrives on the link in cycle a:
      - After the last beat, ``fill_done`` with the MSHR id, and every waiter on that id wakes. The
        GrantAck may go out. The MSHR is freed at the end of the cycle.
    * - f+2
-     - The miss wake pulses. The MSHR can be allocated again.
+     - The MSHR can be allocated again.
+
+For the last beat the miss wake is raised in a+1, so that loads refused an MSHR replay into LS4 at f+5,
+soon after the MSHR is free (``spec_pipeline.rst``). A write-back entry raises the miss wake in the cycle
+after its WriteBackAck.
 
 Fill errors
 ~~~~~~~~~~~

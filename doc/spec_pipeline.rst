@@ -2,9 +2,10 @@ Load pipeline and load queue
 ============================
 
 The LSU has two identical load pipes and one store-address pipe. A load pipe has four stages, LS0 to LS3,
-and a load issued in cycle t writes back at the end of t+3, so a dependent can issue in t+4. A load that
-cannot finish in LS3 parks in its LDQ entry with one wait reason, and the LDQ replays it through a load pipe
-when the matching event arrives. The core never issues a load twice.
+and a load issued in cycle t writes back at the end of t+3, so a dependent can issue in t+4. A miss goes on
+to a fifth stage, LS4, in which the MSHR allocator decides it. A load that cannot finish parks in its LDQ
+entry with one wait reason, and the LDQ replays it through a load pipe when the matching event arrives. The
+core never issues a load twice.
 
 Load pipe stages
 ----------------
@@ -40,8 +41,13 @@ valid in the next cycle and is registered at the end of that cycle.
    * - LS3
      - t+3
      - Merge forwarded bytes over cache data, align by VA[2:0], sign- or zero-extend. Check a used
-       prediction. Write back and complete, or park. A miss goes to the MSHR allocator, which answers in
-       the same cycle.
+       prediction. Write back and complete, or park. A miss is registered for LS4, together with its
+       line's match against every MSHR and write-back entry and the victim way that the cache proposes
+       for the set.
+   * - LS4
+     - t+4
+     - Misses only. The allocator merges the miss into an MSHR, allocates one or refuses, from
+       registered inputs, and the load parks with the outcome (``spec_cache.rst``).
 
 A replayed load keeps VA[47:0] of its first pass and skips the add. Bits 63:48, which only the
 exception value needs, are rebuilt as the sign extension of bit 47 when the access is translated and as
@@ -89,8 +95,8 @@ The pipes see a few results before they reach the arrays:
   data in LS3 (``spec_store.rst``),
 * a byte that the store buffer wrote into a bank in the previous cycle is still forwarded from the store
   buffer, because the load may have read the bank before the write (``spec_store.rst``),
-* the MSHR allocator compares each miss with the other pipe's miss and with the previous cycle's
-  allocation as well as with the MSHRs (``spec_cache.rst``),
+* the MSHR allocator compares each miss in LS4 with the other requests of the cycle and with the previous
+  cycle's allocation, which the LS3 match against the MSHRs cannot see (``spec_cache.rst``),
 * a load waiting for a fill can take its doubleword from the fill beat in its LS0 cycle, before the beat
   is readable from the bank (``spec_cache.rst``).
 
@@ -154,7 +160,7 @@ an STQ index. When its event arrives it becomes ready for replay.
    :widths: 18 42 40
 
    * - Wait reason
-     - Set in LS3 when
+     - Set when
      - Woken by
    * - WAIT_TLB
      - The DTLB missed.
@@ -164,7 +170,7 @@ an STQ index. When its event arrives it becomes ready for replay.
      - The load being at the ROB head with the store path empty (``spec_ordering.rst``).
    * - WAIT_REPLAY
      - A fill race, a line that left the cache in the cycle before LS3, the search of an overlapping
-       older store while the load was in LS1 or LS2, or MISS_RETRY.
+       older store while the load was in LS1 or LS2 (all in LS3), or MISS_RETRY (in LS4).
      - The next cycle.
    * - WAIT_ST_ADDR
      - The store-set predictor names an older store whose address is not known (not built, because
@@ -177,24 +183,36 @@ an STQ index. When its event arrives it becomes ready for replay.
      - The load lost its tag port in LS0, or lost its bank while its tags hit (``spec_cache.rst``).
      - The next cycle.
    * - WAIT_FILL
-     - The miss merged into an MSHR or allocated one (MISS_MERGE, MISS_ALLOC).
+     - In LS4, the miss merged into an MSHR or allocated one (MISS_MERGE, MISS_ALLOC).
      - The fill of that MSHR id, or the notice of the fill beat that carries its doubleword.
    * - WAIT_LINE_BUSY
-     - The line is held by an MSHR under another colour or with 8 merged loads (MISS_LINE_BUSY).
-     - The fill of the named MSHR id, or any MSHR or write-back entry being freed.
+     - In LS4, the line is held by an MSHR under another colour or with 8 merged loads
+       (MISS_LINE_BUSY).
+     - The fill of the named MSHR id, or the miss wake.
    * - WAIT_MSHR_FULL
-     - The line is in the write-back buffer, no MSHR is free, or a dirty victim finds no write-back entry
-       (MISS_FULL).
-     - Any MSHR or write-back entry being freed (miss wake).
+     - In LS4, the line is in the write-back buffer, no MSHR is free, no victim way is allowed, or a
+       dirty victim finds no write-back entry (MISS_FULL).
+     - The miss wake: the arrival of a last fill beat, or a write-back entry being freed.
 
-An event may come before the load parks, because the unit that decided the outcome sampled its state while
-the load was still in LS1 or LS2. A load that parks therefore treats some events as already seen and
-becomes ready at once:
+An event may come before the load parks, because the unit that decided the outcome sampled its state
+while the load was still in an earlier stage. A load that parks therefore treats some events as already
+seen and becomes ready at once:
 
 * a miss wake, a DTLB wake (``o_tlb_wake``) or data arriving for its STQ index, in its park cycle or in
   either of the two cycles before,
-* a fill of its MSHR id in its park cycle only. An MSHR id handed to a miss always has its fill still to
-  come (``spec_cache.rst``), so an earlier fill of that id belongs to an earlier use of the MSHR.
+* a fill or fill error of its MSHR id in its park cycle only. An MSHR id handed to a miss always has its
+  fill still to come (``spec_cache.rst``), so an earlier fill of that id belongs to an earlier use of the
+  MSHR.
+
+The LS4 park compares the MSHR id it writes with the fill_done of its own cycle, so a miss decided in the
+cycle that its MSHR completes is ready at once, and one whose fill failed completes with the access fault
+on its replay.
+
+The miss wake is raised in the cycle the MSHRs take a last fill beat (``o_fill_next`` with the last flag),
+two cycles before that MSHR is freed. A load woken then is ready one cycle later, enters LS0 a cycle after
+that and reaches LS4 four cycles after the fill_done, when the MSHR can be allocated again. For example,
+with every MSHR busy, a miss refused in cycle 42 whose first MSHR takes its last beat in cycle 46 enters
+LS0 in 48, when fill_done is also presented, and allocates in LS4 in 52.
 
 This is the rule that the load-pipe model found as "a miss whose wake comes in its LS3 cycle replays
 instead of parking" (``protocol_models.rst``, rule 27).
@@ -270,15 +288,44 @@ In LS3 the first matching row decides what happens to the load.
      - Write back and complete.
    * - 11
      - Miss.
-     - Park according to the allocator's answer (``spec_cache.rst``).
+     - Go on to LS4.
 
 A load that does not write back in LS3 raises ``o_wb_cancel`` if it raised a wakeup in LS1. A replayed load
 raises its own wakeup in the LS1 of its replay and writes back on the pipe it replays in.
 
 A flush kills by marking. Every stage marks its operation killed when the flush squashes its slot, and a
 killed operation never writes back, completes, parks or writes its LDQ entry. The miss request that LS3
-sends to the MSHR allocator ignores a flush in the same cycle, to keep the flush off that path, so an MSHR
-may be allocated for a load squashed in that cycle. Its fill is installed like any other.
+registers for the MSHR allocator ignores a flush in the same cycle, to keep the flush off that path.
+
+LS4 outcome
+~~~~~~~~~~~
+
+In LS4 the allocator's outcome (``spec_cache.rst``) is written into the load's entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Outcome
+     - Wait reason
+     - Id
+   * - MISS_ALLOC, MISS_MERGE
+     - WAIT_FILL
+     - MSHR id
+   * - MISS_LINE_BUSY
+     - WAIT_LINE_BUSY
+     - MSHR id
+   * - MISS_FULL
+     - WAIT_MSHR_FULL
+     - none
+   * - MISS_RETRY
+     - WAIT_REPLAY
+     - none
+
+The outcome is dropped when the load was squashed in its LS3 cycle or is squashed in its LS4 cycle, because
+the slot may already hold a new load. The allocator does not see the flush, so an MSHR allocated for such a
+load stands and its fill is installed like a prefetch. The entry stays in the pipe state from LS3 to LS4,
+so it is never picked for replay in between.
 
 Prediction check
 ~~~~~~~~~~~~~~~~

@@ -180,9 +180,11 @@ to the L2 and answers with a fill of MSHR id 0 (``spec_cache.rst``), so the stor
 
 The load-pipe model states this as one rule, that the pin holds from the cycle of the lookup, so a victim
 chosen in that cycle cannot be the way the lookup hits (``protocol_models.rst``, rule 22). The RTL
-splits it. A victim taken in c or c+1 is no longer valid in c+2, so the lookup misses. A change after
-that is kept off by the pin of an E or M line, and for a line that needs ownership it makes the request
-withdrawn or stale.
+splits it. A victim taken in c or c+1 is no longer valid in c+2, so the lookup misses. A victim proposed
+in c+1 would be taken in c+2, while the answer still reads the line as valid, so the allocator drops a
+proposal whose way the lookup answers as a hit in its own cycle or in the cycle before
+(``spec_cache.rst``). A change after that is kept off by the pin of an E or M line, and for a line that
+needs ownership it makes the request withdrawn or stale.
 
 Drain priority
 ~~~~~~~~~~~~~~

@@ -94,9 +94,20 @@ Cache and MSHRs
      - ``dr1_same_cycle``, ``dr1_back_to_back``, ``dir_dual_miss``
    * - A fill race (tag read before the fill's tag write)
      - ``fill_race``
+   * - Two misses to two lines of one set in one LS4 cycle, and an ownership request and a load miss to
+       one line in one cycle (DR-14)
+     - ``dr14_one_allocation``
+   * - A victim proposal for the way that a drain lookup answers in the LS3 or LS4 cycle (DR-15)
+     - ``dr15_lookup_victim``
+   * - A miss reaching LS4 at every cycle around the first and the last fill beat of its line's MSHR
+       (DR-16)
+     - ``dr16_merge_at_last_beat``
+   * - A miss refused with every MSHR busy and woken by the last beat (DR-17)
+     - ``dr17_full_wake``, ``bw_stream_miss``
    * - Loads completed from a fill beat, on both pipes, and one that finds no match and replays
-     - Stimulated by ``dir_miss_stream`` and ``perf_fill_bw_rotate``. No counter confirms it, and the
-       cache-cluster bench does not use the rule.
+     - Stimulated by ``dir_miss_stream``, ``perf_fill_bw_rotate`` and ``bw_stream_miss``. The
+       cache-cluster bench prints how many loads ``bw_stream_miss`` served from the beat, and
+       ``miss_fill_replay`` accepts either kind of replay. The top level has no counter for it.
    * - A load that loses its bank with a tag miss and allocates from its tags alone
      - Stimulated by ``dir_miss_stream`` and ``perf_fill_bw_rotate``. No counter confirms it.
    * - Secondary misses merged into one MSHR

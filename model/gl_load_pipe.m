@@ -46,6 +46,7 @@ type
     forward: boolean;
     mshr: MshrOrNone;
     raced: boolean;
+    victim: WayOrNone;
   end;
 
   LoadPhase: enum { LD_FREE, LD_PIPE, LD_READY, LD_FILL, LD_LINE, LD_RESOURCE };
@@ -118,6 +119,7 @@ type
     ls1: array[Pipe] of Stage;
     ls2: array[Pipe] of Stage;
     ls3: array[Pipe] of Stage;
+    ls4: array[Pipe] of Stage;
     load: array[Slot] of Load;
     issue: array[Pipe] of Issue;
 
@@ -242,6 +244,14 @@ begin
   return r;
 end;
 
+-- a last beat announced or written, or its MSHR waiting to be freed
+function last_beat_seen(o: Machine): boolean;
+begin
+  return exists n: MshrId do
+    o.mshr[n].phase = MP_DONE | (o.mshr[n].phase = MP_WAIT & o.mshr[n].beats = DWS)
+  endexists;
+end;
+
 function free_mshr(o: Machine): MshrOrNone;
 var r: MshrOrNone;
 begin
@@ -275,6 +285,7 @@ end;
 procedure evict(o: Machine; w: Way);
 var l: Line;
 begin
+  assert !(o.sb.phase != SB_EMPTY & o.sb.pinned & o.sb.way = w) "pinned line evicted";
   if o.state[w] != ST_I then
     l := o.tag[w];
     if o.state[w] = ST_M then
@@ -357,12 +368,18 @@ begin
     endif;
   endif;
 
+  -- loads refused an MSHR wake with the notice of a last beat
+  if o.fill_next.valid & (o.fill_next.grant_only | o.fill_next.beat = DWS - 1) then
+    for i: Slot do
+      if o.load[i].phase = LD_RESOURCE then wake(i); endif;
+    endfor;
+  endif;
+
   -- an MSHR is freed the cycle after its last beat and wakes its waiters
   for n: MshrId do
     if o.mshr[n].phase = MP_DONE then
       for i: Slot do
         if o.load[i].phase = LD_FILL & o.load[i].mshr = n then wake(i); endif;
-        if o.load[i].phase = LD_RESOURCE then wake(i); endif;
       endfor;
       if o.sb.phase = SB_OWN_WAIT & o.sb.mshr = n then
         st.sb.phase := SB_LOOKUP;
@@ -420,9 +437,85 @@ begin
     pinning := way_of(o, o.sb.line);
   endif;
 
-  -- LS3: complete, replay, merge or allocate
+  -- LS4: a miss merges into the MSHR it matched in LS3 while that MSHR has
+  -- taken no beat, into the previous cycle's allocation or the other pipe's
+  -- allocation, or allocates with the victim proposed in LS3 if that way is
+  -- still allowed now
+  for p: Pipe do
+    x := o.ls4[p];
+    if x.valid then
+      l := o.load[x.slot].line;
+      target := MSHRS;
+      restart := false;
+      if x.mshr != MSHRS then
+        if o.mshr[x.mshr].phase = MP_WAIT & o.mshr[x.mshr].beats = 0 then
+          assert o.mshr[x.mshr].line = l "LS3 match names another line";
+          target := x.mshr;
+        else
+          cover "merge refused after the first beat" true;
+          restart := true;
+        endif;
+      elsif o.last_alloc.valid & o.last_alloc.line = l then
+        cover "miss merges into last cycle's allocation" true;
+        target := o.last_alloc.mshr;
+      elsif allocated.valid & allocated.line = l then
+        cover "miss merges into the other pipe's allocation" true;
+        target := allocated.mshr;
+      endif;
+
+      -- a wake that has come or is coming in this cycle is not waited for, so a
+      -- miss whose event comes now replays instead
+      if restart then
+        wake(x.slot);
+      elsif target != MSHRS then
+        st.load[x.slot].phase := LD_FILL;
+        st.load[x.slot].mshr := target;
+      elsif o.wb.busy & o.wb.line = l & o.wb_ack then
+        cover "miss replays as its write-back completes" true;
+        wake(x.slot);
+      elsif o.wb.busy & o.wb.line = l then
+        cover "miss waits for a write-back" true;
+        st.load[x.slot].phase := LD_LINE;
+      elsif allocated.valid then
+        -- one allocation per cycle
+        wake(x.slot);
+      else
+        m := free_mshr(o);
+        w := x.victim;
+        if m != MSHRS & w != WAYS & victim_ok(o, w, pinning) then
+          assert !(exists n: MshrId do o.mshr[n].phase != MP_FREE & o.mshr[n].way = w endexists)
+            "two MSHRs fill one way";
+          evict(o, w);
+          st.mshr[m].phase := MP_WAIT;
+          st.mshr[m].line := l;
+          st.mshr[m].way := w;
+          st.mshr[m].own := false;
+          st.mshr[m].upgrade := false;
+          st.mshr[m].beats := 0;
+          allocated.valid := true;
+          allocated.line := l;
+          allocated.mshr := m;
+          st.load[x.slot].phase := LD_FILL;
+          st.load[x.slot].mshr := m;
+        elsif m != MSHRS & w != WAYS then
+          cover "proposed victim refused in LS4" true;
+          wake(x.slot);
+        elsif o.wb_ack | last_beat_seen(o) then
+          cover "miss replays as a resource frees" true;
+          wake(x.slot);
+        else
+          cover "miss waits for an MSHR or a victim" true;
+          st.load[x.slot].phase := LD_RESOURCE;
+        endif;
+      endif;
+    endif;
+  endfor;
+
+  -- LS3: complete or replay; a miss matches the MSHRs and gets a victim
+  -- proposal for LS4
   for p: Pipe do
     x := o.ls3[p];
+    clear_stage(st.ls4[p]);
     if x.valid then
       l := o.load[x.slot].line;
       d := o.load[x.slot].dw;
@@ -438,55 +531,10 @@ begin
         undefine st.load[x.slot];
         st.load[x.slot].phase := LD_FREE;
       else
-        target := MSHRS;
-        if x.mshr != MSHRS then
-          target := x.mshr;
-        elsif o.last_alloc.valid & o.last_alloc.line = l then
-          cover "miss merges into last cycle's allocation" true;
-          target := o.last_alloc.mshr;
-        elsif allocated.valid & allocated.line = l then
-          cover "miss merges into the other pipe's allocation" true;
-          target := allocated.mshr;
-        endif;
-
-        -- a wake in this cycle is not seen by a load parked in this cycle,
-        -- so a miss whose event comes now replays instead
-        if target != MSHRS then
-          st.load[x.slot].phase := LD_FILL;
-          st.load[x.slot].mshr := target;
-        elsif o.wb.busy & o.wb.line = l & o.wb_ack then
-          cover "miss replays as its write-back completes" true;
-          wake(x.slot);
-        elsif o.wb.busy & o.wb.line = l then
-          cover "miss waits for a write-back" true;
-          st.load[x.slot].phase := LD_LINE;
-        elsif allocated.valid then
-          -- one allocation per cycle
-          wake(x.slot);
-        else
-          m := free_mshr(o);
-          w := pick_victim(o, pinning);
-          if m != MSHRS & w != WAYS then
-            evict(o, w);
-            st.mshr[m].phase := MP_WAIT;
-            st.mshr[m].line := l;
-            st.mshr[m].way := w;
-            st.mshr[m].own := false;
-            st.mshr[m].upgrade := false;
-            st.mshr[m].beats := 0;
-            allocated.valid := true;
-            allocated.line := l;
-            allocated.mshr := m;
-            st.load[x.slot].phase := LD_FILL;
-            st.load[x.slot].mshr := m;
-          elsif o.wb_ack | (exists n: MshrId do o.mshr[n].phase = MP_DONE endexists) then
-            cover "miss replays as a resource frees" true;
-            wake(x.slot);
-          else
-            cover "miss waits for an MSHR or a victim" true;
-            st.load[x.slot].phase := LD_RESOURCE;
-          endif;
-        endif;
+        undefine x.data;
+        x.mshr := mshr_on(o, l);
+        x.victim := pick_victim(o, pinning);
+        st.ls4[p] := x;
       endif;
     endif;
   endfor;
@@ -506,7 +554,6 @@ begin
       endfor;
       undefine x.match;
       x.forward := sb_holds(o, l, d);
-      x.mshr := mshr_on(o, l);
     endif;
     st.ls3[p] := x;
   endfor;
@@ -865,6 +912,7 @@ begin
     clear_stage(st.ls1[p]);
     clear_stage(st.ls2[p]);
     clear_stage(st.ls3[p]);
+    clear_stage(st.ls4[p]);
     st.issue[p].valid := false;
   endfor;
   for i: Slot do st.load[i].phase := LD_FREE; endfor;

@@ -45,7 +45,7 @@ config() {
 
 faults="store discarded after an ownership error,fill with error"
 no_stores="miss waits for a write-back,miss replays as its write-back completes,drain asks for ownership again,aged drain takes a bank from loads,upgrade answered with data"
-no_loads="miss replays as its write-back completes,miss replays as a resource frees,load replays after a fill race,miss merges into last cycle's allocation,miss merges into the other pipe's allocation,miss waits for a write-back,miss waits for an MSHR or a victim"
+no_loads="merge refused after the first beat,proposed victim refused in LS4,miss replays as its write-back completes,miss replays as a resource frees,load replays after a fill race,miss merges into last cycle's allocation,miss merges into the other pipe's allocation,miss waits for a write-back,miss waits for an MSHR or a victim"
 no_lr="LR does not restart the hold-off"
 config protocol_lines gl_l1l2_protocol.m "" ""
 config protocol_credits2 gl_l1l2_protocol.m "CREDITS=2" ""
@@ -124,20 +124,28 @@ counterexample fill_race_replay pipe_loads \
   "      if false then" \
   'invariant "a load waits on a busy MSHR" failed'
 counterexample last_allocation_compare pipe_loads \
-  "        elsif o.last_alloc.valid & o.last_alloc.line = l then" \
-  "        elsif false then" \
+  "      elsif o.last_alloc.valid & o.last_alloc.line = l then" \
+  "      elsif false then" \
   'invariant "no two valid ways hold one line" failed'
 counterexample drain_pin_from_lookup_cycle pipe_drain \
   $'  return w != pinning\n' \
   $'  return true\n' \
   'two MSHRs fill one way'
+counterexample victim_recheck_in_ls4 pipe_drain \
+  "        if m != MSHRS & w != WAYS & victim_ok(o, w, pinning) then" \
+  "        if m != MSHRS & w != WAYS then" \
+  'pinned line evicted'
+counterexample merge_refused_after_first_beat pipe_loads \
+  "        if o.mshr[x.mshr].phase = MP_WAIT & o.mshr[x.mshr].beats = 0 then" \
+  "        if o.mshr[x.mshr].phase != MP_FREE then" \
+  'invariant "a load waits on a busy MSHR" failed'
 counterexample drain_write_yields_to_snoop pipe_drain \
   $'\n         & !(snooped & snoop_line = l) then' \
   " then" \
   'load returns stale data'
 counterexample park_sees_same_cycle_wake pipe_drain \
-  "        elsif o.wb.busy & o.wb.line = l & o.wb_ack then" \
-  "        elsif false then" \
+  "      elsif o.wb.busy & o.wb.line = l & o.wb_ack then" \
+  "      elsif false then" \
   'invariant "a load waits on a busy write-back entry" failed'
 counterexample drain_age_priority pipe_poll \
   "  aged := st.sb.phase = SB_WRITE & st.sb.age = AGE_LIMIT;" \

@@ -411,7 +411,7 @@ void Bench::wake_loads() {
   if (ev.miss_wake)
     for (unsigned id : live_) {
       Load &l = loads_[id];
-      if (l.st == Load::PARK_WAKE && l.park_cycle < cycle_) set_ready(l);
+      if (l.st == Load::PARK_WAKE && l.park_cycle < cycle_) set_ready(l, true);
     }
 }
 
@@ -600,6 +600,7 @@ void Bench::sb_own_accept() {
     s.mshr = int(id);
     s.own_cycle = cycle_;
     own_ids_[id] = IdTrack{true, s.line, cycle_};
+    own_log.push_back({cycle_, id});
     if (id == 0) last_own_zero_ = cycle_;
     own_line_ = -1;
     last_progress_ = cycle_;
@@ -638,6 +639,7 @@ void Bench::sb_sample() {
     s.started = true;
     s.lookup_cycle = cycle_;
     s.left_ways = 0;
+    lookup_log.push_back({cycle_, s.line});
     lookup_waits_.push_back({cycle_ + 2, unsigned(lookup_line_)});
   } else if (lookup_line_ < 0 && t->o_drain_lookup_grant) {
     fail("drain lookup grant without a lookup");
@@ -988,7 +990,10 @@ void Bench::step() {
   ev.err = t->o_err_valid;
   ev.err_addr = t->o_err_addr;
   ev.err_op = t->o_err_op;
-  if (ev.miss_wake) miss_wake_cycles_.push_back(cycle_);
+  if (ev.miss_wake) {
+    miss_wake_cycles_.push_back(cycle_);
+    miss_wake_log.push_back(cycle_);
+  }
   while (miss_wake_cycles_.size() > 3) miss_wake_cycles_.pop_front();
   if (ev.fill_done) fill_done_log.push_back({cycle_, ev.fill_id | (ev.fill_error ? 0x100u : 0u)});
   if (trace && ev.fill_done) printf("  [%llu] fill_done %u error %d\n", (unsigned long long)cycle_, ev.fill_id, ev.fill_error);

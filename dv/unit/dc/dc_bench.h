@@ -164,6 +164,9 @@ class Bench {
   std::vector<std::pair<uint64_t, unsigned>> err_log;         // (addr, op)
   std::vector<std::pair<uint64_t, unsigned>> fill_done_log;   // (cycle, id | error << 8)
   std::vector<std::pair<uint64_t, unsigned>> fill_next_log;   // (cycle, id | beat << 8 | last << 9)
+  std::vector<std::pair<uint64_t, uint64_t>> lookup_log;      // (grant cycle, line)
+  std::vector<std::pair<uint64_t, unsigned>> own_log;         // (accept cycle, MSHR id)
+  std::vector<uint64_t> miss_wake_log;
   uint64_t first_notice(unsigned id, uint64_t after) const {
     for (auto &e : fill_next_log)
       if (e.first >= after && (e.second & 0xff) == id) return e.first;

@@ -4,6 +4,8 @@
 #include <cstring>
 #include <functional>
 #include <map>
+#include <set>
+#include <algorithm>
 #include <string>
 
 #include "dc_bench.h"
@@ -844,6 +846,229 @@ bool reset_mid_traffic(Ctx &c, bool relookup) {
 bool test_reset_mid_traffic(Ctx &c) { return reset_mid_traffic(c, false); }
 bool test_reset_mid_traffic_relookup(Ctx &c) { return reset_mid_traffic(c, true); }
 
+// LS4 cycle of a pass that sent a miss
+uint64_t ls4_of(const Pass &p) { return p.ls0 + 4; }
+
+// One allocation per cycle: two misses to two lines of one set in one LS4 cycle, with the set
+// empty and full, and an ownership request that meets a load miss to its line
+bool test_dr14_one_allocation(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  for (unsigned full = 0; full < 2; full++) {
+    unsigned set = 90 + full;
+    if (full)
+      for (unsigned tag = 0; tag < 4; tag++)
+        if (!preload(b, {pa_of(set, tag)})) return false;
+    b.run(20);
+    // A miss elsewhere keeps an MSHR busy, so that refusing the second request with MISS_FULL would
+    // also be possible; the rule asks for a replay
+    unsigned other = issue(b, 0, pa_of(95 + full, 13));
+    b.run(2);
+    uint64_t x = pa_of(set, 10, 1), y = pa_of(set, 11, 2);
+    unsigned a = issue(b, 0, x), d = issue(b, 1, y);
+    if (!wait_load(b, a) || !wait_load(b, d) || !wait_load(b, other)) return false;
+    const Pass &pa0 = b.ld(a).history[0], &pd0 = b.ld(d).history[0];
+    std::string tag = full ? "full set: " : "empty set: ";
+    check(b, pa0.miss_sent && pa0.result == MISS_ALLOC, tag + "pipe 0 allocates: " + pass_text(pa0));
+    check(b, pd0.miss_sent && pd0.result == MISS_RETRY && ls4_of(pd0) == ls4_of(pa0),
+          tag + "pipe 1 to another line of the set replays: " + pass_text(pd0));
+    check(b, b.l2().count(line_of(x), REQ_RS) == 1 && b.l2().count(line_of(y), REQ_RS) == 1,
+          tag + "one ReadShared per line");
+    // Both lines stay, in two ways
+    unsigned e = issue(b, 0, x + 8), g = issue(b, 1, y + 8);
+    if (!wait_load(b, e) || !wait_load(b, g)) return false;
+    check(b, b.ld(e).history[0].hit && b.ld(g).history[0].hit, tag + "both lines are held afterwards");
+    if (b.failed()) return false;
+  }
+
+  // A store to an absent line asks for ReadUnique while a load miss to that line reaches LS4.
+  // The load is placed at offsets around the request so that one lands in its cycle.
+  unsigned same_cycle = 0;
+  for (int k = -3; k <= 6; k++) {
+    unsigned set = 100 + unsigned(k + 3);
+    uint64_t x = pa_of(set, 12);
+    uint64_t t = b.cycle() + 4;
+    size_t own0 = b.own_log.size();
+    unsigned id = b.load(x + 16, 3, 0, false);
+    while (b.cycle() < t + 8) {
+      if (int64_t(b.cycle()) == int64_t(t) + k) b.issue_now(0, id);
+      if (b.cycle() == t) b.store(x + 8, 3, 0x1414000000000000ull + set);
+      b.step();
+    }
+    if (!wait_load(b, id)) return false;
+    if (!b.run_until([&] { return b.sb_empty(); }, 3000, "store to drain")) return false;
+    for (size_t i = own0; i < b.own_log.size(); i++)
+      printf("  offset %+d: ownership request taken at %llu for MSHR %u, load LS4 at %llu (%s)\n", k,
+             (unsigned long long)b.own_log[i].first, b.own_log[i].second,
+             (unsigned long long)ls4_of(b.ld(id).history[0]), pass_text(b.ld(id).history[0]).c_str());
+    unsigned reads = b.l2().count(line_of(x), REQ_RS) + b.l2().count(line_of(x), REQ_RU);
+    check(b, reads == 1, "offset " + std::to_string(k) + ": one read of the line, saw " + std::to_string(reads));
+    for (const Pass &p : b.ld(id).history) {
+      if (!p.miss_sent) continue;
+      for (size_t i = own0; i < b.own_log.size(); i++) {
+        if (b.own_log[i].first != ls4_of(p)) continue;
+        same_cycle++;
+        check(b, p.result == MISS_MERGE && p.id == b.own_log[i].second,
+              "offset " + std::to_string(k) + ": a load miss in the cycle of the ownership request joins its MSHR " +
+                  std::to_string(b.own_log[i].second) + ": " + pass_text(p));
+      }
+    }
+    if (b.failed()) return false;
+  }
+  printf("  %u load misses met the ownership request in its cycle\n", same_cycle);
+  check(b, same_cycle >= 1, "no load miss met the ownership request in its cycle");
+  return b.final_check();
+}
+
+// A drain lookup hits line A, the PLRU victim of its set, while a load miss to another line of
+// the set proposes A's way; the load's LS4 is placed around the lookup
+bool test_dr15_lookup_victim(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  std::set<int> seen;
+  unsigned set = 110;
+  for (int delta = -3; delta <= 5; delta++, set++) {
+    for (unsigned tag = 0; tag < 4; tag++)
+      if (!preload(b, {pa_of(set, tag)})) return false;
+    b.run(20);
+    uint64_t a = pa_of(set, 0);
+    size_t left0 = b.line_left_log.size(), look0 = b.lookup_log.size();
+    uint64_t t = b.cycle() + 6;
+    // The lookup is granted in the cycle of the store; the load's LS4 lands at t + 2 + delta
+    uint64_t ls0 = t + 2 + delta - 4;
+    unsigned id = b.load(pa_of(set, 4, 3), 3, 0, false);
+    while (b.cycle() < std::max(t, ls0) + 1) {
+      if (b.cycle() == ls0) b.issue_now(0, id);
+      if (b.cycle() == t) b.store(a + 8, 3, 0x1515000000000000ull + set);
+      b.step();
+    }
+    if (!wait_load(b, id)) return false;
+    if (!b.run_until([&] { return b.sb_empty(); }, 3000, "store to drain")) return false;
+    uint64_t look = 0;
+    for (size_t i = look0; i < b.lookup_log.size() && !look; i++)
+      if (b.lookup_log[i].second == line_of(a)) look = b.lookup_log[i].first;
+    const Pass &p = b.ld(id).history[0];
+    if (!check(b, look != 0 && p.miss_sent, "lookup and load miss seen")) return false;
+    int rel = int(int64_t(ls4_of(p)) - int64_t(look));
+    seen.insert(rel);
+    // The eviction's line-left event comes three or four cycles after the allocation
+    bool evicted_by_load = false;
+    for (size_t i = left0; i < b.line_left_log.size(); i++)
+      if (b.line_left_log[i].first == line_of(a)) evicted_by_load = true;
+    evicted_by_load = evicted_by_load && p.result == MISS_ALLOC;
+    std::string who = "LS4 at lookup " + std::string(rel >= 0 ? "+" : "") + std::to_string(rel) + ": " + pass_text(p);
+    printf("  %s, A %s\n", who.c_str(), evicted_by_load ? "evicted" : "kept");
+    if (rel <= 1) {
+      // A's state is cleared before the lookup answer reads it: the lookup misses and A goes
+      check(b, evicted_by_load, who + " (A is the proposed victim and no pin protects it yet)");
+      check(b, b.l2().count(line_of(a), REQ_RU) == 1, who + " (the store asks for A again)");
+    } else {
+      // Answered in the LS3 or LS4 cycle, or pinned: A stays until its store is written, so the
+      // lookup's hit stands and no new ownership request is made
+      check(b, b.l2().count(line_of(a), REQ_RU) == 0, who + " (the store is written under E without a new request)");
+    }
+    if (b.failed()) return false;
+  }
+  for (int rel : {1, 2, 3})
+    check(b, seen.count(rel) == 1, "LS4 at lookup +" + std::to_string(rel) + " not reached");
+  return b.final_check();
+}
+
+// Loads to a missing line on both pipes every cycle, so that one reaches LS4 at every offset
+// around the fill's beats. A merge is refused once the MSHR took the first beat.
+bool test_dr16_merge_at_last_beat(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  for (unsigned round = 0; round < 4; round++) {
+    if (round == 2) b.l2().config().beat_gap = true;
+    uint64_t pa = pa_of(120 + round, 6);
+    unsigned first = issue(b, 0, pa);
+    uint64_t t0 = b.cycle();
+    size_t fd0 = b.fill_done_log.size();
+    std::vector<unsigned> stream;
+    b.run(20);
+    uint64_t done_at = 0;
+    while (b.cycle() < t0 + 300 && !b.failed()) {
+      if (done_at == 0 && b.fill_done_log.size() > fd0) done_at = b.fill_done_log[fd0].first;
+      if (done_at && b.cycle() > done_at + 4) break;
+      stream.push_back(issue(b, 0, pa + 4 * 8 + (b.cycle() & 1) * 8));
+      stream.push_back(issue(b, 1, pa + 6 * 8 + (b.cycle() & 1) * 8));
+      b.step();
+    }
+    if (!b.run_until([&] { return b.loads_done(); }, 3000, "stream loads")) return false;
+    unsigned m = b.ld(first).history[0].id;
+    uint64_t n0 = b.first_notice(m, t0);
+    uint64_t n1 = 0;
+    for (auto &e : b.fill_next_log)
+      if (e.first >= n0 && (e.second & 0xff) == m && (e.second >> 9 & 1)) {
+        n1 = e.first;
+        break;
+      }
+    if (!check(b, n0 != ~uint64_t{0} && n1 != 0, "fill notices seen")) return false;
+    std::set<int64_t> offsets;
+    for (unsigned id : stream) {
+      const Pass &p = b.ld(id).history[0];
+      if (!p.miss_sent) continue;
+      int64_t rel = int64_t(ls4_of(p)) - int64_t(n1);
+      offsets.insert(rel);
+      std::string who = "LS4 at last beat " + std::string(rel >= 0 ? "+" : "") + std::to_string(rel) + ": " + pass_text(p);
+      if (ls4_of(p) <= n0)
+        check(b, (p.result == MISS_MERGE || p.result == MISS_LINE_BUSY) && p.id == m, who + " (waits on MSHR " + std::to_string(m) + ")");
+      else
+        check(b, p.result == MISS_RETRY, who + " (first beat taken at " + std::to_string(n0) + ": retry expected)");
+    }
+    printf("  round %u: beats taken at %llu and %llu, misses reached LS4 at last beat %+lld to %+lld\n", round,
+           (unsigned long long)n0, (unsigned long long)n1, (long long)*offsets.begin(), (long long)*offsets.rbegin());
+    for (int64_t rel = int64_t(n0) - int64_t(n1) - 2; rel <= 0; rel++)
+      check(b, offsets.count(rel) == 1, "no miss reached LS4 at last beat " + std::to_string(rel));
+    check(b, b.l2().count(line_of(pa), REQ_RS) == 1, "one ReadShared for the line");
+    if (b.failed()) return false;
+  }
+  return b.final_check();
+}
+
+// Every MSHR busy: a miss is refused and must be woken with the last beat's arrival, so that its
+// replay reaches LS4 four cycles after the fill_done that frees an MSHR
+bool test_dr17_full_wake(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  for (unsigned round = 0; round < 3; round++) {
+    std::vector<unsigned> ids;
+    for (unsigned k = 0; k < 16; k++) ids.push_back(b.load(pa_of(130 + k, 20 + round)));
+    b.run(30);
+    size_t wake0 = b.miss_wake_log.size(), next0 = b.fill_next_log.size(), done0 = b.fill_done_log.size();
+    unsigned late = b.load(pa_of(150, 20 + round));
+    if (!wait_load(b, late) || !b.run_until([&] { return b.loads_done(); }, 3000, "loads")) return false;
+    const Load &l = b.ld(late);
+    const Pass &p0 = l.history[0];
+    check(b, p0.miss_sent && p0.result == MISS_FULL, "the load with every MSHR busy is refused: " + pass_text(p0));
+    // A miss wake in the cycle of every last-beat notice
+    for (size_t i = next0; i < b.fill_next_log.size(); i++) {
+      if (!(b.fill_next_log[i].second >> 9 & 1)) continue;
+      uint64_t cyc = b.fill_next_log[i].first;
+      check(b, std::find(b.miss_wake_log.begin() + wake0, b.miss_wake_log.end(), cyc) != b.miss_wake_log.end(),
+            "no miss wake with the last-beat notice at " + std::to_string(cyc));
+    }
+    // The refused load allocates on its replay, four cycles after the first fill_done
+    const Pass *alloc = nullptr;
+    for (auto &p : l.history)
+      if (p.miss_sent && p.result == MISS_ALLOC) alloc = &p;
+    if (!check(b, alloc != nullptr && b.fill_done_log.size() > done0, "the refused load allocates later")) return false;
+    uint64_t free_at = b.fill_done_log[done0].first;
+    int64_t gap = int64_t(ls4_of(*alloc)) - int64_t(free_at);
+    printf("  round %u: first fill_done at %llu, refused load allocates in LS4 at %llu (%+lld)\n", round,
+           (unsigned long long)free_at, (unsigned long long)ls4_of(*alloc), (long long)gap);
+    check(b, gap >= 1 && gap <= 4, "refused load allocates " + std::to_string(gap) +
+                                       " cycles after the fill_done, expected 1 to 4");
+    if (b.failed()) return false;
+  }
+  return b.final_check();
+}
+
 bool bandwidth(Ctx &c, bool stream_miss) {
   BenchConfig cfg;
   cfg.seed = c.seed;
@@ -872,9 +1097,10 @@ bool bandwidth(Ctx &c, bool stream_miss) {
          stream_miss ? "streaming miss, one load per line" : "unit stride", loads, lines, total,
          (unsigned long long)s.fill_bytes, sustained, beats, double(s.fill_bytes) / total, 8.0 * loads / total);
   uint64_t passes = b.hits + b.misses + b.conflicts + b.races;
-  printf("  %.2f passes per load: %llu hit, %llu bank or tag port lost, %llu fill_race, %llu miss "
-         "(%llu FULL, %llu RETRY)\n",
-         double(passes) / loads, (unsigned long long)b.hits, (unsigned long long)b.conflicts,
+  printf("  %.2f passes per load: %llu hit (%llu from the fill beat), %llu bank or tag port lost, %llu "
+         "fill_race, %llu miss (%llu FULL, %llu RETRY)\n",
+         double(passes) / loads, (unsigned long long)b.hits, (unsigned long long)b.from_fill_hits,
+         (unsigned long long)b.conflicts,
          (unsigned long long)b.races, (unsigned long long)b.misses, (unsigned long long)b.fulls,
          (unsigned long long)b.retries);
   check(b, s.fill_bytes == uint64_t(lines) * 64, "every line filled once");
@@ -907,6 +1133,10 @@ int main(int argc, char **argv) {
       {"own_request_held", test_own_request_held},
       {"colour_alias", test_colour_alias},
       {"bank_same_row", test_bank_same_row},
+      {"dr14_one_allocation", test_dr14_one_allocation},
+      {"dr15_lookup_victim", test_dr15_lookup_victim},
+      {"dr16_merge_at_last_beat", test_dr16_merge_at_last_beat},
+      {"dr17_full_wake", test_dr17_full_wake},
       {"random_mixed", test_random_mixed},
       {"random_mixed_relookup", test_random_mixed_relookup},
       {"random_errors", test_random_errors},

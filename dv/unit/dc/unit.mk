@@ -36,6 +36,10 @@ DCU_TESTS := \
   pin_alloc_race:1 \
   own_request_held:1 \
   colour_alias:1 \
+  dr14_one_allocation:1 \
+  dr15_lookup_victim:1 \
+  dr16_merge_at_last_beat:1 \
+  dr17_full_wake:1 \
   random_mixed:1 \
   random_mixed:2 \
   random_mixed:3 \

@@ -85,6 +85,7 @@ module gl_ldq_ls3
   ldq_info_t info_r;
 
   logic kill_now;
+  logic present;
   logic live;
   byte_mask_t need_mask;
   logic all_forwarded;
@@ -134,7 +135,8 @@ module gl_ldq_ls3
   assign kill_now = flush_hits(
       i_flush_valid, i_flush_rob_id, i_flush_inclusive, i_rob_head, info_r.rob_id
   );
-  assign live = valid_r && !killed_r && !kill_now;
+  assign present = valid_r && !killed_r;
+  assign live = present && !kill_now;
 
   // Byte sources
   assign need_mask = size_mask(info_r.size, va_r[DW_OFFSET_WIDTH-1:0]);
@@ -225,19 +227,21 @@ module gl_ldq_ls3
     endcase
   end
 
-  // Writeback and completion
-  assign o_wb_valid = live && take_data && info_r.has_dest;
+  // Writeback and completion. A flush in this cycle is left off these outputs,
+  // which the core ignores for squashed loads in the flush cycle, because the
+  // ROB id compare from i_flush_rob_id does not fit in front of the output budget.
+  assign o_wb_valid = present && take_data && info_r.has_dest;
   assign o_wb_cancel = woke_r && !o_wb_valid;
   assign o_wb_ptag = info_r.ptag;
   assign o_wb_rob_id = info_r.rob_id;
   assign o_wb_data = value;
 
-  assign o_cmpl_valid = live && (take_data || take_exc);
+  assign o_cmpl_valid = present && (take_data || take_exc);
   assign o_cmpl_rob_id = info_r.rob_id;
   assign o_cmpl_exc = take_exc;
   assign o_cmpl_cause = cause;
   assign o_cmpl_tval = {va_high_r, va_r};
-  assign o_cmpl_flush_younger = live && take_data && info_r.pred_used &&
+  assign o_cmpl_flush_younger = present && take_data && info_r.pred_used &&
       (value != info_r.pred_value);
 
   // Entry update

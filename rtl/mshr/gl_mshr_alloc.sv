@@ -162,7 +162,6 @@ module gl_mshr_alloc
   line_addr_t prev_line_r;
   colour_t prev_colour_r;
   dc_set_t prev_set_r;
-  logic prev_evict_r;
   logic prev_writeback_r;
 
   // Victim proposal for the ownership request, made for the set it showed in
@@ -521,7 +520,6 @@ module gl_mshr_alloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prev_valid_r <= 1'b0;
-      prev_evict_r <= 1'b0;
       prev_writeback_r <= 1'b0;
       own_sticky_r <= 1'b0;
       stale_valid_r <= 1'b0;
@@ -529,7 +527,6 @@ module gl_mshr_alloc
     end else begin
       own_proposed_r <= i_own_valid;
       prev_valid_r <= alloc_fire;
-      prev_evict_r <= alloc_fire && !win_upgrade;
       prev_writeback_r <= alloc_fire && writeback;
       own_sticky_r <= i_own_valid && !o_own_ready && (own_sticky_r || own_event || own_way_taken);
       if (own_stale_accept) begin

@@ -37,8 +37,8 @@ private L2, and a 32-entry DTLB. The design is SystemVerilog for one clock near 
 
 Built and running at the top level:
 
-- Two load pipes (LS0 to LS3) with a 4-cycle load-to-use latency, a speculative wakeup two cycles
-  before the data and a cancel in the data cycle.
+- Two load pipes (LS0 to LS3, and LS4 for misses) with a 4-cycle load-to-use latency, a speculative
+  wakeup two cycles before the data and a cancel in the data cycle.
 - Address generation and a 32-entry fully associative DTLB for Sv39, Sv48 and Bare with 4 KiB, 2 MiB
   and 1 GiB pages, ASID and global bits, permission and canonical checks, PMA regions from parameters,
   two outstanding walks with merging, and SFENCE.VMA.
@@ -51,8 +51,9 @@ Built and running at the top level:
 - A 64 KiB, 4-way, 64-byte-line VIPT data cache with eight data banks of one-port macros, three tag
   copies, MESI line state in flops, tree-PLRU, bank arbitration for two reads and one write per cycle,
   and snoop lookup by colour.
-- 16 MSHRs with one allocator for both pipes and the store buffer, merging of up to 8 loads, victim
-  eviction at allocation, an 8-entry write-back buffer, and snoop resolution against both.
+- 16 MSHRs with one allocator for both pipes and the store buffer in LS4, working from registered
+  misses and a victim way that the cache proposes in LS3, merging of up to 8 loads, victim eviction at
+  allocation, an 8-entry write-back buffer, and snoop resolution against both.
 - The L2 link with four credited channels and a 256-bit data path.
 - A register block with run-time enables, an imprecise-error log and event counters (`sw/gl_lsu_regs.h`).
 
@@ -94,7 +95,7 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Loads per cycle on a bank-conflict-free stream | 2 | 1.875 | `perf_bank_stream` |
 | Stores per cycle on the same stream | 1 | 0.938 | `perf_bank_stream` |
 | Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 84.2% (26.9 B/cycle) | `perf_fill_bw_rotate` |
-| Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
+| Fill bandwidth, streaming misses, cache-cluster bench with its load-queue stand-in | at least 80% of 32 B/cycle | 83.8% (26.8 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
 `make test` ran 90 tests: 86 passed, none failed unexpectedly, and 4 are expected failures listed in
@@ -112,10 +113,8 @@ predictor is not built.
 
 See `dv/tests/known_failures.txt` for every test that fails today with its reason. In short:
 
-- The cache-cluster unit bench measures 21.5 B/cycle (67%) on the streaming-miss stream
-  (`unit-dc bw_stream_miss`), because its C++ stand-in for the load queue does not use the fill-beat
-  notice or complete loads from the fill beat. The top level, with the real load queue, reaches 84.2%.
-  The margin over 80% is small: the stream is bound by the MSHR busy time of about 37 cycles.
+- The margin of the streaming-miss fill bandwidth over 80% is small (84.2% at `perf_fill_bw_rotate`,
+  83.8% at `unit-dc bw_stream_miss`): the stream is bound by the MSHR busy time of about 37 cycles.
 - Two loads and one store per cycle reach 1.874 loads and 0.937 stores per cycle
   (`perf_bank_stream`). No change has been tried for this yet.
 - The violation and exposed-load counters read zero, because the load queue does not report those

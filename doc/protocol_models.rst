@@ -175,7 +175,11 @@ and ways, tree-PLRU (the lowest allowed way is the victim), value prefetches, th
 (read-modify-write), the victim and snoop read engine and its bank use, SC, error responses, MSHR merge
 limits and reset. For LS4 it also leaves out flushes (a squashed load's dropped outcome), the fill-beat
 notice and loads served from the fill beat, the ownership request's own victim proposal, the write-back
-buffer entries whose tag is not yet known, and the 16-cycle rule for freshly filled ways. Polling loads in pipe_poll only take banks and are not checked.
+buffer entries whose tag is not yet known, and the 16-cycle rule for freshly filled ways. Polling loads
+in pipe_poll only take banks and are not checked. The store, the pin, the ownership request and the
+pipe_drain configuration stay as they were, so pipe_drain still has one load, and the rules that need two
+loads in LS4 (the other pipe's allocation, a victim taken by the previous cycle's allocation) are checked
+only in pipe_loads, without stores.
 
 The properties are:
 
@@ -196,8 +200,13 @@ hold against that adversary.
 Results
 -------
 
-Measured with ``make model`` (``model/run.sh``) on two threads, 613 s in all. Times depend on the load
-of the machine, and pipe_drain, the largest run, took between 120 and 221 s in our runs.
+The last full run before the LS4 stage took 613 s with every configuration inside its five minutes,
+pipe_drain at 5,758,370 states in 120 to 221 s. The table gives the run after LS4 was added to the
+load-pipe model, with ``make model`` on two threads while the machine ran at a load of about 18 on eight
+cores. Under that load two protocol configurations, which LS4 does not change, and pipe_drain ran past
+the five-minute limit. pipe_drain was then run to its end with the limit raised to an hour, outside
+``make model``, and passed. It has to be measured again on an idle machine before the limit can be called
+met, and cut down if it still runs past five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -209,34 +218,34 @@ of the machine, and pipe_drain, the largest run, took between 120 and 221 s in o
      - Result
    * - protocol_lines
      - 873,385
-     - 49
-     - pass
-   * - protocol_credits2
-     - 1,688,408
-     - 103
-     - pass
-   * - protocol_alias
-     - 4,306,522
      - 116
      - pass
+   * - protocol_credits2
+     - not finished
+     - 300
+     - over the limit
+   * - protocol_alias
+     - not finished
+     - 301
+     - over the limit
    * - protocol_uncached
      - 3,548,159
-     - 82
+     - 292
      - pass
    * - pipe_loads
-     - 878,976
-     - 19
+     - 1,055,430
+     - 105
      - pass
    * - pipe_drain
-     - 5,758,370
-     - 120
-     - pass
+     - 6,280,284
+     - 915 (limit raised)
+     - pass, over the limit
    * - pipe_poll
      - 4,087
      - 0
      - pass
    * - pipe_lr
-     - 16,175
+     - 17,263
      - 1
      - pass
 
@@ -326,8 +335,10 @@ Load pipes and drain:
 25. An LR on a line that a snoop is waiting for neither starts nor restarts the hold-off
     (lr_holdoff_yields_to_snoop).
 26. A load parked for lack of an MSHR, a victim or a write-back entry wakes when a last fill beat is
-    announced, a WriteBackAck arrives or the store buffer releases its pin. A load parked on a write-back wakes on the
-    WriteBackAck. A load parked on a fill wakes by MSHR id in the cycle the MSHR is freed.
+    announced, a WriteBackAck arrives or the store buffer releases its pin. A load parked on a write-back
+    wakes on the WriteBackAck. A load parked on a fill wakes by MSHR id in the cycle the MSHR is freed.
+    A miss whose LS3 victim proposal found no way replays instead of parking when nothing is busy any
+    more in LS4.
 27. A wake is not seen by a load that parks in the same cycle. A miss whose WriteBackAck comes in its LS4
     cycle, or that finds an MSHR past its last beat, replays in the next cycle instead of parking
     (park_sees_same_cycle_wake).
@@ -339,8 +350,13 @@ Each row is a counterexample and the directed test that covers it. "Writing" mar
 model reported while we wrote it, before its rule was in. The others are what the model reports when the
 rule is taken out. ``model/run.sh --counterexamples`` takes each rule out of a copy of its model (the name
 in the second column), drops the copy's cover points so that nothing hides the failure, and checks that
-the copy fails with the message listed for it in ``run.sh``. All 19 such rows fail as expected, in 633 s
-in all.
+the copy fails with the message listed for it in ``run.sh``. Before LS4 all 19 such rows failed as
+expected, in 633 s in all. Since LS4, taking out rule 20's fill race alone leaves no counterexample
+(1,057,278 states explored), because the load that it lets through reaches LS4 after its MSHR took its
+beats and is refused there, so ``fill_race_replay`` is no longer run. The RTL keeps both rules. After the
+change only ``last_allocation_compare``, ``drain_pin_from_lookup_cycle``, ``victim_recheck_in_ls4`` and
+``merge_refused_after_first_beat`` were run again, with the time limit raised, and each failed with its
+listed message (drain_pin_from_lookup_cycle after 4,170,545 states in 335 s on the loaded machine).
 
 .. list-table::
    :header-rows: 1
@@ -440,11 +456,17 @@ in all.
        a second time.
      - 19
    * - ``dc_fill_race_replay``
-     - fill_race_replay
+     - fill_race_replay (before LS4)
      - A load to line X reads the tags in the cycle of the last fill beat of X (or the cycle before) and
        reaches LS3 in the cycle its MSHR is freed.
      - The load replays and hits. Without the rule it merges into the freed MSHR and waits for a wake
        that has already gone.
+     - 20
+   * - ``dr16_merge_at_last_beat``
+     - merge_refused_after_first_beat
+     - A load matches line X's MSHR in LS3, and the MSHR takes its last beat before the load's LS4.
+     - The load replays and hits. Without the rule it merges into an MSHR that is freed in that cycle
+       and waits for a fill that has gone.
      - 20
    * - ``dc_back_to_back_miss_one_mshr``
      - last_allocation_compare
@@ -458,6 +480,13 @@ in all.
        picks its victim.
      - Way 0 is not Y's victim, and the drain's Upgrade goes ahead. Without the rule Y takes way 0, the
        Upgrade reserves way 0 as well, two MSHRs fill one way and a load of Y returns X's data.
+     - 22
+   * - ``dr15_lookup_victim``
+     - victim_recheck_in_ls4
+     - The store buffer's ReadUnique is allocated in the LS3 cycle of a load miss to another line of the
+       set, and takes the way that the load's victim proposal names.
+     - The load's LS4 finds the way reserved and replays. Without the LS4 check both MSHRs fill that way.
+       The unit bench test places the load around a drain lookup instead, the other case of the check.
      - 22
    * - ``dc_drain_write_snoop_same_cycle``
      - drain_write_yields_to_snoop

@@ -252,6 +252,14 @@ begin
   endexists;
 end;
 
+-- something whose end wakes a load parked for resources; the victim proposal
+-- of LS3 can name no way while the reservations and pins it saw are gone
+function resource_busy(o: Machine): boolean;
+begin
+  return o.wb.busy | o.sb.phase != SB_EMPTY
+    | exists n: MshrId do o.mshr[n].phase != MP_FREE endexists;
+end;
+
 function free_mshr(o: Machine): MshrOrNone;
 var r: MshrOrNone;
 begin
@@ -500,7 +508,7 @@ begin
         elsif m != MSHRS & w != WAYS then
           cover "proposed victim refused in LS4" true;
           wake(x.slot);
-        elsif o.wb_ack | last_beat_seen(o) then
+        elsif o.wb_ack | last_beat_seen(o) | !resource_busy(o) then
           cover "miss replays as a resource frees" true;
           wake(x.slot);
         else
@@ -532,6 +540,9 @@ begin
         st.load[x.slot].phase := LD_FREE;
       else
         undefine x.data;
+        undefine x.hit;
+        undefine x.forward;
+        undefine x.raced;
         x.mshr := mshr_on(o, l);
         x.victim := pick_victim(o, pinning);
         st.ls4[p] := x;

@@ -119,10 +119,6 @@ counterexample alias_dirty_victim_held protocol_alias \
   $'\n    & !(frame[f].state = ST_M & mshr_on_line(frame[f].line));' \
   ";" \
   'invariant "write-back entry is the only copy of its line" failed'
-counterexample fill_race_replay pipe_loads \
-  "      if x.raced then" \
-  "      if false then" \
-  'invariant "a load waits on a busy MSHR" failed'
 counterexample last_allocation_compare pipe_loads \
   "      elsif o.last_alloc.valid & o.last_alloc.line = l then" \
   "      elsif false then" \
@@ -134,7 +130,7 @@ counterexample drain_pin_from_lookup_cycle pipe_drain \
 counterexample victim_recheck_in_ls4 pipe_drain \
   "        if m != MSHRS & w != WAYS & victim_ok(o, w, pinning) then" \
   "        if m != MSHRS & w != WAYS then" \
-  'pinned line evicted'
+  'two MSHRs fill one way'
 counterexample merge_refused_after_first_beat pipe_loads \
   "        if o.mshr[x.mshr].phase = MP_WAIT & o.mshr[x.mshr].beats = 0 then" \
   "        if o.mshr[x.mshr].phase != MP_FREE then" \

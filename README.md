@@ -100,7 +100,9 @@ Figures measured by `make test` on the default build. Each is compared with the 
 
 `make test` ran 90 tests: 86 passed, none failed unexpectedly, and 4 are expected failures listed in
 `dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
-loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
+loop or driver fault. `make model` last passed all eight Rumur configurations before the LS4 stage. After
+it, on a loaded machine, pipe_drain passed only with the five-minute limit raised, and two unchanged
+protocol configurations ran past the limit (`doc/protocol_models.rst`).
 
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives
 95,894 um2 in all, of which 30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 40,109,

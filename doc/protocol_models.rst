@@ -354,9 +354,10 @@ the copy fails with the message listed for it in ``run.sh``. Before LS4 all 19 s
 expected, in 633 s in all. Since LS4, taking out rule 20's fill race alone leaves no counterexample
 (1,057,278 states explored), because the load that it lets through reaches LS4 after its MSHR took its
 beats and is refused there, so ``fill_race_replay`` is no longer run. The RTL keeps both rules. After the
-change only ``last_allocation_compare``, ``drain_pin_from_lookup_cycle``, ``victim_recheck_in_ls4`` and
-``merge_refused_after_first_beat`` were run again, with the time limit raised, and each failed with its
-listed message (drain_pin_from_lookup_cycle after 4,170,545 states in 335 s on the loaded machine).
+change only ``last_allocation_compare``, ``drain_pin_from_lookup_cycle``, ``victim_recheck_in_ls4``,
+``merge_refused_after_first_beat`` and ``park_sees_same_cycle_wake`` were run again, with the time limit
+raised, and each failed with its listed message (drain_pin_from_lookup_cycle after 4,170,545 states in
+335 s on the loaded machine). The other rows were not run again.
 
 .. list-table::
    :header-rows: 1

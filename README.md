@@ -98,7 +98,7 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench with its load-queue stand-in | at least 80% of 32 B/cycle | 83.8% (26.8 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
-`make test` ran 90 tests: 86 passed, none failed unexpectedly, and 4 are expected failures listed in
+`make test` ran 94 tests: 91 passed, none failed unexpectedly, and 3 are expected failures listed in
 `dv/tests/known_failures.txt`. `make lint` is clean on all eight builds and `make elab` finds no latch,
 loop or driver fault. `make model` last passed all eight Rumur configurations before the LS4 stage. After
 it, on a loaded machine, pipe_drain passed only with the five-minute limit raised, and two unchanged

@@ -104,12 +104,13 @@ loop or driver fault. `make model` last passed all eight Rumur configurations be
 it, on a loaded machine, pipe_drain passed only with the five-minute limit raised, and two unchanged
 protocol configurations ran past the limit (`doc/protocol_models.rst`).
 
-`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives
-95,894 um2 in all, of which 30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 40,109,
-gl_ldq 17,089, gl_sbuf 12,965, gl_stq 10,851, gl_mshr 8,364, gl_agu 4,808, gl_regs 1,189 and gl_l2if
-484 um2. Setup at 425 MHz is not met: the worst slack is -730 ps on 5,752 endpoints. Hold passes
-(+14.5 ps). The target exits non-zero because the predictor's area share cannot be measured while the
-predictor is not built.
+`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold), run on the tree
+with the LS4 stage but before the flush change of the LS3 outputs, gives 99,057 um2 in all, of which
+30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 42,421, gl_ldq 17,894, gl_sbuf 12,963,
+gl_stq 10,817, gl_mshr 8,419, gl_agu 4,835, gl_regs 1,189 and gl_l2if 484 um2. Setup at 425 MHz is not
+met: the worst slack is -65.5 ps on 101 endpoints (it was -730 ps on 5,752 endpoints with allocation in
+LS3). Hold passes (+14.5 ps). The target exits non-zero because the predictor's area share cannot be
+measured while the predictor is not built.
 
 ## Known issues
 
@@ -130,11 +131,11 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
   was committed (`dv/mutants/README.md`).
 - Only the default build runs the tests. The other seven builds are linted, and they differ only in
   units that are not built yet.
-- Timing at 425 MHz is not met after synthesis (`make synth`, worst setup slack -730 ps). Almost every
-  failing path is the LS3 miss allocation, which runs from the load queue through the MSHR allocator,
-  the cache's victim choice and back to the load queue's replay state in one cycle. The victim choice
-  must move a cycle earlier. Three paths from `i_flush_rob_id` to the writeback outputs fail by up to
-  141 ps with the chosen port budgets.
+- Timing at 425 MHz is not met after synthesis (`make synth`, worst setup slack -65.5 ps, 101
+  endpoints). 100 of them are the fill-beat notice, which runs from the response register of gl_l2if
+  through the MSHRs' beat decode into the load queue's replay pick and its 64-to-1 VA mux. One path from
+  `i_flush_rob_id` to `o_ld_cmpl_valid` failed by 50.5 ps; the flush is now left off the LS3 outputs,
+  which has not been synthesized again.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports. This eases a flow limit and awaits approval, or
   the payload must be split.

@@ -2,7 +2,8 @@
 // end of LS2, then merge the forwarded bytes (STQ over store buffer over
 // cache), align them by VA[2:0] and extend them by size. The load writes back
 // and completes, completes with an exception, or parks with one wait reason,
-// in the priority order of the outcome chain below.
+// in the priority order of the outcome chain below. A miss goes on to LS4,
+// where the allocator's outcome decides how it parks.
 module gl_ldq_ls3
   import gl_pkg::*;
   import gl_ldq_pkg::*;
@@ -30,7 +31,6 @@ module gl_ldq_ls3
     input stq_fwd_t i_stq_fwd,
     input fwd_t i_sbuf_fwd,
     output miss_req_t o_miss,
-    input miss_rsp_t i_miss_rsp,
     input logic i_line_prev_valid,
     input line_addr_t i_line_prev_line,
 
@@ -62,7 +62,8 @@ module gl_ldq_ls3
     output logic o_exec,
     output logic o_park,
     output wait_reason_e o_park_reason,
-    output wait_id_t o_park_id
+    output wait_id_t o_park_id,
+    output logic o_miss_live
 );
 
   localparam int BYTE_BITS = 8;
@@ -90,6 +91,7 @@ module gl_ldq_ls3
   logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r;
 
   logic kill_now;
+  logic present;
   logic live;
   byte_mask_t need_mask;
   logic all_forwarded;
@@ -103,8 +105,6 @@ module gl_ldq_ls3
   logic park;
   wait_reason_e park_reason;
   wait_id_t park_id;
-  wait_reason_e miss_reason;
-  wait_id_t miss_id;
   xlen_t merged;
   xlen_t aligned;
   xlen_t value;
@@ -143,7 +143,8 @@ module gl_ldq_ls3
   assign kill_now = flush_hits(
       i_flush_valid, i_flush_rob_id, i_flush_inclusive, i_rob_head, info_r.rob_id
   );
-  assign live = valid_r && !killed_r && !kill_now;
+  assign present = valid_r && !killed_r;
+  assign live = present && !kill_now;
 
   // Byte sources
   assign need_mask = size_mask(info_r.size, va_r[DW_OFFSET_WIDTH-1:0]);
@@ -197,21 +198,6 @@ module gl_ldq_ls3
     end
   end
 
-  // The allocator answers a miss in this cycle; kept apart from the outcome
-  // chain so that the miss request does not depend on the answer
-  always_comb begin
-    miss_id = wait_id_t'(i_miss_rsp.mshr_id);
-    case (i_miss_rsp.result)
-      MISS_ALLOC, MISS_MERGE: miss_reason = WAIT_FILL;
-      MISS_LINE_BUSY: miss_reason = WAIT_LINE_BUSY;
-      MISS_FULL: miss_reason = WAIT_MSHR_FULL;
-      default: begin
-        miss_reason = WAIT_REPLAY;
-        miss_id = '0;
-      end
-    endcase
-  end
-
   // Miss request; a flush in this cycle does not hold it back
   assign o_miss.valid = valid_r && !killed_r && want_miss;
   assign o_miss.prefetch = 1'b0;
@@ -253,19 +239,21 @@ module gl_ldq_ls3
     endcase
   end
 
-  // Writeback and completion
-  assign o_wb_valid = live && take_data && info_r.has_dest;
+  // Writeback and completion. A flush in this cycle is left off these outputs,
+  // which the core ignores for squashed loads in the flush cycle, because the
+  // ROB id compare from i_flush_rob_id does not fit in front of the output budget.
+  assign o_wb_valid = present && take_data && info_r.has_dest;
   assign o_wb_cancel = woke_r && !o_wb_valid;
   assign o_wb_ptag = info_r.ptag;
   assign o_wb_rob_id = info_r.rob_id;
   assign o_wb_data = value;
 
-  assign o_cmpl_valid = live && (take_data || take_exc);
+  assign o_cmpl_valid = present && (take_data || take_exc);
   assign o_cmpl_rob_id = info_r.rob_id;
   assign o_cmpl_exc = take_exc;
   assign o_cmpl_cause = cause;
   assign o_cmpl_tval = {va_high_r, va_r};
-  assign o_cmpl_flush_younger = live && take_data && info_r.pred_used &&
+  assign o_cmpl_flush_younger = present && take_data && info_r.pred_used &&
       (value != info_r.pred_value);
 
   // Entry update
@@ -275,9 +263,10 @@ module gl_ldq_ls3
   assign o_dw = dw_r;
   assign o_done = live && (take_data || take_exc);
   assign o_exec = live && take_data;
-  assign o_park = live && (park || want_miss);
-  assign o_park_reason = want_miss ? miss_reason : park_reason;
-  assign o_park_id = want_miss ? miss_id : park_id;
+  assign o_park = live && park;
+  assign o_park_reason = park_reason;
+  assign o_park_id = park_id;
+  assign o_miss_live = live && want_miss;
 
   // The pipe fields of i_ls2 are tracked in the queue itself, way and state
   // serve the cache, and any_from_stq feeds predictor training, which is not
@@ -297,12 +286,9 @@ module gl_ldq_ls3
   a_wb_has_wakeup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> woke_r);
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_done, o_park}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_done, o_park, o_miss_live}));
   a_park_has_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park |-> (o_park_reason != WAIT_NONE));
-  a_miss_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_miss.valid |-> (i_miss_rsp.result != MISS_NONE));
   a_dc_result_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && !killed_r |-> i_dc.valid);
 `endif

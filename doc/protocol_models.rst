@@ -110,7 +110,7 @@ Load-pipe model
 
 The load-pipe model is a single clock rule with the environment's inputs latched between clocks. Every
 flop is read at the start of a cycle and written at its end. It holds one set of two ways with three
-lines, two doublewords per line in two banks, two MSHRs, two load pipes with stages LS0 to LS3, a small
+lines, two doublewords per line in two banks, two MSHRs, two load pipes with stages LS0 to LS4, a small
 LDQ, a one-line store buffer with its drain, one write-back entry, one snoop buffer and an LR
 reservation with its hold-off. Data is tracked per doubleword as in the message model, together with the
 line it belongs to, so a load that reads another line's data is caught as well as a stale one.
@@ -128,20 +128,26 @@ line it belongs to, so a load that reads another line's data is caught as well a
    * - LS1
      - Reads the tag of every way and the data of every matching way.
    * - LS2
-     - Hit is the per-way tag match ANDed with the valid flops of this cycle. Matches every MSHR and the
-       store buffer's pending doublewords (forwarding).
+     - Hit is the per-way tag match ANDed with the valid flops of this cycle. Matches the store buffer's
+       pending doublewords (forwarding).
    * - LS3
      - Completes a hit or forwarded load and checks its data. A load whose line had its tags written
-       since its LS1 replays. A miss merges into the MSHR matched in LS2, the previous cycle's
-       allocation or the other pipe's allocation, waits for a WriteBackAck if its line is in the
-       write-back buffer, or allocates.
+       since its LS1 replays. A miss is matched against every MSHR and gets a victim proposal from the
+       state of this cycle, and goes on to LS4.
+   * - LS4
+     - A miss merges into the MSHR matched in LS3 if that MSHR has taken no beat yet (else it replays),
+       into the previous cycle's allocation or the other pipe's allocation, waits for a WriteBackAck if
+       its line is in the write-back buffer, or allocates with its proposed victim if that way is still
+       allowed in this cycle (else it replays).
 
 Fill beats arrive one cycle before they are written, beat 0 writes doubleword 0 and the last beat writes
 doubleword 1, the tags and the granted state. The MSHR wakes its waiters and is freed in the next cycle.
+Loads waiting for an MSHR or a victim wake when the last beat is announced.
 Snoops use the write-side tag copy in any cycle without a tag write, and the second hart then writes some
 bytes of each doubleword, which makes every L1 copy stale while the L2 still lacks any store of the L1
 it never got. The allocator makes at most one allocation per cycle, for pipe 0, then pipe 1, then the
-store buffer. The drain writes one doubleword per cycle into a bank that no fill and no load uses, and a
+store buffer. The store buffer's ReadUnique takes its victim in the cycle of its request, not from a
+proposal of the cycle before as in the RTL. The drain writes one doubleword per cycle into a bank that no fill and no load uses, and a
 line that has waited ``AGE_LIMIT`` cycles (2) takes its banks ahead of loads.
 
 .. list-table::
@@ -167,7 +173,21 @@ line that has waited ``AGE_LIMIT`` cycles (2) takes its banks ahead of loads.
 Two loads with stores did not finish in five minutes, even at two lines. The model leaves out colours, more sets
 and ways, tree-PLRU (the lowest allowed way is the victim), value prefetches, the STQ, partial doublewords
 (read-modify-write), the victim and snoop read engine and its bank use, SC, error responses, MSHR merge
-limits and reset. Polling loads in pipe_poll only take banks and are not checked.
+limits and reset. For LS4 it also leaves out flushes (a squashed load's dropped outcome), the fill-beat
+notice and loads served from the fill beat, the ownership request's own victim proposal, the write-back
+buffer entries whose tag is not yet known, and the 16-cycle rule for freshly filled ways. Polling loads
+in pipe_poll only take banks and are not checked. The store, the pin, the ownership request and the
+pipe_drain configuration stay as they were, so pipe_drain still has one load, and the rules that need two
+loads in LS4 (the other pipe's allocation, a victim taken by the previous cycle's allocation) are checked
+only in pipe_loads, without stores.
+
+The model also leaves out the head hold of atomics and the drain hold of a store-buffer line
+(``spec_store.rst``), so it does not check that a committed store drains while the second hart keeps
+snooping its line, nor that the hold cannot block a fill or a write-back. Its snoops reach the tags
+whenever no fill writes them and no LR hold-off applies. Rumur's liveness check would not catch the
+livelock that the drain hold removes anyway, because it only asks whether the drain can still finish, and
+a run of snoops that happen to come late always lets it. That progress is tested in ``lit_sb_tight`` and
+argued in ``spec_store.rst``.
 
 The properties are:
 
@@ -188,8 +208,13 @@ hold against that adversary.
 Results
 -------
 
-Measured with ``make model`` (``model/run.sh``) on two threads, 613 s in all. Times depend on the load
-of the machine, and pipe_drain, the largest run, took between 120 and 221 s in our runs.
+The last full run before the LS4 stage took 613 s with every configuration inside its five minutes,
+pipe_drain at 5,758,370 states in 120 to 221 s. The table gives the run after LS4 was added to the
+load-pipe model, with ``make model`` on two threads while the machine ran at a load of about 18 on eight
+cores. Under that load two protocol configurations, which LS4 does not change, and pipe_drain ran past
+the five-minute limit. pipe_drain was then run to its end with the limit raised to an hour, outside
+``make model``, and passed. It has to be measured again on an idle machine before the limit can be called
+met, and cut down if it still runs past five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -201,34 +226,34 @@ of the machine, and pipe_drain, the largest run, took between 120 and 221 s in o
      - Result
    * - protocol_lines
      - 873,385
-     - 49
-     - pass
-   * - protocol_credits2
-     - 1,688,408
-     - 103
-     - pass
-   * - protocol_alias
-     - 4,306,522
      - 116
      - pass
+   * - protocol_credits2
+     - not finished
+     - 300
+     - over the limit
+   * - protocol_alias
+     - not finished
+     - 301
+     - over the limit
    * - protocol_uncached
      - 3,548,159
-     - 82
+     - 292
      - pass
    * - pipe_loads
-     - 878,976
-     - 19
+     - 1,055,430
+     - 105
      - pass
    * - pipe_drain
-     - 5,758,370
-     - 120
-     - pass
+     - 6,280,284
+     - 915 (limit raised)
+     - pass, over the limit
    * - pipe_poll
      - 4,087
      - 0
      - pass
    * - pipe_lr
-     - 16,175
+     - 17,263
      - 1
      - pass
 
@@ -302,12 +327,14 @@ Load pipes and drain:
 19. A hit is the tag match of a way from the LS1 read ANDed with that way's valid flop in LS2, per way.
     An invalid way can still hold the tag of the line, so one matched way must not be picked in LS1.
 20. A load whose line had its tags written by a fill in its LS1, LS2 or LS3 cycle replays without merging
-    or allocating (fill_race_replay).
-21. The allocator makes one allocation per cycle. A miss merges into the MSHR matched in LS2, the
+    or allocating (fill_race_replay). A miss whose MSHR took its first beat before LS4 replays too
+    (merge_refused_after_first_beat).
+21. The allocator makes one allocation per cycle, in LS4. A miss merges into the MSHR matched in LS3, the
     allocation of the previous cycle (last_allocation_compare) or the other pipe's allocation in the
     same cycle. A miss to another line that loses the slot replays in the next cycle.
 22. The drain's pin holds from the cycle of its lookup: a victim chosen in that same cycle must not be the
-    way the lookup hits (drain_pin_from_lookup_cycle).
+    way the lookup hits (drain_pin_from_lookup_cycle). A victim proposed in LS3 is checked again in LS4
+    against the pins, the reservations and a lookup in the LS4 cycle (victim_recheck_in_ls4).
 23. A drain write re-checks the line state in its own cycle and gives way to a snoop that invalidates the
     same line in that cycle. The bytes stay and the drain looks the line up again
     (drain_write_yields_to_snoop).
@@ -315,11 +342,13 @@ Load pipes and drain:
     has drained (drain_age_priority).
 25. An LR on a line that a snoop is waiting for neither starts nor restarts the hold-off
     (lr_holdoff_yields_to_snoop).
-26. A load parked for lack of an MSHR, a victim or a write-back entry wakes when an MSHR is freed, a
-    WriteBackAck arrives or the store buffer releases its pin. A load parked on a write-back wakes on the
-    WriteBackAck. A load parked on a fill wakes by MSHR id in the cycle the MSHR is freed.
-27. A wake is not seen by a load that parks in the same cycle. A miss whose WriteBackAck, freed MSHR or
-    freed write-back entry comes in its LS3 cycle replays in the next cycle instead of parking
+26. A load parked for lack of an MSHR, a victim or a write-back entry wakes when a last fill beat is
+    announced, a WriteBackAck arrives or the store buffer releases its pin. A load parked on a write-back
+    wakes on the WriteBackAck. A load parked on a fill wakes by MSHR id in the cycle the MSHR is freed.
+    A miss whose LS3 victim proposal found no way replays instead of parking when nothing is busy any
+    more in LS4.
+27. A wake is not seen by a load that parks in the same cycle. A miss whose WriteBackAck comes in its LS4
+    cycle, or that finds an MSHR past its last beat, replays in the next cycle instead of parking
     (park_sees_same_cycle_wake).
 
 Counterexamples and directed tests
@@ -329,8 +358,14 @@ Each row is a counterexample and the directed test that covers it. "Writing" mar
 model reported while we wrote it, before its rule was in. The others are what the model reports when the
 rule is taken out. ``model/run.sh --counterexamples`` takes each rule out of a copy of its model (the name
 in the second column), drops the copy's cover points so that nothing hides the failure, and checks that
-the copy fails with the message listed for it in ``run.sh``. All 19 such rows fail as expected, in 633 s
-in all.
+the copy fails with the message listed for it in ``run.sh``. Before LS4 all 19 such rows failed as
+expected, in 633 s in all. Since LS4, taking out rule 20's fill race alone leaves no counterexample
+(1,057,278 states explored), because the load that it lets through reaches LS4 after its MSHR took its
+beats and is refused there, so ``fill_race_replay`` is no longer run. The RTL keeps both rules. After the
+change only ``last_allocation_compare``, ``drain_pin_from_lookup_cycle``, ``victim_recheck_in_ls4``,
+``merge_refused_after_first_beat`` and ``park_sees_same_cycle_wake`` were run again, with the time limit
+raised, and each failed with its listed message (drain_pin_from_lookup_cycle after 4,170,545 states in
+335 s on the loaded machine). The other rows were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -430,11 +465,17 @@ in all.
        a second time.
      - 19
    * - ``dc_fill_race_replay``
-     - fill_race_replay
+     - fill_race_replay (before LS4)
      - A load to line X reads the tags in the cycle of the last fill beat of X (or the cycle before) and
        reaches LS3 in the cycle its MSHR is freed.
      - The load replays and hits. Without the rule it merges into the freed MSHR and waits for a wake
        that has already gone.
+     - 20
+   * - ``dr16_merge_at_last_beat``
+     - merge_refused_after_first_beat
+     - A load matches line X's MSHR in LS3, and the MSHR takes its last beat before the load's LS4.
+     - The load replays and hits. Without the rule it merges into an MSHR that is freed in that cycle
+       and waits for a fill that has gone.
      - 20
    * - ``dc_back_to_back_miss_one_mshr``
      - last_allocation_compare
@@ -448,6 +489,13 @@ in all.
        picks its victim.
      - Way 0 is not Y's victim, and the drain's Upgrade goes ahead. Without the rule Y takes way 0, the
        Upgrade reserves way 0 as well, two MSHRs fill one way and a load of Y returns X's data.
+     - 22
+   * - ``dr15_lookup_victim``
+     - victim_recheck_in_ls4
+     - The store buffer's ReadUnique is allocated in the LS3 cycle of a load miss to another line of the
+       set, and takes the way that the load's victim proposal names.
+     - The load's LS4 finds the way reserved and replays. Without the LS4 check both MSHRs fill that way.
+       The unit bench test places the load around a drain lookup instead, the other case of the check.
      - 22
    * - ``dc_drain_write_snoop_same_cycle``
      - drain_write_yields_to_snoop

@@ -386,9 +386,20 @@ Cache and MSHRs
      - ``dr1_same_cycle``, ``dr1_back_to_back``, ``dir_dual_miss``
    * - A fill race (tag read before the fill's tag write)
      - ``fill_race``
+   * - Two misses to two lines of one set in one LS4 cycle, and an ownership request and a load miss to
+       one line in one cycle (DR-14)
+     - ``dr14_one_allocation``
+   * - A victim proposal for the way that a drain lookup answers in the LS3 or LS4 cycle (DR-15)
+     - ``dr15_lookup_victim``
+   * - A miss reaching LS4 at every cycle around the first and the last fill beat of its line's MSHR
+       (DR-16)
+     - ``dr16_merge_at_last_beat``
+   * - A miss refused with every MSHR busy and woken by the last beat (DR-17)
+     - ``dr17_full_wake``, ``bw_stream_miss``
    * - Loads completed from a fill beat, on both pipes, and one that finds no match and replays
-     - Stimulated by ``dir_miss_stream`` and ``perf_fill_bw_rotate``. No counter confirms it, and the
-       cache-cluster bench does not use the rule.
+     - Stimulated by ``dir_miss_stream``, ``perf_fill_bw_rotate`` and ``bw_stream_miss``. The
+       cache-cluster bench prints how many loads ``bw_stream_miss`` served from the beat, and
+       ``miss_fill_replay`` accepts either kind of replay. The top level has no counter for it.
    * - A load that loses its bank with a tag miss and allocates from its tags alone
      - Stimulated by ``dir_miss_stream`` and ``perf_fill_bw_rotate``. No counter confirms it.
    * - Secondary misses merged into one MSHR
@@ -410,6 +421,8 @@ Cache and MSHRs
      - Stimulated by ``random_mixed`` and ``dir_evict_dirty``
    * - An Upgrade lost to a snoop, answered with GrantData
      - ``upgrade_lost``
+   * - Tree-PLRU victims after hits in random order, checked against a PLRU model
+     - ``plru_hit_touch``
    * - Urgent drain ahead of loads
      - ``urgent_drain``
    * - Drain pin against an allocation in the same set, and a held ownership request
@@ -444,7 +457,9 @@ Link protocol
    * - Colour snoop before a grant under a new colour
      - ``dir_alias_sv39``, ``colour_alias``
    * - A protocol error setting the sticky error bit
-     - Not covered: the L2 model sends only legal messages. Every run checks that the bit stays clear.
+     - ``upgrade_bare_grant`` raises gl_mshr's protocol error with a Grant for an Upgrade whose S copy
+       was snooped out. The sticky bit in ERR_STATUS is not covered, because the top-level L2 model sends
+       only legal messages. Every other run checks that the bit stays clear.
 
 Translation
 ~~~~~~~~~~~

@@ -19,11 +19,13 @@ rtl/agu/gl_agu_pma.sv
 rtl/agu/gl_agu_walk.sv
 rtl/ldq/gl_ldq.sv
 rtl/ldq/gl_ldq_ls3.sv
+rtl/ldq/gl_ldq_ls4.sv
 rtl/ldq/gl_ldq_order.sv
 rtl/ldq/gl_ldq_replay.sv
 rtl/stq/gl_stq.sv
 rtl/stq/gl_stq_fwd.sv
 rtl/sbuf/gl_sbuf_pick.sv
+rtl/sbuf/gl_sbuf_hold.sv
 rtl/sbuf/gl_sbuf_amo.sv
 rtl/sbuf/gl_sbuf.sv
 rtl/sbuf/gl_sbuf_drain.sv

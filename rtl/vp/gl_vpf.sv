@@ -1,8 +1,9 @@
 // Value prefetch engine. Confident address predictions hand us the doubleword a
 // later instance of the load will read; we keep up to 8 such prefetches, issue
 // them into idle load-pipe slots and judge each one in LS3 from the pipe's own
-// results. A hit fills the value table, a miss may take an MSHR and is read again
-// after its fill, and anything else ends the prefetch.
+// results. A hit fills the value table, a miss asks for an MSHR, learns in LS4
+// whether it got one and is read again after its fill, and anything else ends the
+// prefetch.
 module gl_vpf
   import gl_pkg::*;
   import gl_vt_pkg::*;
@@ -32,8 +33,9 @@ module gl_vpf
     input dc_ls3_t i_dc_ls3[LD_PIPES],
     input fwd_t i_sbuf_fwd[LD_PIPES],
 
-    // Miss on the prefetch's pipe, answered in the same cycle
+    // Miss on the prefetch's pipe in LS3, answered in LS4
     output miss_req_t o_miss[LD_PIPES],
+    input logic [LD_PIPES-1:0] i_miss_rsp_valid,
     input miss_rsp_t i_miss_rsp[LD_PIPES],
     input fill_done_t i_fill_done,
 
@@ -157,9 +159,12 @@ module gl_vpf
   vpf_id_t s1_id_r;
   vpf_id_t s2_id_r;
   vpf_id_t s3_id_r;
+  logic s4_valid_r;
+  vpf_id_t s4_id_r;
   logic [LD_PIPES-1:0] ls2_prefetch;
   pipe_t ls2_pipe;
   pipe_t ls3_pipe_r;
+  pipe_t ls4_pipe_r;
   ls2_t ls3_r;
 
   always_comb begin
@@ -204,7 +209,7 @@ module gl_vpf
 
   assign dc = i_dc_ls3[ls3_pipe_r];
   assign sbuf_fwd = i_sbuf_fwd[ls3_pipe_r];
-  assign miss_rsp = i_miss_rsp[ls3_pipe_r];
+  assign miss_rsp = i_miss_rsp[ls4_pipe_r];
 
   always_comb begin
     out_drop = 1'b0;
@@ -230,6 +235,24 @@ module gl_vpf
   end
 
   assign want_miss = out_miss;
+
+  // The allocator answers a miss one cycle later, in LS4
+  logic ls4_alloc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cancel) begin
+      s4_valid_r <= 1'b0;
+    end else begin
+      s4_valid_r <= out_miss;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_id_r <= s3_id_r;
+    ls4_pipe_r <= ls3_pipe_r;
+  end
+
+  assign ls4_alloc = s4_valid_r && i_miss_rsp_valid[ls4_pipe_r] && (miss_rsp.result == MISS_ALLOC);
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
@@ -278,7 +301,9 @@ module gl_vpf
           state_nxt[e] = VPF_IDLE;
           end_fill[e]  = !VP_EN || i_vt_fill_taken;
           end_drop[e]  = VP_EN && !i_vt_fill_taken;
-        end else if (miss_rsp.result == MISS_ALLOC) begin
+        end
+      end else if (s4_valid_r && (s4_id_r == vpf_id_t'(e))) begin
+        if (ls4_alloc) begin
           state_nxt[e] = VPF_FILL;
         end else begin
           state_nxt[e] = VPF_IDLE;
@@ -334,7 +359,7 @@ module gl_vpf
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < VPF_OUTSTANDING; e++) begin
-      if (s3_valid_r && (s3_id_r == vpf_id_t'(e)) && (miss_rsp.result == MISS_ALLOC)) begin
+      if (ls4_alloc && (s4_id_r == vpf_id_t'(e))) begin
         mshr_id_r[e] <= miss_rsp.mshr_id;
       end
       for (int l = 0; l < DEC_LOADS; l++) begin
@@ -388,10 +413,13 @@ module gl_vpf
   ));
   a_miss_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      want_miss |-> miss_rsp.result != MISS_NONE);
+      s4_valid_r |-> i_miss_rsp_valid[ls4_pipe_r] && (miss_rsp.result != MISS_NONE));
   a_prefetch_never_merges :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      want_miss |-> miss_rsp.result != MISS_MERGE);
+      s4_valid_r |-> miss_rsp.result != MISS_MERGE);
+  a_ls4_entry_in_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r |-> state_r[s4_id_r] == VPF_PIPE);
   a_fill_taken_needs_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vt_fill_taken |-> o_vt_fill.valid);
   a_no_duplicate_entries :
@@ -401,7 +429,7 @@ module gl_vpf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       in_pipe
   ) == $countones(
-      {s1_valid_r, s2_valid_r, s3_valid_r}
+      {s1_valid_r, s2_valid_r, s3_valid_r, s4_valid_r}
   ));
 `endif
 

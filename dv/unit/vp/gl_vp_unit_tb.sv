@@ -245,13 +245,14 @@ module gl_vp_unit_tb;
   int allocations;
 
   miss_req_t ls3_miss[LD_PIPES];
-  miss_rsp_t ls3_miss_rsp[LD_PIPES];
+  logic [LD_PIPES-1:0] miss_rsp_valid;
+  miss_rsp_t miss_rsp[LD_PIPES];
   logic own_ready;
   mshr_id_t own_mshr_id;
-  dc_set_t victim_set;
-  logic victim_valid;
-  dc_way_t victim_way;
-  line_state_e victim_state;
+  dc_set_t victim_set[VICTIM_REQS];
+  logic [VICTIM_REQS-1:0] victim_valid;
+  dc_way_t victim_way[VICTIM_REQS];
+  line_state_e victim_state[VICTIM_REQS];
   logic alloc_valid;
   dc_set_t alloc_set;
   dc_way_t alloc_way;
@@ -275,29 +276,31 @@ module gl_vp_unit_tb;
     end
   end
 
-  // Victim: an invalid way, else the way after the highest one in use
-  // and never a way another MSHR will fill
+  // Victim for each request: an invalid way, else the way after the highest one in
+  // use, and never a way another MSHR will fill
   always_comb begin
-    logic [DC_WAYS-1:0] reserved;
-    reserved = '0;
-    for (int k = 0; k < MSHR_NUM; k++) begin
-      if (mshr_valid[k] && line_set_of(mshr_line[k], mshr_colour[k]) == victim_set) begin
-        reserved[mshr_way[k]] = 1'b1;
+    for (int r = 0; r < VICTIM_REQS; r++) begin
+      logic [DC_WAYS-1:0] reserved;
+      reserved = '0;
+      for (int k = 0; k < MSHR_NUM; k++) begin
+        if (mshr_valid[k] && line_set_of(mshr_line[k], mshr_colour[k]) == victim_set[r]) begin
+          reserved[mshr_way[k]] = 1'b1;
+        end
       end
-    end
-    victim_valid = (reserved != '1);
-    victim_way   = '0;
-    for (int w = DC_WAYS - 1; w >= 0; w--) begin
-      if (!reserved[w] && cache_valid[victim_set][w]) begin
-        victim_way = dc_way_t'(w);
+      victim_valid[r] = (reserved != '1);
+      victim_way[r]   = '0;
+      for (int w = DC_WAYS - 1; w >= 0; w--) begin
+        if (!reserved[w] && cache_valid[victim_set[r]][w]) begin
+          victim_way[r] = dc_way_t'(w);
+        end
       end
-    end
-    for (int w = DC_WAYS - 1; w >= 0; w--) begin
-      if (!reserved[w] && !cache_valid[victim_set][w]) begin
-        victim_way = dc_way_t'(w);
+      for (int w = DC_WAYS - 1; w >= 0; w--) begin
+        if (!reserved[w] && !cache_valid[victim_set[r]][w]) begin
+          victim_way[r] = dc_way_t'(w);
+        end
       end
+      victim_state[r] = cache_valid[victim_set[r]][victim_way[r]] ? LINE_S : LINE_I;
     end
-    victim_state = cache_valid[victim_set][victim_way] ? LINE_S : LINE_I;
   end
 
   gl_mshr_alloc u_alloc (
@@ -305,7 +308,8 @@ module gl_vp_unit_tb;
       .i_rst_n(rst_n),
       .i_ls2(ls2),
       .i_ls3_miss(ls3_miss),
-      .o_ls3_miss_rsp(ls3_miss_rsp),
+      .o_miss_rsp_valid(miss_rsp_valid),
+      .o_miss_rsp(miss_rsp),
       .i_own_valid(1'b0),
       .i_own_line('0),
       .i_own_colour('0),
@@ -314,6 +318,7 @@ module gl_vp_unit_tb;
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
       .i_mshr_valid(mshr_valid),
+      .i_mshr_filling('0),
       .i_mshr_done('0),
       .i_mshr_slots_left('1),
       .i_mshr_two_slots_left('1),
@@ -511,7 +516,8 @@ module gl_vp_unit_tb;
       .i_dc_ls3(dc_ls3),
       .i_sbuf_fwd(sbuf_fwd),
       .o_miss(ls3_miss),
-      .i_miss_rsp(ls3_miss_rsp),
+      .i_miss_rsp_valid(miss_rsp_valid),
+      .i_miss_rsp(miss_rsp),
       .i_fill_done(fill_done),
       .o_vt_fill(pf_fill),
       .i_vt_fill_taken(pf_fill_taken),

@@ -37,8 +37,8 @@ private L2, and a 32-entry DTLB. The design is SystemVerilog for one clock near 
 
 Built and running at the top level:
 
-- Two load pipes (LS0 to LS3) with a 4-cycle load-to-use latency, a speculative wakeup two cycles
-  before the data and a cancel in the data cycle.
+- Two load pipes (LS0 to LS3, and LS4 for misses) with a 4-cycle load-to-use latency, a speculative
+  wakeup two cycles before the data and a cancel in the data cycle.
 - Address generation and a 32-entry fully associative DTLB for Sv39, Sv48 and Bare with 4 KiB, 2 MiB
   and 1 GiB pages, ASID and global bits, permission and canonical checks, PMA regions from parameters,
   two outstanding walks with merging, and SFENCE.VMA.
@@ -54,8 +54,9 @@ Built and running at the top level:
 - A 64 KiB, 4-way, 64-byte-line VIPT data cache with eight data banks of one-port macros, three tag
   copies, MESI line state in flops, tree-PLRU, bank arbitration for two reads and one write per cycle,
   and snoop lookup by colour.
-- 16 MSHRs with one allocator for both pipes and the store buffer, merging of up to 8 loads, victim
-  eviction at allocation, an 8-entry write-back buffer, and snoop resolution against both.
+- 16 MSHRs with one allocator for both pipes and the store buffer in LS4, working from registered
+  misses and a victim way that the cache proposes in LS3, merging of up to 8 loads, victim eviction at
+  allocation, an 8-entry write-back buffer, and snoop resolution against both.
 - The L2 link with four credited channels and a 256-bit data path.
 - Atomics (every RV64A AMO, LR and SC) and I/O loads run at the ROB head in the store buffer's drain
   path, with an LR reservation and a 64-cycle snoop hold-off. I/O stores drain in commit order as
@@ -70,15 +71,17 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint elab test`. `.ci/run` installs the packages it needs
-(Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `qemu-user`) and
-calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`.
+The test command is `make ci`, which runs `make lint elab test`. `.ci/run` installs the packages
+it needs (Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
+`qemu-user`) and calls it. Verilator 5.052, slang, Yosys with `read_slang` and eqy are expected on `PATH`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the eight builds |
 | `make elab` | Yosys reads the design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | Programs built and traced, the cache-cluster and store-set unit benches and the top-level test list |
+| `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time |
+| `make mutants-dc` | The mutant rows of gl_dc, gl_mshr and gl_l2if only |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
@@ -101,7 +104,7 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Loads per cycle on a bank-conflict-free stream | 2 | 1.875 | `perf_bank_stream` |
 | Stores per cycle on the same stream | 1 | 0.938 | `perf_bank_stream` |
 | Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 84.2% (26.9 B/cycle) | `perf_fill_bw_rotate` |
-| Fill bandwidth, streaming misses, cache-cluster bench with its own load-queue stand-in | at least 80% of 32 B/cycle | 67% (21.5 B/cycle) | `unit-dc bw_stream_miss` |
+| Fill bandwidth, streaming misses, cache-cluster bench with its load-queue stand-in | at least 80% of 32 B/cycle | 83.8% (26.8 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 
 `make test` ran 160 tests: 155 passed, none failed unexpectedly, and 5 are expected failures listed in
@@ -109,29 +112,25 @@ Figures measured by `make test` on the default build. Each is compared with the 
 flushes, and the RVWMO checker accepted every committed load. `make lint` is clean on all eight builds
 and `make elab` finds no latch, loop or driver fault. `make model` passed all eight Rumur configurations (about ten minutes in all).
 
-`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) gives
-95,894 um2 in all, of which 30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 40,109,
-gl_ldq 17,089, gl_sbuf 12,965, gl_stq 10,851, gl_mshr 8,364, gl_agu 4,808, gl_regs 1,189 and gl_l2if
-484 um2. Setup at 425 MHz is not met: the worst slack is -730 ps on 5,752 endpoints. Hold passes
-(+14.5 ps). The target exits non-zero because the predictor's area share cannot be measured while the
-predictor is not built.
+`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold), run on the tree
+with the LS4 stage but before the flush change of the LS3 outputs, gives 99,057 um2 in all, of which
+30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Per unit: gl_dc 42,421, gl_ldq 17,894, gl_sbuf 12,963,
+gl_stq 10,817, gl_mshr 8,419, gl_agu 4,835, gl_regs 1,189 and gl_l2if 484 um2. Setup at 425 MHz is not
+met: the worst slack is -65.5 ps on 101 endpoints (it was -730 ps on 5,752 endpoints with allocation in
+LS3). Hold passes (+14.5 ps). The target exits non-zero because the predictor's area share cannot be
+measured while the predictor is not built.
 
 ## Known issues
 
 See `dv/tests/known_failures.txt` for every test that fails today with its reason. In short:
 
-- The cache-cluster unit bench measures 21.5 B/cycle (67%) on the streaming-miss stream
-  (`unit-dc bw_stream_miss`), because its C++ stand-in for the load queue does not use the fill-beat
-  notice or complete loads from the fill beat. The top level, with the real load queue, reaches 84.2%.
-  The margin over 80% is small: the stream is bound by the MSHR busy time of about 37 cycles.
+- The margin of the streaming-miss fill bandwidth over 80% is small (84.2% at `perf_fill_bw_rotate`,
+  83.8% at `unit-dc bw_stream_miss`): the stream is bound by the MSHR busy time of about 37 cycles.
 - Two loads and one store per cycle reach 1.874 loads and 0.937 stores per cycle
   (`perf_bank_stream`). No change has been tried for this yet.
 - Atomics and I/O accesses run without flushes around the start of an access from the second hart's
   random traffic. An ownership error on an atomic under translation reports the physical address as its
   exception value, because the STQ keeps no virtual address.
-- A committed store makes no progress while the second hart reads its line every few cycles
-  (`lit_sb_tight`): every Upgrade is granted, and the line is snooped shared again before the store is
-  written. Nothing in the specification bounds the time a store takes to drain.
 - `ss_late_25` and `ss_late_100` see two store-load violations where the test allows one. A load waits
   only for the last dispatched store of its set, and when an older store of the set gets its address
   later than that one, the load runs ahead of it and violates again. The specification allows this.
@@ -144,11 +143,11 @@ See `dv/tests/known_failures.txt` for every test that fails today with its reaso
   was committed (`dv/mutants/README.md`).
 - Only the default build runs the tests. The other seven builds are linted. They differ in gl_mdp, which
   the builds without `MDP_EN` leave out, and in units that are not built yet.
-- Timing at 425 MHz is not met after synthesis (`make synth`, worst setup slack -730 ps). Almost every
-  failing path is the LS3 miss allocation, which runs from the load queue through the MSHR allocator,
-  the cache's victim choice and back to the load queue's replay state in one cycle. The victim choice
-  must move a cycle earlier. Three paths from `i_flush_rob_id` to the writeback outputs fail by up to
-  141 ps with the chosen port budgets.
+- Timing at 425 MHz is not met after synthesis (`make synth`, worst setup slack -65.5 ps, 101
+  endpoints). 100 of them are the fill-beat notice, which runs from the response register of gl_l2if
+  through the MSHRs' beat decode into the load queue's replay pick and its 64-to-1 VA mux. One path from
+  `i_flush_rob_id` to `o_ld_cmpl_valid` failed by 50.5 ps; the flush is now left off the LS3 outputs,
+  which has not been synthesized again.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports. This eases a flow limit and awaits approval, or
   the payload must be split.

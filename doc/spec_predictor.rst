@@ -130,7 +130,18 @@ Use rule
 * the access at the predicted address fits in one doubleword,
 * the store-set predictor names no store in flight for the load (its SSIT entry is valid and its LFST
   entry live),
+* no older instance with the same PC key is held, that is, none in the LDQ has executed with a wrong used
+  prediction or with a byte from the STQ, and no record in the update queue or its write stage carries
+  either flag,
 * value prediction is built and enabled in CTRL.
+
+The hold covers the time between an instance that proves wrong and the write that sets its entry's
+confidence to 0. Without it every instance looked up in that time is predicted from the same entry, and
+after the flush of a wrong prediction the core refills the window with instances of the same loop, so
+most of them are wrong as well. The hold is an OR of the in-flight compares, each masked by its entry's
+flags, so it adds no compare to P0 and sits beside the count adder tree. An LDQ entry is held from the
+LS3 cycle that sets its flags until it commits, and its record is held in the update queue until U1
+writes the entry. A false key match can only withhold a prediction.
 
 Every lookup that finds a confident entry is also a prefetch candidate for the prefetch engine, whether
 or not the VT hit and whatever the other conditions say. The core chooses whether to use the prediction
@@ -462,8 +473,8 @@ Several instances of one load can be in flight across such a flush. Say instance
 were predicted from one AT entry, and instance 2 is wrong. Instance 2 completes with the flag, instances 3
 and 4 and everything else younger are flushed, and instance 1 is unaffected. When the new instances 3 and
 4 are looked up, the count sees instances 1 and 2 still in flight, so their predicted addresses are right.
-Instance 2 trains the entry with confidence 0 when it commits. A new instance looked up before that can
-still be predicted, and it is checked like any other.
+Instance 2 trains the entry with confidence 0 when it commits. Until that write the new instances find
+instance 2 held and are not predicted, although they are still prefetch candidates.
 
 A predicted load that faults completes with its exception and is not trained. A predicted load whose real
 address crosses a doubleword faults as misaligned like any other load.

@@ -103,6 +103,7 @@ module gl_ldq
     input at_lookup_info_t i_disp_at[DEC_LOADS],
     output logic [LDQ_DEPTH-1:0] o_at_key_valid,
     output pc_key_t o_at_key[LDQ_DEPTH],
+    output logic [LDQ_DEPTH-1:0] o_at_key_hold,
     output at_train_t o_at_train[LD_PIPES],
     output vt_fill_t o_vt_fill,
 
@@ -498,6 +499,7 @@ module gl_ldq
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       o_at_key_valid[i] = AT_EN && valid_r[i];
       o_at_key[i] = pc_key(at_index_r[i], at_tag_r[i]);
+      o_at_key_hold[i] = o_at_key_valid[i] && exec_r[i] && (pred_wrong_r[i] || from_stq_r[i]);
     end
   end
 

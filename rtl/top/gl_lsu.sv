@@ -454,6 +454,7 @@ module gl_lsu
   logic [DEC_LOADS-1:0] at_disp_fire;
   logic [LDQ_DEPTH-1:0] at_ldq_key_valid;
   gl_at_pkg::pc_key_t at_ldq_key[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] at_ldq_key_hold;
   gl_at_pkg::at_train_t at_train[LD_PIPES];
   vt_fill_t vt_fill;
 
@@ -624,6 +625,7 @@ module gl_lsu
       .i_disp_at(at_disp_info),
       .o_at_key_valid(at_ldq_key_valid),
       .o_at_key(at_ldq_key),
+      .o_at_key_hold(at_ldq_key_hold),
       .o_at_train(at_train),
       .o_vt_fill(vt_fill),
       .o_empty(ldq_empty)
@@ -1267,6 +1269,7 @@ module gl_lsu
         .o_disp_info(at_disp_info),
         .i_ldq_key_valid(at_ldq_key_valid),
         .i_ldq_key(at_ldq_key),
+        .i_ldq_key_hold(at_ldq_key_hold),
         .i_train(at_train),
         .o_vt_lookup_valid(vt_lookup_valid),
         .o_vt_lookup_va(vt_lookup_va),
@@ -1310,7 +1313,7 @@ module gl_lsu
   if (!AT_EN) begin : g_unused_dec
     logic unused_dec;
     assign unused_dec = ^{
-      i_dec_ld_valid, i_dec_ld_signed, at_disp_fire, at_ldq_key_valid, at_train[0], at_train[1], vt_lookup_hit, mdp_ld_block
+      i_dec_ld_valid, i_dec_ld_signed, at_disp_fire, at_ldq_key_valid, at_ldq_key_hold, at_train[0], at_train[1], vt_lookup_hit, mdp_ld_block
     };
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
       logic unused_lane;

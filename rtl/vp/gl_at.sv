@@ -28,6 +28,7 @@ module gl_at
     // Older instances in the LDQ
     input logic [LDQ_DEPTH-1:0] i_ldq_key_valid,
     input pc_key_t i_ldq_key[LDQ_DEPTH],
+    input logic [LDQ_DEPTH-1:0] i_ldq_key_hold,
 
     // Training at commit
     input at_train_t i_train[TRAIN_LANES],
@@ -70,6 +71,7 @@ module gl_at
   logic [DEC_LOADS-1:0] p0_granted;
   logic [AT_BANKS-1:0] lookup_banks;
   at_count_t p0_count[DEC_LOADS];
+  logic [DEC_LOADS-1:0] p0_hold;
 
   // P1
   logic [DEC_LOADS-1:0] p1_valid_r;
@@ -77,6 +79,7 @@ module gl_at
   at_index_t p1_index_r[DEC_LOADS];
   at_tag_t p1_tag_r[DEC_LOADS];
   at_count_t p1_count_r[DEC_LOADS];
+  logic [DEC_LOADS-1:0] p1_hold_r;
   mem_size_e p1_size_r[DEC_LOADS];
   logic [DEC_LOADS-1:0] p1_signed_r;
   dec_tag_t p1_dec_tag_r[DEC_LOADS];
@@ -89,6 +92,7 @@ module gl_at
   logic [DEC_LOADS-1:0] p2_valid_r;
   logic [DEC_LOADS-1:0] p2_confident_r;
   logic [DEC_LOADS-1:0] p2_stride_zero_r;
+  logic [DEC_LOADS-1:0] p2_hold_r;
   vaddr_t p2_pred_va_r[DEC_LOADS];
   pf_offset_t p2_pf_offset_r[DEC_LOADS];
   mem_size_e p2_size_r[DEC_LOADS];
@@ -122,6 +126,7 @@ module gl_at
   // Update keys for the count
   logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_valid;
   pc_key_t update_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES];
+  logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_hold;
 
   // Last + stride x count + stride, as rows of a carry-save tree with one final add
   function automatic int csa_rows(input int rows, input int levels);
@@ -241,11 +246,14 @@ module gl_at
       .i_lookup_key(p0_key),
       .i_ldq_valid(i_ldq_key_valid),
       .i_ldq_key(i_ldq_key),
+      .i_ldq_hold(i_ldq_key_hold),
       .i_window_valid(window_valid_r),
       .i_window_key(window_key_r),
       .i_update_valid(update_key_valid),
       .i_update_key(update_key),
-      .o_count(p0_count)
+      .i_update_hold(update_key_hold),
+      .o_count(p0_count),
+      .o_hold(p0_hold)
   );
 
   gl_at_update u_update (
@@ -261,7 +269,8 @@ module gl_at
       .o_write_data(bank_wdata),
       .o_entry_valid(entry_valid),
       .o_key_valid(update_key_valid),
-      .o_key(update_key)
+      .o_key(update_key),
+      .o_key_hold(update_key_hold)
   );
 
   // P0 to P1
@@ -275,7 +284,8 @@ module gl_at
 
   always_ff @(posedge i_clk) begin
     p1_granted_r <= p0_granted;
-    p1_signed_r  <= i_dec_signed;
+    p1_hold_r <= p0_hold;
+    p1_signed_r <= i_dec_signed;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p1_index_r[lane] <= p0_index[lane];
       p1_tag_r[lane] <= p0_tag[lane];
@@ -308,6 +318,7 @@ module gl_at
 
   always_ff @(posedge i_clk) begin
     p2_confident_r <= p1_confident;
+    p2_hold_r <= p1_hold_r;
     p2_signed_r <= p1_signed_r;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p2_stride_zero_r[lane] <= p1_entry[lane].stride == '0;
@@ -326,7 +337,7 @@ module gl_at
       o_vt_lookup_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
       o_vt_lookup_va[lane] = p2_pred_va_r[lane];
       p2_vt_hit[lane] = o_vt_lookup_valid[lane] && i_vt_lookup_hit[lane];
-      p2_use[lane] = p2_vt_hit[lane] && i_vp_enable && !i_mdp_block[lane] &&
+      p2_use[lane] = p2_vt_hit[lane] && i_vp_enable && !i_mdp_block[lane] && !p2_hold_r[lane] &&
           !crosses_dw(p2_size_r[lane], p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]);
 
       aligned = i_vt_lookup_data[lane] >>

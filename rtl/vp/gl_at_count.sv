@@ -15,12 +15,15 @@ module gl_at_count
 
     input logic [LDQ_DEPTH-1:0] i_ldq_valid,
     input pc_key_t i_ldq_key[LDQ_DEPTH],
+    input logic [LDQ_DEPTH-1:0] i_ldq_hold,
     input logic [WINDOW_DEPTH-1:0] i_window_valid,
     input pc_key_t i_window_key[WINDOW_DEPTH],
     input logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] i_update_valid,
     input pc_key_t i_update_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES],
+    input logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] i_update_hold,
 
-    output at_count_t o_count[DEC_LOADS]
+    output at_count_t o_count[DEC_LOADS],
+    output logic [DEC_LOADS-1:0] o_hold
 );
 
   localparam int UPDATE_SOURCES = UPDATE_QUEUE_DEPTH + UPDATE_LANES;
@@ -49,6 +52,20 @@ module gl_at_count
       for (int older = 0; older < lane; older++) begin
         match[lane][IN_FLIGHT_SOURCES] = match[lane][IN_FLIGHT_SOURCES] ||
             (i_lookup_valid[older] && (i_lookup_key[older] == i_lookup_key[lane]));
+      end
+    end
+  end
+
+  // An older instance that was wrong or took STQ bytes holds the prediction back.
+  // This is a wide OR of the same compares, beside the adder tree.
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      o_hold[lane] = 1'b0;
+      for (int i = 0; i < LDQ_DEPTH; i++) begin
+        o_hold[lane] = o_hold[lane] || (match[lane][i] && i_ldq_hold[i]);
+      end
+      for (int i = 0; i < UPDATE_SOURCES; i++) begin
+        o_hold[lane] = o_hold[lane] || (match[lane][LDQ_DEPTH+WINDOW_DEPTH+i] && i_update_hold[i]);
       end
     end
   end

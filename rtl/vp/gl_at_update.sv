@@ -28,7 +28,8 @@ module gl_at_update
 
     // Updates in flight, for the lookup count
     output logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] o_key_valid,
-    output pc_key_t o_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES]
+    output pc_key_t o_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES],
+    output logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] o_key_hold
 );
 
   localparam int OCCUPANCY_WIDTH = $clog2(UPDATE_QUEUE_DEPTH + 1);
@@ -339,10 +340,13 @@ module gl_at_update
       age = queue_ptr_t'(i) - read_ptr_r;
       o_key_valid[i] = occupancy_t'(age) < occupancy_r;
       o_key[i] = pc_key(queue_r[i].index, queue_r[i].tag);
+      o_key_hold[i] = o_key_valid[i] && (queue_r[i].used_wrong || queue_r[i].from_stq);
     end
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
       o_key_valid[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane];
       o_key[UPDATE_QUEUE_DEPTH+lane] = pc_key(u1_rec_r[lane].index, u1_rec_r[lane].tag);
+      o_key_hold[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane] &&
+          (u1_rec_r[lane].used_wrong || u1_rec_r[lane].from_stq);
     end
   end
 

@@ -364,6 +364,58 @@ module gl_vpf
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
+  // Simulation report of candidates and prefetch outcomes
+  longint stat_candidates;
+  longint stat_covered;
+  longint stat_taken;
+  longint stat_issued;
+  longint stat_reissued;
+  longint stat_dropped_translation;
+  longint stat_dropped_sbuf;
+  longint stat_hits;
+  longint stat_fills;
+  longint stat_misses;
+  longint stat_allocated;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_candidates <= 0;
+      stat_covered <= 0;
+      stat_taken <= 0;
+      stat_issued <= 0;
+      stat_reissued <= 0;
+      stat_dropped_translation <= 0;
+      stat_dropped_sbuf <= 0;
+      stat_hits <= 0;
+      stat_fills <= 0;
+      stat_misses <= 0;
+      stat_allocated <= 0;
+    end else begin
+      stat_candidates <= stat_candidates + longint'($countones(cand_valid_r));
+      stat_covered <= stat_covered + longint'($countones(cand_valid_r & covered));
+      stat_taken <= stat_taken + longint'($countones(take));
+      stat_issued <= stat_issued + longint'(issue);
+      stat_reissued <= stat_reissued + longint'(out_reissue);
+      stat_dropped_translation <= stat_dropped_translation +
+          longint'(s3_valid_r && (ls3_r.tlb_miss || ls3_r.exc || ls3_r.io));
+      stat_dropped_sbuf <= stat_dropped_sbuf + longint'(out_drop && !ls3_r.tlb_miss &&
+          !ls3_r.exc && !ls3_r.io && (sbuf_fwd.mask != '0));
+      stat_hits <= stat_hits + longint'(out_hit);
+      stat_fills <= stat_fills + longint'(out_hit && i_vt_fill_taken);
+      stat_misses <= stat_misses + longint'(out_miss);
+      stat_allocated <= stat_allocated + longint'(out_miss && (miss_rsp.result == MISS_ALLOC));
+    end
+  end
+
+  final begin
+    $display("gl_vpf: candidates %0d covered %0d taken %0d issued %0d reissued %0d",
+             stat_candidates, stat_covered, stat_taken, stat_issued, stat_reissued);
+    $display(
+        "gl_vpf: dropped on translation %0d on store buffer %0d hits %0d filled %0d misses %0d allocated %0d",
+        stat_dropped_translation, stat_dropped_sbuf, stat_hits, stat_fills, stat_misses,
+        stat_allocated);
+  end
+
   logic [VPF_OUTSTANDING-1:0] in_pipe;
 
   always_comb begin

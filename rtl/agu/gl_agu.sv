@@ -199,20 +199,41 @@ module gl_agu
   logic [LD_PIPES-1:0] pipe_idle;
 
   always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      take_replay[p] = active_r && i_replay_valid[p];
+      take_issue[p]  = active_r && !i_replay_valid[p] && !fill_deny_r && i_ld_issue_valid[p];
+      pipe_idle[p]   = active_r && !i_replay_valid[p] && !i_ld_issue_valid[p];
+    end
+  end
+
+  // A prefetch loses the bank to a load of another set in the other pipe and would pass
+  // through LS3 for nothing, so it is held back a cycle instead
+  logic [LD_PIPES-1:0] pf_slot_free;
+
+  always_comb begin
     logic placed;
     placed = 1'b0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      take_replay[p] = active_r && i_replay_valid[p];
-      take_issue[p] = active_r && !i_replay_valid[p] && !fill_deny_r && i_ld_issue_valid[p];
-      pipe_idle[p] = active_r && !i_replay_valid[p] && !i_ld_issue_valid[p];
-      take_prefetch[p] = i_pf_valid && pipe_idle[p] && !placed;
-      placed = placed || pipe_idle[p];
+      pf_slot_free[p] = pipe_idle[p];
+      for (int q = 0; q < LD_PIPES; q++) begin
+        xlen_t load_va;
+        load_va = take_replay[q] ? XLEN'(i_replay_va[q]) :
+            effective_address(i_ld_issue_base[q], i_ld_issue_imm[q]);
+        if ((q != p) && (take_replay[q] || take_issue[q]) &&
+            (load_va[DW_OFFSET_WIDTH+:DC_BANK_WIDTH] == i_pf_va[DW_OFFSET_WIDTH+:DC_BANK_WIDTH]) &&
+            (load_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH] != i_pf_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH]))
+        begin
+          pf_slot_free[p] = 1'b0;
+        end
+      end
+      take_prefetch[p] = i_pf_valid && pf_slot_free[p] && !placed;
+      placed = placed || pf_slot_free[p];
     end
   end
 
   assign o_ld_issue_ready = {LD_PIPES{active_r && !fill_deny_r}} & ~i_replay_valid;
   assign o_replay_ready = {LD_PIPES{active_r}};
-  assign o_pf_ready = |pipe_idle;
+  assign o_pf_ready = |pf_slot_free;
 
   // LS0 load address
   vaddr_t ls0_va[LD_PIPES];

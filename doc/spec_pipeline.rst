@@ -22,7 +22,8 @@ valid in the next cycle and is registered at the end of that cycle.
    * - LS0
      - t
      - Pick the operation for the pipe: a replay, else a core issue, else a value prefetch (at most one
-       prefetch per cycle, into a pipe that neither a replay nor an issue wants). Add base and immediate.
+       prefetch per cycle, into a pipe that neither a replay nor an issue wants and whose bank the other
+       pipe's load does not take in another set). Add base and immediate.
        A replay with the from-fill flag requests no bank and no tag port.
        The low 14 bits of the address are ready early and drive the bank request (set VA[13:6], bank
        VA[5:3]) and the pipe's own tag copy. The cache arbitrates in the same cycle. Check that the access

@@ -409,6 +409,14 @@ nor a core issue wants, at most one per cycle. In the cache the prefetch has the
 (``spec_cache.rst``). The engine tracks its slot to LS3, where it reads the pipe's registered LS2 record,
 the cache result and the store-buffer forwarding mask itself. The LDQ ignores prefetch slots.
 
+gl_agu also skips a free slot when the load in the other pipe reads the prefetch's bank in another cache
+set, because the cache would give that bank to the load and the prefetch would come back from LS3 four
+cycles later for another pass. Holding it back costs one cycle instead. This matters for a loop load that
+runs one instance per cycle. At distance 7 its prefetch has about one cycle of slack before the lookup of
+the instance it serves, and the instance 8 behind, which is the one issuing, reads the same bank one
+line earlier. Before this rule, vp_stride_sum_d8 filled 9,102 VT entries and hit 27 times in 16,337
+confident lookups (``make tb-tests``), because nearly every prefetch lost its bank once and arrived late.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60

@@ -111,6 +111,8 @@ module gl_agu
   // Bits of the effective address that index the cache
   localparam int EARLY_WIDTH = DC_SET_WIDTH + LINE_OFFSET_WIDTH;
 
+  typedef logic [EARLY_WIDTH-1:0] early_t;
+
   // The low bits are a short add of their own so the bank request leaves early
   function automatic xlen_t effective_address(input xlen_t base, input logic [IMM_WIDTH-1:0] imm);
     logic [EARLY_WIDTH:0] low;
@@ -120,6 +122,10 @@ module gl_agu
     high = base[XLEN-1:EARLY_WIDTH] + {(XLEN - EARLY_WIDTH) {imm[IMM_WIDTH-1]}} +
         (XLEN - EARLY_WIDTH)'(low[EARLY_WIDTH]);
     return {high, low[EARLY_WIDTH-1:0]};
+  endfunction
+
+  function automatic early_t early_address(input early_t base, input logic [IMM_WIDTH-1:0] imm);
+    return base + {{(EARLY_WIDTH - IMM_WIDTH) {imm[IMM_WIDTH-1]}}, imm};
   endfunction
 
   // Out of reset
@@ -216,12 +222,15 @@ module gl_agu
     for (int p = 0; p < LD_PIPES; p++) begin
       pf_slot_free[p] = pipe_idle[p];
       for (int q = 0; q < LD_PIPES; q++) begin
-        xlen_t load_va;
-        load_va = take_replay[q] ? XLEN'(i_replay_va[q]) :
-            effective_address(i_ld_issue_base[q], i_ld_issue_imm[q]);
+        // The byte offset is only added for its carry into the bank
+        /* verilator lint_off UNUSEDSIGNAL */
+        early_t load_early;
+        /* verilator lint_on UNUSEDSIGNAL */
+        load_early = take_replay[q] ? i_replay_va[q][EARLY_WIDTH-1:0] :
+            early_address(i_ld_issue_base[q][EARLY_WIDTH-1:0], i_ld_issue_imm[q]);
         if ((q != p) && (take_replay[q] || take_issue[q]) &&
-            (load_va[DW_OFFSET_WIDTH+:DC_BANK_WIDTH] == i_pf_va[DW_OFFSET_WIDTH+:DC_BANK_WIDTH]) &&
-            (load_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH] != i_pf_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH]))
+            (load_early[DW_OFFSET_WIDTH+:DC_BANK_WIDTH] == i_pf_va[DW_OFFSET_WIDTH+:DC_BANK_WIDTH]) &&
+            (load_early[LINE_OFFSET_WIDTH+:DC_SET_WIDTH] != i_pf_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH]))
         begin
           pf_slot_free[p] = 1'b0;
         end

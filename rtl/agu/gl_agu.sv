@@ -111,6 +111,8 @@ module gl_agu
   // Bits of the effective address that index the cache
   localparam int EARLY_WIDTH = DC_SET_WIDTH + LINE_OFFSET_WIDTH;
 
+  typedef logic [EARLY_WIDTH-1:0] early_t;
+
   // The low bits are a short add of their own so the bank request leaves early
   function automatic xlen_t effective_address(input xlen_t base, input logic [IMM_WIDTH-1:0] imm);
     logic [EARLY_WIDTH:0] low;
@@ -120,6 +122,10 @@ module gl_agu
     high = base[XLEN-1:EARLY_WIDTH] + {(XLEN - EARLY_WIDTH) {imm[IMM_WIDTH-1]}} +
         (XLEN - EARLY_WIDTH)'(low[EARLY_WIDTH]);
     return {high, low[EARLY_WIDTH-1:0]};
+  endfunction
+
+  function automatic early_t early_address(input early_t base, input logic [IMM_WIDTH-1:0] imm);
+    return base + {{(EARLY_WIDTH - IMM_WIDTH) {imm[IMM_WIDTH-1]}}, imm};
   endfunction
 
   // Out of reset
@@ -199,20 +205,44 @@ module gl_agu
   logic [LD_PIPES-1:0] pipe_idle;
 
   always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      take_replay[p] = active_r && i_replay_valid[p];
+      take_issue[p]  = active_r && !i_replay_valid[p] && !fill_deny_r && i_ld_issue_valid[p];
+      pipe_idle[p]   = active_r && !i_replay_valid[p] && !i_ld_issue_valid[p];
+    end
+  end
+
+  // A prefetch loses the bank to a load of another set in the other pipe and would pass
+  // through LS3 for nothing, so it is held back a cycle instead
+  logic [LD_PIPES-1:0] pf_slot_free;
+
+  always_comb begin
     logic placed;
     placed = 1'b0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      take_replay[p] = active_r && i_replay_valid[p];
-      take_issue[p] = active_r && !i_replay_valid[p] && !fill_deny_r && i_ld_issue_valid[p];
-      pipe_idle[p] = active_r && !i_replay_valid[p] && !i_ld_issue_valid[p];
-      take_prefetch[p] = i_pf_valid && pipe_idle[p] && !placed;
-      placed = placed || pipe_idle[p];
+      pf_slot_free[p] = pipe_idle[p];
+      for (int q = 0; q < LD_PIPES; q++) begin
+        // The byte offset is only added for its carry into the bank
+        /* verilator lint_off UNUSEDSIGNAL */
+        early_t load_early;
+        /* verilator lint_on UNUSEDSIGNAL */
+        load_early = take_replay[q] ? i_replay_va[q][EARLY_WIDTH-1:0] :
+            early_address(i_ld_issue_base[q][EARLY_WIDTH-1:0], i_ld_issue_imm[q]);
+        if ((q != p) && (take_replay[q] || take_issue[q]) &&
+            (load_early[DW_OFFSET_WIDTH+:DC_BANK_WIDTH] == i_pf_va[DW_OFFSET_WIDTH+:DC_BANK_WIDTH]) &&
+            (load_early[LINE_OFFSET_WIDTH+:DC_SET_WIDTH] != i_pf_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH]))
+        begin
+          pf_slot_free[p] = 1'b0;
+        end
+      end
+      take_prefetch[p] = i_pf_valid && pf_slot_free[p] && !placed;
+      placed = placed || pf_slot_free[p];
     end
   end
 
   assign o_ld_issue_ready = {LD_PIPES{active_r && !fill_deny_r}} & ~i_replay_valid;
   assign o_replay_ready = {LD_PIPES{active_r}};
-  assign o_pf_ready = |pipe_idle;
+  assign o_pf_ready = |pf_slot_free;
 
   // LS0 load address
   vaddr_t ls0_va[LD_PIPES];

@@ -43,10 +43,11 @@ $(VPU_BIN): $(VPU_DIR)/gl_vp_unit_tb.sv $(addprefix $(VPU_ROOT)/,$(VPU_RTL))
 	@mkdir -p $(VPU_BUILD)
 	cd $(VPU_ROOT) && $(VERILATOR) $(VPU_VERILATOR_FLAGS) $(VPU_RTL) $(VPU_DIR)/gl_vp_unit_tb.sv
 
-# A failing test listed in known_failures.txt (as name:seed) is printed as XFAIL, and any other
+# A failing test listed in known_failures.txt (as vp_name:seed, apart from the other benches'
+# tests of the same name) is printed as XFAIL, and any other
 # failure, crash, missing result line or time-out fails the target
 unit-vp: $(VPU_BIN)
 	@for t in $(VPU_TESTS); do \
 	  name=$${t%%:*}; seed=$${t##*:}; \
-	  echo "$$t $(VPU_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed"; \
+	  echo "vp_$$t $(VPU_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed"; \
 	done | sh $(VPU_TESTS_DIR)/run_tests.sh unit-vp $(VPU_BUILD)/logs $(KNOWN_FAILURES) $(VPU_JOBS) $(VPU_TIMEOUT)

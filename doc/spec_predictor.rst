@@ -413,9 +413,10 @@ gl_agu also skips a free slot when the load in the other pipe reads the prefetch
 set, because the cache would give that bank to the load and the prefetch would come back from LS3 four
 cycles later for another pass. Holding it back costs one cycle instead. This matters for a loop load that
 runs one instance per cycle. At distance 7 its prefetch has about one cycle of slack before the lookup of
-the instance it serves, and the instance 8 behind, which is the one issuing, reads the same bank one
-line earlier. Before this rule, vp_stride_sum_d8 filled 9,102 VT entries and hit 27 times in 16,337
-confident lookups (``make tb-tests``), because nearly every prefetch lost its bank once and arrived late.
+the instance it serves, and with a stride of 8 the demand load issuing beside it is often the instance 8
+older, which reads the same bank one line lower. Before this rule, vp_stride_sum_d8 filled 9,102 VT
+entries and hit 27 times in 16,337 confident lookups, because nearly every prefetch lost its bank once and
+arrived late. With it the test reaches 61.8% coverage (both from ``make tb-tests``).
 
 .. list-table::
    :header-rows: 1
@@ -468,6 +469,10 @@ difference between ``i_satp`` or ``i_priv`` and their values in the previous cyc
 
 Every issued prefetch ends as exactly one of filled or dropped, so issued minus filled minus dropped is
 the number in flight.
+
+At the end of a simulation ``gl_vpf`` prints two report lines: the candidates, how many were covered,
+taken, issued and sent again from LS3, and then the LS3 outcomes (dropped on translation or on the store
+buffer, hits, fills, misses and MSHRs allocated).
 
 Checking and recovery
 ---------------------

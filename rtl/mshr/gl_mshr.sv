@@ -27,6 +27,8 @@ module gl_mshr
     input dc_way_t i_own_way,
     output logic o_own_ready,
     output mshr_id_t o_own_mshr_id,
+    input logic i_own_next_valid,
+    input dc_set_t i_own_next_set,
 
     // Uncached accesses, one at a time in order
     input logic i_nc_valid,
@@ -200,6 +202,8 @@ module gl_mshr
       .i_own_way(i_own_way),
       .o_own_ready(o_own_ready),
       .o_own_mshr_id(o_own_mshr_id),
+      .i_own_next_valid(i_own_next_valid),
+      .i_own_next_set(i_own_next_set),
       .i_mshr_valid(valid_r),
       .i_mshr_filling(filling),
       .i_mshr_done(done),

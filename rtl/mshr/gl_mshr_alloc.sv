@@ -25,6 +25,8 @@ module gl_mshr_alloc
     input dc_way_t i_own_way,
     output logic o_own_ready,
     output mshr_id_t o_own_mshr_id,
+    input logic i_own_next_valid,
+    input dc_set_t i_own_next_set,
 
     // MSHR state
     input logic [MSHR_NUM-1:0] i_mshr_valid,
@@ -165,9 +167,11 @@ module gl_mshr_alloc
   logic prev_writeback_r;
 
   // Victim proposal for the ownership request, made for the set it showed in
-  // the previous cycle
+  // the previous cycle or for the set of the line that followed it
   logic own_proposed_r;
   dc_set_t own_proposed_set_r;
+  logic own_proposed;
+  logic own_propose_ahead;
 
   // Ways filled recently
   logic [FRESH_CYCLES-1:0] fresh_valid_r;
@@ -314,8 +318,8 @@ module gl_mshr_alloc
   assign own_need_alloc = i_own_valid && !own_wait && !own_stale && !own_in_wbb && !own_wbb_maybe;
   assign own_blocked = !i_own_upgrade && ((prev_valid_r && (prev_set_r == own_set)) ||
       (i_snoop_busy && (i_snoop_set == own_set)));
-  assign own_eligible = own_need_alloc && !own_blocked &&
-      (i_own_upgrade || (own_proposed_r && (own_proposed_set_r == own_set)));
+  assign own_proposed = own_proposed_r && (own_proposed_set_r == own_set);
+  assign own_eligible = own_need_alloc && !own_blocked && (i_own_upgrade || own_proposed);
 
   // One allocation slot: ownership request, then demand misses, then prefetches
   logic win_own;
@@ -381,12 +385,19 @@ module gl_mshr_alloc
     end
   end
 
-  // Victims are proposed for the LS3 lines and the ownership request as it stands
+  // Victims are proposed for the LS3 lines and for the ownership request. Once
+  // the request on the port has its proposal, or needs none, we propose for
+  // the line the store buffer shows after it instead. A request then allocates
+  // in the cycle it appears, and a burst of ownership requests keeps one
+  // allocation per cycle. A wrong guess costs the next request one cycle.
+  assign own_propose_ahead = i_own_next_valid &&
+      (!i_own_valid || i_own_upgrade || own_proposed);
+
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       o_victim_set[p] = ls3_set[p];
     end
-    o_victim_set[VICTIM_OWN] = own_set;
+    o_victim_set[VICTIM_OWN] = own_propose_ahead ? i_own_next_set : own_set;
   end
 
   assign victim_dirty = (victim_state == LINE_M);
@@ -525,7 +536,7 @@ module gl_mshr_alloc
       stale_valid_r <= 1'b0;
       own_proposed_r <= 1'b0;
     end else begin
-      own_proposed_r <= i_own_valid;
+      own_proposed_r <= i_own_valid || i_own_next_valid;
       prev_valid_r <= alloc_fire;
       prev_writeback_r <= alloc_fire && writeback;
       own_sticky_r <= i_own_valid && !o_own_ready && (own_sticky_r || own_event || own_way_taken);
@@ -542,7 +553,7 @@ module gl_mshr_alloc
     prev_line_r <= win_line;
     prev_colour_r <= win_colour;
     prev_set_r <= win_set;
-    own_proposed_set_r <= own_set;
+    own_proposed_set_r <= o_victim_set[VICTIM_OWN];
   end
 
   // Recent fills, one stage per cycle

@@ -61,6 +61,8 @@ module gl_sbuf
     output dc_way_t o_own_way,
     input logic i_own_ready,
     input mshr_id_t i_own_mshr_id,
+    output logic o_own_next_valid,
+    output dc_set_t o_own_next_set,
     input fill_done_t i_fill_done,
 
     // Lines leaving the cache, tags written by fills
@@ -298,6 +300,9 @@ module gl_sbuf
   assign lookup_want = (lookup_held != '0) ? lookup_held : (lookup_in_state & mask_any);
   assign lookup_granted = lookup_present && i_drain_lookup_grant;
 
+  logic lookup_next_valid;
+  sbuf_id_t lookup_next_line;
+
   gl_sbuf_pick u_lookup_pick (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -306,8 +311,16 @@ module gl_sbuf
       .i_older(older_r),
       .i_taken(i_drain_lookup_grant),
       .o_present(lookup_present),
-      .o_line(lookup_line_r)
+      .o_line(lookup_line_r),
+      .o_next_valid(lookup_next_valid),
+      .o_next_line(lookup_next_line)
   );
+
+  // Only the ownership port proposes ahead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_lookup_next;
+  assign unused_lookup_next = ^{lookup_next_valid, lookup_next_line};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic head_lookup_valid;
   line_addr_t head_lookup_line;
@@ -345,6 +358,8 @@ module gl_sbuf
   // Ownership request, held until accepted or until its line stops waiting
   sbuf_id_t own_line_r;
   logic own_present;
+  logic own_next_valid;
+  sbuf_id_t own_next_line;
   logic own_accept;
   sbuf_vec_t own_in_state;
 
@@ -364,8 +379,13 @@ module gl_sbuf
       .i_older(older_r),
       .i_taken(i_own_ready),
       .o_present(own_present),
-      .o_line(own_line_r)
+      .o_line(own_line_r),
+      .o_next_valid(own_next_valid),
+      .o_next_line(own_next_line)
   );
+
+  assign o_own_next_valid = own_next_valid;
+  assign o_own_next_set = line_set[own_next_line];
 
   logic head_own_valid;
   line_addr_t head_own_line;

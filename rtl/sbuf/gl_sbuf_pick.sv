@@ -1,5 +1,6 @@
 // Oldest-first request register of the store buffer. The line it names stays
 // on the port until the request is taken or the line leaves the wanted state.
+// The line that follows a taken request is shown one cycle ahead.
 module gl_sbuf_pick
   import gl_pkg::*;
   import gl_sbuf_pkg::*;
@@ -11,7 +12,9 @@ module gl_sbuf_pick
     input sbuf_vec_t i_older[SBUF_LINES],
     input logic i_taken,
     output logic o_present,
-    output sbuf_id_t o_line
+    output sbuf_id_t o_line,
+    output logic o_next_valid,
+    output sbuf_id_t o_next_line
 );
 
   logic valid_r;
@@ -22,6 +25,8 @@ module gl_sbuf_pick
 
   assign o_present = valid_r && i_in_state[line_r];
   assign o_line = line_r;
+  assign o_next_valid = (pick != '0);
+  assign o_next_line = sbuf_encode(pick);
   assign hold = o_present && !i_taken;
 
   always_comb begin

@@ -331,6 +331,8 @@ module gl_lsu
   dc_way_t own_way;
   logic own_ready;
   mshr_id_t own_mshr_id;
+  logic own_next_valid;
+  dc_set_t own_next_set;
 
   // Victims, reservations, fills and snoops between the cache and the MSHRs
   dc_set_t victim_set[VICTIM_REQS];
@@ -760,6 +762,8 @@ module gl_lsu
       .o_own_way(own_way),
       .i_own_ready(own_ready),
       .i_own_mshr_id(own_mshr_id),
+      .o_own_next_valid(own_next_valid),
+      .o_own_next_set(own_next_set),
       .i_fill_done(fill_done),
       .i_line_left(line_left),
       .i_tag_write_valid(fill.valid && fill.last && !fill_no_data),
@@ -885,6 +889,8 @@ module gl_lsu
       .i_own_way(own_way),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
+      .i_own_next_valid(own_next_valid),
+      .i_own_next_set(own_next_set),
       .i_nc_valid(nc_valid),
       .i_nc_write(nc_write),
       .i_nc_addr(nc_addr),

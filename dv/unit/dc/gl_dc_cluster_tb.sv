@@ -372,6 +372,8 @@ module gl_dc_cluster_tb
       .i_own_way(i_own_way),
       .o_own_ready(o_own_ready),
       .o_own_mshr_id(o_own_mshr_id),
+      .i_own_next_valid(1'b0),
+      .i_own_next_set('0),
       .i_nc_valid(1'b0),
       .i_nc_write(1'b0),
       .i_nc_addr('0),

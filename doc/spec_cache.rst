@@ -148,6 +148,15 @@ registered, and in the next cycle, when the allocator may take it, it is dropped
   line as valid,
 * has its tag written by a fill in this cycle.
 
+For the store buffer the set is chosen one request ahead. Once the request on the ownership port has
+its proposal, or is an Upgrade that needs none, the cache proposes for the set of the line that the
+store buffer will show after it. When the store buffer takes requests back to back, each one can then
+allocate in the cycle it appears, and a burst of ownership requests keeps one allocation per cycle. A
+request that shows without a proposal for its set waits one cycle for it. This happens to a request of
+the head engine, and to a request that stays on the port for more than a cycle, which gets its proposal
+every other cycle. The proposal belongs to the set and not to the line, so the checks above and the
+allocation rules are the same for a proposal made ahead.
+
 The way taken by the previous cycle's allocation is kept off by a stricter rule under allocation. If every
 way is pinned or reserved, or the proposal was dropped, there is no victim, and the miss is answered with
 MISS_FULL or MISS_RETRY as described under allocation.

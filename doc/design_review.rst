@@ -50,7 +50,8 @@ names the test or run that covers the case; where that test has not landed yet, 
        seen. Confidence recovers every seven instances and every used prediction is wrong.
      - high
      - A load that took any byte from the STQ sets its address-table confidence to 0 at commit.
-     - Not landed (predictor not built); kernel prefix_sum is in the program set.
+     - The rule is in ``gl_at_update``. The accuracy run on prefix_sum and spill_reload needs the value
+       table and has not landed.
    * - DR-5
      - With four banks on VA[4:3] a fill beat occupies every bank, so a line costs three bank cycles and
        fill bandwidth stops at 67%.
@@ -95,24 +96,30 @@ names the test or run that covers the case; where that test has not landed yet, 
      - high
      - A carry-save tree forms last + stride x count + stride with one final add. Stride x distance is
        formed in parallel and the prefetch address is added in P2.
-     - Not landed (predictor not built).
+     - Built in ``gl_at`` as described. On the ``make synth`` netlist before placement (WC), no ``gl_at``
+       endpoint fails. Its worst path, the P0 count from ``i_dec_ld_pc``, has 394 ps of slack.
    * - DR-11
      - A loop load that commits every cycle needs two address-table reads per cycle, so updates take the
        read port and no lookup predicts.
      - high
      - A four-entry write-through buffer of recent updates serves update reads.
-     - Not landed (predictor not built).
+     - Built in ``gl_at_update``. The one-load tight-loop coverage run needs the value table and has not
+       landed.
    * - DR-12
      - The address table, value table and prefetch engine come to 10.5% of the LSU area once the table
        logic and read ports are counted.
      - high
      - The value table keeps a 16-bit hashed virtual tag next to the exact physical address.
-     - Not landed: ``make synth`` area report per unit.
+     - Partly: ``make synth`` gives ``gl_at`` 6,792 um2 (2,202 of it in eight macros), 6.3% of a
+       107,314 um2 LSU without ``gl_vt``, ``gl_vpf`` and ``gl_mdp``. The share of the three units is not
+       measured until they land.
    * - DR-13
      - The prediction leaves no slack before dispatch if it is combinational in the dispatch cycle.
      - medium
      - P0 is the decode cycle and the prediction leaves a flop at the start of D+3.
-     - Not landed (predictor not built).
+     - Assertion ``a_pred_three_after_lookup`` in ``gl_at``, and the core model's check of the
+       prediction cycle in every trace test. Predictions reach the core only once the value table
+       lands.
    * - R2-1
      - An AMO at the ROB head has written the L1D when an interrupt makes the core flush the head
        instruction. The AMO runs again after the handler and adds twice. An I/O load loses a device

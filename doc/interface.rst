@@ -69,10 +69,31 @@ Decode lookup and prediction
      - 64 x 2
      - The predicted value, already sized and sign- or zero-extended.
 
-A lookup in cycle D is answered in cycle D+3 from a flop. ``o_pred_valid`` is high only for a confident
-prediction whose value-table entry hit, whose access fits in one doubleword and for which the store-set
-predictor names no store in flight. A load dispatched before its prediction arrives gets no prediction,
-and dispatch is never held for one. The predictor is not built yet, so ``o_pred_valid`` is always low.
+A lookup in cycle D is answered in cycle D+3 from a flop, on the same lane and with the lookup's decode
+tag. ``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
+in one doubleword and for which the store-set predictor names no store in flight (the use rule in
+``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
+is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
+
+The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU
+counts such loads as older instances, so the core must dispatch, or flush, every load it looked up, in
+program order. A lookup in the cycle of ``i_flush_valid`` is answered but not counted. A load that the
+core dispatches before D+3 still runs, but its commit trains the address table as if it had not been
+predicted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lookups that meet
+     - Outcome
+   * - Two lookups whose PCs have equal bits 3:2
+     - Lane 1 makes no prediction.
+   * - A lookup and an address-table update on one bank
+     - The lookup reads, unless 4 or more updates are queued. Then the update reads and the lookup makes
+       no prediction.
+   * - A lookup and an older instance of the same load still in flight
+     - The predicted address moves on by one stride per older instance (``spec_predictor.rst``).
 
 The store-set answer of a lookup is kept under its decode tag until dispatch (``spec_ordering.rst``). A
 load or store must be looked up with its decode tag at least one cycle before it is dispatched, and the tag
@@ -658,8 +679,12 @@ Where requests meet
    * - Periodic clear of the store sets and a training write in one cycle
      - The training write stands.
    * - Prefetch fill and store or snoop
-     - A value-table fill is dropped if a snoop, eviction, committed store, AMO or SC touched its
-       doubleword after the prefetch read it (predictor not built yet).
+     - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed
+       store, AMO or SC to its doubleword, or a context change came in the prefetch's LS2 or LS3 cycle or
+       in the cycle before its LS2. A store that entered the store buffer earlier drops it through the
+       forwarding mask. Invisible at the ports until the address table is built.
+   * - Load and value prefetch on one bank
+     - The load goes first, on either pipe. A prefetch also gives way to a waiting drain on its bank.
    * - Two misses to one line under different colours
      - They do not merge. The second waits for the first fill and then misses again, and the L2 snoops
        out the first copy before it grants the second.

@@ -44,11 +44,11 @@ register is 64 bits wide at an 8-byte aligned byte address. ``sw/gl_lsu_regs.h``
        the counter, and reset clears every counter. A prediction is counted as made when the address
        table and the value table both hit, whether or not it is confident.
 
-Hits, misses and bank conflicts count load-pipe passes, so a replayed load counts once per pass. The
-predictor and prefetch counters stay at zero in a build without those features and, for now, in every
-build, because those units are not built yet. The violation counter counts one for every store-address
-search that flags at least one younger load, and the exposed-load counter one for every line-left event
-that flags at least one load (``spec_ordering.rst``). Both count checks that found something, including
-those whose flush request was merged into an older request that was already raised.
+Hits, misses and bank conflicts count load-pipe passes, so a replayed load counts once per pass, and
+value prefetches count as well. The prefetch counters are defined in ``spec_predictor.rst``. The predictor
+and prefetch counters stay at zero in a build without those features. The violation counter counts one
+for every store-address search that flags at least one younger load, and the exposed-load counter one for
+every line-left event that flags at least one load (``spec_ordering.rst``). Both count checks that found
+something, including those whose flush request was merged into an older request that was already raised.
 
 ``o_err_irq`` is high while either bit of ERR_STATUS is set.

@@ -15,16 +15,15 @@ commit (correct update), dispatch is never held for a late prediction (not-delay
 instances of the same load that are still in flight are counted rather than ignored. The sizes are the
 reference's: 512 AT entries, 64 VT entries, 3-bit confidence and 3-bit prefetch distance.
 
-The predictor and the prefetch engine are specified here but not built yet, so ``o_pred_valid`` is always
-low. A few choices below are open until that work is done, and ``specification.rst`` lists them under
-open points.
+The address table, the value table and the prefetch engine are built (``rtl/vp``). The few choices still
+open are listed in ``specification.rst`` under open points.
 
 Address table
 -------------
 
-The AT has 512 entries in four banks of 128. Each bank is one read and one write port wide and is built
-from two 128 x 64 regfile macros, eight in all. Valid bits are in flops. A hash of the PC selects the bank
-and the row.
+The AT has 512 entries in four banks of 128 rows. Each bank is one read and one write port wide and is
+built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 86
+of the 128 bits of a row. Valid bits are in flops, cleared by reset only.
 
 .. list-table::
    :header-rows: 1
@@ -34,8 +33,8 @@ and the row.
      - Bits
      - Contents
    * - Tag
-     - up to 58
-     - PC bits above the index, hashed to fit.
+     - 16
+     - PC[25:10] xor PC[41:26] xor PC[47:42].
    * - Last address
      - 48
      - Virtual address of the last committed instance.
@@ -48,6 +47,12 @@ and the row.
    * - Prefetch distance
      - 3
      - How many instances ahead of the predicted one the prefetch reaches, 1 to 7.
+
+The bank is PC[3:2] and the row is {PC[1], PC[9:4]} xor PC[16:10]. Together they form the 9-bit index
+{row, bank}. Taking the bank from PC[3:2] means that two loads less than 16 bytes apart never share a bank,
+and so two loads decoded in one group of four sequential instructions always get both lookups. Two loads
+in a 64 MiB region alias in the AT only if their PCs differ in bits 25:10 by a pattern that the index
+xor cancels, which needs them to be at least 128 KiB apart.
 
 Two lookups per cycle come from decode, one per load lane. If both lanes read one bank in a cycle, lane 1
 makes no prediction. A lookup whose bank read port is taken by an update makes no prediction either.
@@ -67,15 +72,18 @@ a load it dispatches in D+3 or later.
      - Work
    * - P0
      - D
-     - PC hash, bank arbitration, macro read address. Count the older instances in flight.
+     - PC hash, bank arbitration against the update queue, macro read address. Count the older instances
+       in flight. Enter the lookup into the window.
    * - P1
      - D+1
-     - AT data out and tag check. Predicted address = last + stride x count + stride, formed in one
-       carry-save tree with one final 48-bit add. Stride x distance is formed alongside.
+     - AT data out, valid bit and tag check. Predicted address = last + stride x count + stride, formed
+       as nine rows (seven shifted strides selected by the count bits, the stride and the last address)
+       in a four-level carry-save tree with one final 48-bit add. Stride x distance is formed alongside.
    * - P2
      - D+2
-     - VT lookup with the predicted address, byte select, size and sign extension, registered for the
-       core. Prefetch address = predicted address + stride x distance, off the path to the core.
+     - VT lookup with the predicted address, byte select, size and sign extension, use rule, registered
+       for the core. Prefetch address = predicted address + stride x distance, off the path to the core.
+       What the AT learned is written into the window.
 
 Strides are sign-extended and addresses wrap at 48 bits.
 
@@ -84,14 +92,29 @@ In-flight instances
 
 In P0 the load's PC key is compared with every place an older instance of the same load can be:
 
-* every LDQ entry,
-* the window of loads looked up but not yet dispatched, including lane 0 of the same cycle,
-* the AT update queue, where a committed load's update counts until its write can be seen by a P0 read.
+* every valid LDQ entry (64),
+* the window of loads looked up but not yet dispatched (32), and lane 0 of the same cycle for lane 1,
+* the AT update queue (8) and the two updates in its write stage, because an update counts until the
+  cycle of its macro write. A P0 read in that cycle still returns the old entry, and a read in the next
+  cycle sees the new one, so the count and the entry always describe the same moment.
 
-The count is the number of matches. Each older instance moves the predicted address on by one stride, so
-back-to-back instances of a loop load predict successive addresses. Flushed instances leave the LDQ and
-the window, so the count stays right across a flush. A flush empties the whole window, because every load
-that has been looked up but not dispatched is younger than any dispatched instruction.
+The count is the number of matches, at most 107, so it is 7 bits wide. Each older instance moves the
+predicted address on by one stride, so back-to-back instances of a loop load predict successive
+addresses. An instance is counted without a gap and never twice: dispatch clears its window slot at the
+clock edge that fills its LDQ entry, and commit frees the LDQ entry at the edge that puts its record into
+the update queue.
+
+The window has one slot per decode tag. A lookup sets the slot of its tag with the load's key, dispatch
+clears it, and a flush clears every slot, because every load that has been looked up but not dispatched is
+younger than any dispatched instruction. A lookup in the cycle of a flush is not entered. Flushed
+instances leave the LDQ and the window in the same way, so the count stays right across a flush.
+
+The PC key is the 9-bit AT index and the low 3 bits of the tag, 12 bits in all, so that each lane's 107
+compares and the adder tree that sums them fit in P0. Two different loads share a key only if they share
+an index and three tag bits, that is if their PCs agree in bits 16:1 and differ by a multiple of 128 KiB
+in a 64 MiB region, or alias through the folded upper bits. Such a false match only adds to the count,
+which gives a wrong predicted address. The VT then misses, or the value is wrong and the check in LS3
+catches it like any other wrong prediction.
 
 For example, let a loop load at PC 0x40 have last address 0x1000, stride 8 and distance 2, with two older
 instances in flight. It predicts 0x1000 + 8 x 2 + 8 = 0x1018, and its prefetch address is
@@ -102,23 +125,52 @@ Use rule
 
 ``o_pred_valid`` is high only when all of these hold:
 
-* the AT entry hit with confidence 7,
+* the AT entry is valid, its tag matches and its confidence is 7,
 * the VT hit,
 * the access at the predicted address fits in one doubleword,
 * the store-set predictor names no store in flight for the load (its SSIT entry is valid and its LFST
   entry live),
+* no older instance with the same PC key is held, that is, none in the LDQ has executed with a wrong used
+  prediction or with a byte from the STQ, and no record in the update queue or its write stage carries
+  either flag,
 * value prediction is built and enabled in CTRL.
 
-The core chooses whether to use the prediction and passes the value back at dispatch. A load dispatched
-before its prediction arrives gets none.
+The hold covers the time between an instance that proves wrong and the write that sets its entry's
+confidence to 0. Without it every instance looked up in that time is predicted from the same entry, and
+after the flush of a wrong prediction the core refills the window with instances of the same loop, so
+most of them are wrong as well. The hold is an OR of the in-flight compares, each masked by its entry's
+flags, so it adds no compare to P0 and sits beside the count adder tree. An LDQ entry is held from the
+LS3 cycle that sets its flags until it commits, and its record is held in the update queue until U1
+writes the entry. A false key match can only withhold a prediction.
+
+Every lookup that finds a confident entry is also a prefetch candidate for the prefetch engine, whether
+or not the VT hit and whatever the other conditions say. The core chooses whether to use the prediction
+and passes the value back at dispatch. A load dispatched before its prediction arrives gets none.
+
+What the AT knew at lookup
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+P2 writes four facts into the lookup's window slot: whether the entry was confident, whether its stride
+was zero, whether the VT hit, and bits 15:0 of the predicted address. At dispatch the LDQ copies them from
+the slot of the load's decode tag, and computes the AT index and tag from the dispatched PC. A load
+dispatched before D+3 copies an empty slot and trains as if it had not been predicted. At commit the LDQ
+compares the kept address bits with the committed address, and calls the address right when they match.
+Comparing 16 bits rather than 48 can only call a wrong address right when the two differ by a multiple of
+64 KiB, and the effect is one step of prefetch distance.
+
+The LDQ also keeps, per entry, whether the load completed with ``o_ld_cmpl_flush_younger`` (a used
+prediction that was wrong) and whether any byte of its last data came from the STQ. A predicted load
+reaches the done state only in the LS3 cycle that checks its value, so under the load-load ordering rule
+it counts as not performed until its prediction is verified.
 
 Training at commit
 ~~~~~~~~~~~~~~~~~~
 
-Every committed load sends its PC, committed virtual address and a few flags from its LDQ entry to the AT
-update queue. The flags say whether a prediction was used and wrong, whether any byte came from the STQ,
-whether the AT predicted this address at confidence 7, and whether the VT hit at that lookup. Each update
-is one read-modify-write of the load's entry.
+Every committed load that executed and is not an atomic sends a training record to the AT update queue: the
+AT index and tag, the committed virtual address, and the flags above. A load that takes an exception never
+commits and is not trained. Each record is one read-modify-write of the load's entry. The records of a
+commit group fill the lanes from lane 0 in commit order, so an atomic or an I/O load on lane 0 (neither
+trains) moves the record of lane 1 down to lane 0.
 
 .. list-table::
    :header-rows: 1
@@ -131,34 +183,114 @@ is one read-modify-write of the load's entry.
    * - Tag hit, difference equals the stride
      - Confidence up by one, saturating at 7.
    * - Tag hit, new difference
-     - Stride set to the difference, confidence 0, distance 1.
+     - Stride set to the difference (its low 16 bits), confidence 0, distance 1.
    * - Used prediction was wrong
      - Confidence 0.
    * - Any byte came from the STQ
      - Confidence 0.
    * - Address predicted right at confidence 7 but the VT missed
-     - Distance up by one, saturating at 7.
+     - Distance up by one, saturating at 7, unless the difference was new.
 
 On every hit the last address becomes the committed address. A rule that sets confidence to 0 wins over the
 increment. A difference outside the 16-bit signed range counts as a new stride, so such a load never
 becomes confident. A load that took a byte from the STQ got its value from a store the VT had not seen, and
 without the last rule a loop like ``a[i] += a[i-1]`` would regain confidence every seven instances and be
-wrong every time it is used. A load that takes an exception never commits and is not trained.
+wrong every time it is used.
 
-Updates are never dropped, because the LSU cannot refuse a load commit. Lookups have the read port of a
-bank first, and updates use it in the other cycles. Above a watermark of queue occupancy, updates take the
-read port from lookups, which then make no prediction. The depth of the queue and the watermark are not
-fixed yet. A four-entry write-through buffer holds the entries
-updated last. An update that finds its entry there reads it from the buffer instead of the macro, so a
-loop load that commits every cycle reads the macro once rather than once per instance and leaves the read
-port to lookups.
+Update queue
+~~~~~~~~~~~~
+
+The queue holds 8 records and takes up to two per cycle. Its two oldest records leave together when they
+can, and each passes through two stages:
+
+* U0 reads the entry. It needs no bank read if the write-through buffer holds the entry, if the write
+  stage writes it in this cycle, or if the other record of the pair has the same index.
+* U1 applies the training rules and writes the entry to its bank and to the write-through buffer.
+
+The write-through buffer holds the last four entries written, newest first, and U1 takes an entry from it
+in preference to the bank read. Because the buffer always holds the writes of the two previous cycles, U1
+never trains on a stale bank read. A loop load that commits every cycle therefore reads its bank once, not
+once per instance, and leaves the read port to lookups (DR-11).
+
+Two records of one entry leave together and are chained in U1. The second trains on the first one's
+result, whose last address is the first record's address, so the second difference is formed in U0 and
+only one entry is written. This keeps a load that commits on both lanes every cycle, such as a spin on a
+flag, at two updates per cycle. Two records of different entries in one bank leave one per cycle, because a
+bank has one write port.
+
+Lookups have the read port of a bank first, and updates use it in the other cycles. When the queue holds 4
+or more records at the start of a cycle, updates take the read ports they need before lookups, which then
+make no prediction. Updates are never dropped, because the LSU cannot refuse a load commit. The queue drains
+two records per cycle as long as its oldest two are in different banks or share an entry. Two loads that
+commit in one cycle and are less than 16 bytes apart are always in different banks, so a sustained stream
+of one-bank pairs needs a taken branch between the two loads of every commit group and more than four
+distinct loads in the loop. The assertion ``a_no_update_dropped`` checks in simulation that the queue never
+overflows. It has not failed in the tests run so far, but no proof bounds the queue for every program.
+
+At the end of a simulation ``gl_at`` prints two report lines: its lookups, those lost to lane 0 and to
+update reads, the confident lookups, VT hits and predictions, and then the training records, how many were
+confident and how many of those had the right address, and the chained pairs.
+
+Address prediction measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the report lines of ``gl_at`` from ``make tb-tests`` (in ``build/tests/<test>.log``) on a
+build without the value table. It counts committed loads whose lookup found a confident entry, how many of
+those had the right address, and the lookups that lost their bank to an update read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Test
+     - Committed loads
+     - Confident
+     - Right address
+     - Lookups lost to updates
+   * - prog_stride_sum_d8_sv48_1g
+     - 16,388
+     - 16,314
+     - 16,200
+     - 1
+   * - prog_stride_sum_w16_fillerr
+     - 12,292
+     - 12,202
+     - 12,012
+     - 1
+   * - prog_stride_scale_hu72_wberr
+     - 3,586
+     - 3,492
+     - 3,382
+     - 0
+   * - prog_prefix_sum_credit1
+     - 18,434
+     - 12,165
+     - 12,106
+     - 0
+   * - prog_stride_nest_b24_agent
+     - 16,644
+     - 12,751
+     - 1,338
+     - 3
+   * - perf_bank_stream
+     - 25,088
+     - 11,045
+     - 9,462
+     - 12,505 of 25,088
+
+Two results fall short. In stride_nest_b24 the inner loop runs 32 times, and about as many instances are
+in flight, so by the time an entry is confident again after a row change the lookups are already for the
+next row, whose start the stride does not predict. In perf_bank_stream 16 loads of one iteration commit
+at 1.7 per cycle, no entry is still in the write-through buffer when it is next updated, and the updates
+need as many bank reads as the lookups. The queue then stays above its watermark and half of the lookups
+lose their bank.
 
 Value table
 -----------
 
 The VT holds 64 entries in 16 sets of 4 ways, all in flops. The set index is address bits [6:3], which lie
 inside the page offset, so a lookup by virtual address and an update by physical address find the same
-set. Any four bits inside the page offset would do, and these are a choice of this specification.
+set.
 
 .. list-table::
    :header-rows: 1
@@ -172,74 +304,175 @@ set. Any four bits inside the page offset would do, and these are a choice of th
      -
    * - Virtual tag
      - 16
-     - Hash of VA[47:7] of the doubleword.
+     - VA[22:7] xor VA[38:23] xor VA[47:39] of the doubleword.
    * - Physical address
-     - 53
-     - PA[55:3], exact.
+     - 49
+     - PA[55:7]. With the set index it gives the exact doubleword PA[55:3].
+   * - Colour and way
+     - 4
+     - Where the L1D holds the line: VA[13:12] and the cache way the read hit.
    * - Data
      - 64
      - The doubleword.
 
-A lookup compares the hashed tag of the predicted address with the four ways of its set. A false hit on the
-hash is a wrong prediction, which the check in LS3 catches. Every coherence match uses the exact physical
-address. The hashed tag is what keeps the predictor inside its area budget.
+A lookup compares the hashed tag of the predicted address with the four ways of its set and returns the
+whole doubleword. If several ways hit, the lowest wins. A false hit on the hash is a wrong prediction,
+which the check in LS3 catches. Every coherence match uses the exact physical address or the cache
+location. The hashed tag is what keeps the predictor inside its area budget. Lookups answer
+combinationally in P2, and gl_at registers the result. The prefetch engine has two more read ports of the
+same kind, without data, to test whether a candidate is already covered.
+
+Allocation
+~~~~~~~~~~
+
+The VT has one allocation port. Its sources are prefetch returns and, in a build without the prefetch
+engine or while the engine is disabled in CTRL, demand loads. A demand fill comes from the LDQ in LS3 for a
+load that hit the L1D, whose address the AT predicted at confidence 7 with a zero stride, whose own
+prediction did not hit the VT, and whose store-buffer forwarding mask is empty. It carries the cache
+doubleword before any STQ byte is merged in. Without this source nothing would ever fill the VT in that
+build.
+
+Every allocation first looks for the same physical doubleword in its set and overwrites that way, so a
+doubleword never has two entries. Otherwise it takes the lowest invalid way, and otherwise the way named
+by the set's round-robin pointer, which then moves on. For example, a loop-invariant load that fills the
+VT on every instance keeps rewriting one way, and a store to its doubleword updates that one copy.
 
 Coherence
 ~~~~~~~~~
 
-A VT entry is valid only while its line is in the L1D, and it never holds data older than the last
-committed store, atomic or snoop to its doubleword:
+An entry is valid only while its line is in the L1D, and it never holds data older than the last
+committed store, atomic or snoop to its doubleword.
 
-* a store entering the store buffer, and an AMO or successful SC writing the L1D, update the bytes of a
-  matching entry in the same cycle,
-* a snoop invalidation or an eviction of a line invalidates every entry in that line,
-* a SnpShared changes no data and leaves the entries of its line valid,
-* an ownership error in the store buffer invalidates the entries of that line,
-* only prefetch returns allocate entries, and a return is dropped if a snoop invalidation, eviction,
-  committed store, AMO or SC touched its doubleword since the prefetch read the data,
-* a satp write, SFENCE.VMA or privilege change clears every entry.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
 
-The cache reports an eviction by its line-left event 3 or 4 cycles after the line became invalid
-(``spec_cache.rst``). If the VT invalidates on that event alone, an entry outlives its line for those
-cycles. How the VT closes that window is an open point.
+   * - Event
+     - Effect on entries
+   * - Store entering the store buffer (``o_vt_update``)
+     - The written bytes of the matching entry are updated in the same cycle.
+   * - AMO or successful SC writing the L1D
+     - The same, from a second update record.
+   * - Both updates to one doubleword in one cycle
+     - The entry is invalidated.
+   * - SnpInvalid accepted by the cache
+     - Every entry whose colour and PA[11:6] name the snooped set is invalidated, in the cycle the cache
+       accepts the snoop.
+   * - Eviction at MSHR allocation
+     - The entry whose colour, PA[11:6] and way name the evicted location is invalidated, in the
+       allocation cycle.
+   * - SnpShared
+     - None.
+   * - satp write, SFENCE.VMA, privilege change
+     - Every entry is cleared, and a lookup in that cycle misses.
+   * - Ownership error in the store buffer
+     - Every entry is cleared.
 
-A prefetch return overwrites an entry with the same physical doubleword, else takes an invalid way, else
-replaces a way chosen round-robin within the set (a choice of this specification).
+The cache reports a line leaving by its line-left event, 3 or 4 cycles after the line became invalid and
+later still when evictions queue up for the read engine. We do not use it. The VT acts on the two events
+that make the line invalid, the snoop's acceptance and the allocation's eviction, and both come no later
+than the state change. A snoop matches by cache set because the way is known only inside the cache, so it
+can also invalidate entries of up to three other lines of that set. Snoops are rare enough that this costs
+little, and it saves 64 line-address comparators. An ownership error clears the whole table for the same
+reason. It means that bytes already written into the VT will not reach memory, and it is rare.
+
+Fill guard
+~~~~~~~~~~
+
+A fill is dropped if anything touched its doubleword between the cache read and the VT write. The VT keeps
+its own record of each load pipe from LS2 to LS3 (doubleword and cache set) and poisons it on any of
+these, in the read's LS2 or LS3 cycle or in the cycle before its LS2:
+
+* a store or atomic update of the doubleword,
+* a snoop invalidation of the line's set,
+* an eviction from the line's set,
+* a context change or ownership error.
+
+The cycle before LS2 matters for snoops, which change the line state one cycle after acceptance, so a
+read in LS2 in the cycle after the acceptance still hits. It also matters for an AMO write, which can land
+in the read's LS1 cycle. A store that entered the store buffer before the read's LS2 cycle shows up in the
+read's store-buffer forwarding mask instead, and the fill is not offered at all. Both fill sources go
+through the guard, which finds the pipe by the fill's doubleword and takes the way from that pipe's cache
+result.
 
 Value prefetch engine
 ---------------------
 
 The prefetch engine takes the prefetch address of every prediction made at confidence 7, whether or not
-the VT hit. It drops the address if the VT or one of its 8 outstanding entries already covers that
-doubleword, or if all 8 entries are busy. Otherwise an entry takes it and issues it as a doubleword read
-into a load-pipe slot that neither a replay nor a core issue wants, at most one per cycle, at the lowest
-bank priority.
+the VT hit, and registers it. In the next cycle it drops the address if the VT or one of its 8 entries
+already holds that doubleword, or if all 8 entries are busy. Otherwise an entry takes it. Up to two
+candidates are taken per cycle.
+
+An entry is idle, ready to issue, in the pipe, or waiting for a fill. The lowest ready entry issues the
+aligned doubleword on gl_agu's prefetch port, which places it in a load-pipe slot that neither a replay
+nor a core issue wants, at most one per cycle. In the cache the prefetch has the lowest bank priority
+(``spec_cache.rst``). The engine tracks its slot to LS3, where it reads the pipe's registered LS2 record,
+the cache result and the store-buffer forwarding mask itself. The LDQ ignores prefetch slots.
+
+gl_agu also skips a free slot when the load in the other pipe reads the prefetch's bank in another cache
+set, because the cache would give that bank to the load and the prefetch would come back from LS3 four
+cycles later for another pass. Holding it back costs one cycle instead. This matters for a loop load that
+runs one instance per cycle. At distance 7 its prefetch has about one cycle of slack before the lookup of
+the instance it serves, and with a stride of 8 the demand load issuing beside it is often the instance 8
+older, which reads the same bank one line lower. Before this rule, vp_stride_sum_d8 filled 9,102 VT
+entries and hit 27 times in 16,337 confident lookups, because nearly every prefetch lost its bank once and
+arrived late. With it the test reaches 61.8% coverage (both from ``make tb-tests``).
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
-   * - In the pipe
+   * - In LS3
      - Outcome
    * - DTLB miss, fault or I/O region
      - Dropped. A prefetch never starts a walk or raises an exception.
-   * - Bank not granted
+   * - Bank not granted, or a fill raced the read
      - Issued again.
    * - Store buffer holds a byte of the doubleword
      - Dropped.
    * - Cache hit
-     - The doubleword fills the VT in LS3, unless a snoop invalidation, eviction, store, AMO or SC touched
-       it since the read.
+     - The doubleword is offered to the VT and the prefetch ends. It counts as filled if the fill guard
+       takes it, and as dropped if not.
    * - Miss, MSHR allocated
-     - Waits for the fill of that MSHR id and then issues again to read the line. An MSHR is allocated only
-       while fewer than four are busy and the prefetch wins the allocation slot (``spec_cache.rst``).
-   * - Miss, any other answer, or fill error
-     - Dropped. A prefetch never merges into an MSHR, so a miss to a line already being filled is dropped
-       too.
+     - Waits for ``fill_done`` of that MSHR id, then issues again to read the line.
+   * - Miss, any other answer, or a fill error
+     - Dropped.
+   * - Miss again after its own fill
+     - Dropped, so a prefetch uses at most one MSHR.
+
+A miss goes to the allocator as its pipe's miss request with the prefetch flag set. The LDQ makes no
+request for a prefetch slot, and the top level puts the engine's request on the pipe's slot. The
+allocator never merges a prefetch, allocates for one only while fewer than four MSHRs are busy and the
+prefetch wins the allocation slot, and answers MISS_FULL otherwise (``spec_cache.rst``).
 
 A flush leaves outstanding prefetches running, because they fetch committed memory state and their returns
-follow the coherence rules above. A satp write, SFENCE.VMA or privilege change cancels them all. Each
-prefetch issued, dropped and filled is counted.
+follow the coherence rules above. A satp write, SFENCE.VMA or privilege change cancels them all, and so
+does clearing the prefetch enable in CTRL: every entry goes idle, the slots still in the pipe are ignored,
+and an MSHR already allocated completes as a plain line fill. The top level detects the change as a
+difference between ``i_satp`` or ``i_priv`` and their values in the previous cycle, or ``i_sfence_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counts
+   * - Prefetches issued
+     - Entries entering a load pipe for the first time. A second pass is not counted.
+   * - Prefetches dropped
+     - Issued entries that end without a fill, including those cancelled. Candidates turned away before
+       issue are not counted.
+   * - Prefetches filled
+     - Entries that end by writing the VT, or, without a VT, that end with their line in the L1D.
+   * - Value-table hits
+     - Lookups that hit, up to two per cycle.
+
+Every issued prefetch ends as exactly one of filled or dropped, so issued minus filled minus dropped is
+the number in flight.
+
+At the end of a simulation ``gl_vpf`` prints two report lines: the candidates, how many were covered,
+taken, issued and sent again from LS3, and then the LS3 outcomes (dropped on translation or on the store
+buffer, hits, fills, misses and MSHRs allocated).
 
 Checking and recovery
 ---------------------
@@ -253,8 +486,8 @@ Several instances of one load can be in flight across such a flush. Say instance
 were predicted from one AT entry, and instance 2 is wrong. Instance 2 completes with the flag, instances 3
 and 4 and everything else younger are flushed, and instance 1 is unaffected. When the new instances 3 and
 4 are looked up, the count sees instances 1 and 2 still in flight, so their predicted addresses are right.
-Instance 2 trains the entry with confidence 0 when it commits. A new instance looked up before that can
-still be predicted, and it is checked like any other.
+Instance 2 trains the entry with confidence 0 when it commits. Until that write the new instances find
+instance 2 held and are not predicted, although they are still prefetch candidates.
 
 A predicted load that faults completes with its exception and is not trained. A predicted load whose real
 address crosses a doubleword faults as misaligned like any other load.
@@ -267,8 +500,53 @@ predictions prefetch lines into the L1D only: a hit ends the prefetch, and a mis
 the same gate and ends with the fill. Every lookup counts as a VT miss, so the distance of a confident
 load rises to 7.
 
-Without VPF_EN the VT is never filled, so no prediction is ever used even with VP_EN set. Whether that
-build should stay so is an open point.
+Without VPF_EN the VT is filled by demand loads, as described under allocation. A build without a unit
+has no instance of it, and the top level drives the unit's outputs idle.
+
+Verification
+------------
+
+The unit testbench (``make unit-vp``) runs gl_vt and gl_vpf with the real address pipes and MSHR
+allocator, and with small models of the cache, store buffer and MSHRs. After every cycle it checks that
+each valid VT entry lies on a line the cache model holds at the entry's location and carries the
+committed value. Its directed tests are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``pf_hit_fill``
+     - A prefetch hit fills the VT, and a covered candidate is not issued.
+   * - ``store_race``
+     - A store enters the store buffer 2 cycles before to 5 cycles after the prefetch's LS0. Up to LS3 it
+       drops the prefetch, and later it updates the entry.
+   * - ``snoop_race``
+     - A snoop invalidation 0 to 5 cycles after LS0 never leaves an entry of the line, and drops the
+       prefetch when it comes between the read and the fill.
+   * - ``flush_keeps_prefetches``
+     - Queued prefetches and one waiting on its MSHR survive 40 cycles of core issue on both pipes and all
+       fill afterwards. A flush itself reaches neither the engine nor the pipe's prefetch slot, so the
+       top-level tests must show that part.
+   * - ``satp_cancels``
+     - A context change clears the VT, a lookup in that cycle misses, and queued, in-pipe and missing
+       prefetches are cancelled and never fill.
+   * - ``mshr_gate``
+     - With four MSHRs busy a prefetch miss is dropped without allocating, with three it allocates, fills
+       and re-reads. A fill error drops it.
+   * - ``pf_drops``
+     - I/O and unmapped addresses drop the prefetch, and a bank not granted issues it again.
+   * - ``demand_fill_one_entry``
+     - With the engine disabled, a loop-invariant load fills the VT on every instance, with stores and
+       drains in between, and the table never holds two entries for the doubleword (DR-18).
+   * - ``random`` (seeds 1 to 3)
+     - 6,000 cycles of random candidates on both lanes, stores and drains, snoops, core loads, bank
+       denials, fill errors, context changes and engine switches over twelve lines in four cache sets.
+       Every issued prefetch must end as filled or dropped.
+
+The assertion that no two valid entries hold one physical doubleword is in gl_vt and runs in every
+simulation.
 
 Area
 ----

@@ -13,6 +13,11 @@ TB_BIN := $(TB_BUILD)/tb_top
 TB_MDP0_FILELIST ?= rtl/builds/gl_lsu_vp1_vpf1_mdp0.f
 TB_MDP0_BUILD := $(abspath $(BUILD_DIR))/tb_mdp0
 TB_MDP0_BIN := $(TB_MDP0_BUILD)/tb_top
+# A third on the build with value prediction but without the prefetch engine (--tb vpf0)
+TB_VPF0_FILELIST ?= rtl/builds/gl_lsu_vp1_vpf0_mdp1.f
+TB_VPF0_BUILD := $(abspath $(BUILD_DIR))/tb_vpf0
+TB_VPF0_BIN := $(TB_VPF0_BUILD)/tb_top
+
 # A third on the default build with a short store-set clear period, so that a test can run past
 # the clear in seconds (--tb clear); the product keeps 2^20
 TB_CLEAR_FILELIST ?= rtl/gl_lsu.f
@@ -36,7 +41,7 @@ endif
 TB_PROGRAMS := $(shell awk '!/^\#/ && NF >= 3 && $$2 != "-" { print $$2 }' $(TB_LIST) 2>/dev/null | sort -u)
 
 TB_SOURCES := $(addprefix $(HARNESS_DIR)/,tb_top.cpp l2_model.cpp tlb_model.cpp ref_model.cpp scoreboard.cpp trace.cpp \
-  core_model.cpp release_agent.cpp holdoff_monitor.cpp agent.cpp rvwmo.cpp)
+  core_model.cpp release_agent.cpp holdoff_monitor.cpp agent.cpp rvwmo.cpp vp_model.cpp)
 TB_HEADERS := $(wildcard $(HARNESS_DIR)/*.h)
 TB_RTL := $(shell cd $(HARNESS_ROOT) && find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
@@ -52,7 +57,7 @@ TB_VERILATOR_FLAGS := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
 
 .PHONY: harness tb-tests test-summary
 
-harness: $(TB_BIN) $(TB_MDP0_BIN) $(TB_CLEAR_BIN)
+harness: $(TB_BIN) $(TB_MDP0_BIN) $(TB_VPF0_BIN) $(TB_CLEAR_BIN)
 
 $(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
 	@mkdir -p $(TB_BUILD)
@@ -64,6 +69,12 @@ $(TB_MDP0_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RT
 	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_MDP0_BUILD) -f $(TB_MDP0_FILELIST) \
 	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
 
+$(TB_VPF0_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
+	@mkdir -p $(TB_VPF0_BUILD)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_VPF0_BUILD) -f $(TB_VPF0_FILELIST) \
+	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+
+
 $(TB_CLEAR_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
 	@mkdir -p $(TB_CLEAR_BUILD)
 	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -GMDP_CLEAR_PERIOD=$(TB_CLEAR_PERIOD) \
@@ -71,7 +82,7 @@ $(TB_CLEAR_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_R
 
 # One line per test in tests.list: name, program (- for a directed test), seed, options. The runner
 # prints XFAIL for a failing test listed in known_failures.txt and fails on any other failure
-tb-tests: $(TB_BIN) $(TB_MDP0_BIN) $(TB_CLEAR_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
+tb-tests: $(TB_BIN) $(TB_MDP0_BIN) $(TB_VPF0_BIN) $(TB_CLEAR_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
 	@awk -v bin=$(TB_BIN) -v dir=$(abspath $(BUILD_DIR)) -v only=" $(TB_TESTS) " ' \
 	  /^#/ || NF < 3 { next } \
 	  only != "  " && index(only, " " $$1 " ") == 0 { next } \
@@ -87,3 +98,16 @@ tb-tests: $(TB_BIN) $(TB_MDP0_BIN) $(TB_CLEAR_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/
 test-summary:
 	@sh $(TESTS_DIR)/summary.sh $(TB_RESULTS) $(abspath $(BUILD_DIR))/unit_dc/logs \
 	  $(abspath $(BUILD_DIR))/unit_mdp/logs
+
+# The predictor model's own checks, on hand-made port sequences
+VP_MODEL_CHECK := $(abspath $(BUILD_DIR))/vp_model_check
+VP_MODEL_CHECK_SOURCES := $(addprefix $(HARNESS_DIR)/,vp_model_check.cpp vp_model.cpp scoreboard.cpp ref_model.cpp \
+  l2_model.cpp tlb_model.cpp trace.cpp)
+
+.PHONY: vp-model-check
+vp-model-check: $(VP_MODEL_CHECK)
+	$(VP_MODEL_CHECK)
+
+$(VP_MODEL_CHECK): $(VP_MODEL_CHECK_SOURCES) $(TB_HEADERS)
+	@mkdir -p $(dir $@)
+	$(HOST_CXX) -std=c++17 -O1 -Wall -Wextra -Werror -I$(HARNESS_DIR) -o $@ $(VP_MODEL_CHECK_SOURCES)

@@ -27,6 +27,7 @@
 #include "tlb_model.h"
 #include "trace.h"
 #include "verilated.h"
+#include "vp_model.h"
 
 using namespace gl;
 
@@ -116,6 +117,9 @@ struct Options {
   unsigned ops = 2000;
   unsigned lines = 64;
 
+  // Address-space switches at a quiet point after a marker load: SYMBOL:satp or SYMBOL:priv
+  std::vector<std::pair<std::string, std::string>> switches;
+
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
   uint64_t window_to = 0;
@@ -138,11 +142,12 @@ struct Options {
                "          --max-cycles N --watchdog N --interrupt-sweep N --early-loads P\n"
                "          --issue-shuffle P --alu-latency N --build-bits N\n"
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
-               "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P\n"
+               "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
-               "          exposed, agent_values)\n");
+               "          exposed, agent_values, pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
+               "          of the predictor model)\n");
   std::exit(2);
 }
 
@@ -275,7 +280,12 @@ Options parse(int argc, char **argv) {
         options.tlb_latency_max =
             colon == std::string::npos ? options.tlb_latency_min : unsigned(parse_number(value.substr(colon + 1)));
       } else if (key == "tlb-ready") options.tlb_ready_rate = std::stod(value);
-      else if (key == "ops") options.ops = unsigned(parse_number(value));
+      else if (key == "switch") {
+        size_t colon = value.rfind(':');
+        if (colon == std::string::npos || (value.substr(colon + 1) != "satp" && value.substr(colon + 1) != "priv"))
+          usage("--switch needs SYMBOL:satp or SYMBOL:priv");
+        options.switches.push_back({value.substr(0, colon), value.substr(colon + 1)});
+      } else if (key == "ops") options.ops = unsigned(parse_number(value));
       else if (key == "lines") options.lines = unsigned(parse_number(value));
       else if (key == "target") {
         Target target;
@@ -1837,6 +1847,76 @@ int main(int argc, char **argv) {
     return 1;
   }
 
+  // Predictor model, on trace runs, where the core looks up and uses predictions
+  std::unique_ptr<VpModel> vp;
+  MemoryImage program_image;
+  if (traced) {
+    program_image = program.initial_image();
+    vp = std::make_unique<VpModel>(failures);
+    vp->backing = [&ref, &memory, &program_image](uint64_t va) -> std::optional<uint8_t> {
+      Translation translation = ref.translate(va, false, false);
+      if (translation.cause == CAUSE_NONE && translation.region == Pma::Kind::memory) return memory.byte(translation.pa);
+      if (program_image.contains(va, 1)) return program_image.byte(va);
+      return std::nullopt;
+    };
+    vp->translate = [&ref](uint64_t va) -> std::optional<uint64_t> {
+      Translation translation = ref.translate(va, false, false);
+      if (translation.cause != CAUSE_NONE) return std::nullopt;
+      return translation.pa;
+    };
+    vp->physical = [&memory](uint64_t pa) { return memory.byte(pa); };
+    l2.on_agent_write = [&vp](uint64_t pa, unsigned size, uint64_t value) { vp->external_write(pa, size, value); };
+  }
+
+  // Address-space switches. Once the marker load has committed and no access is in flight, satp
+  // moves to a second table that maps every segment to other physical pages, or the privilege
+  // moves to M, where PA = VA. The committed contents are copied to the new pages first, so the
+  // trace stays right, while a value-table entry of the old pages would now be stale
+  struct Switch {
+    uint64_t pc;
+    bool satp;
+  };
+  std::deque<Switch> switches;
+  std::unique_ptr<PageTableBuilder> second_space;
+  Privilege current = privilege;
+  bool switched = false;
+  if (!options.switches.empty()) {
+    if (!traced || !builder || options.reset_at || options.invalid_pages)
+      usage("--switch needs a trace run with --satp, and no --reset-at or --invalid-pages");
+    try {
+      for (const auto &entry : options.switches) switches.push_back({program.symbol(entry.first), entry.second == "satp"});
+      PageMapConfig map_config = builder->config();
+      map_config.pa_offset += 0x4000'0000;
+      map_config.asid++;
+      map_config.table_base += 0x1'0000'0000ull;
+      second_space = std::make_unique<PageTableBuilder>(memory, map_config);
+      for (const Segment &segment : program.segments) second_space->map_range(segment.vaddr, segment.vaddr + segment.memsz);
+      for (uint64_t pa = map_config.table_base; pa < map_config.table_base + second_space->table_pages(); pa += 8)
+        ref.write_physical(pa, 8, memory.read(pa, 8));
+    } catch (const std::exception &error) {
+      std::printf("FAIL %s: switch setup: %s\n", options.name.c_str(), error.what());
+      return 1;
+    }
+  }
+  auto switch_space = [&](bool satp) {
+    Privilege next = current;
+    if (satp) next.satp = second_space->satp();
+    else next.priv = 3;
+    RefModel target(pma, memory, memory);
+    target.set_privilege(next);
+    for (const Segment &segment : program.segments)
+      for (uint64_t va = segment.vaddr & ~uint64_t{7}; va < segment.vaddr + segment.memsz; va += 8) {
+        uint64_t from = ref.translate(va, false, false).pa;
+        uint64_t to = target.translate(va, false, false).pa;
+        uint64_t value = ref.memory().read(from, 8);
+        ref.write_physical(to, 8, value);
+        memory.write(to, 8, value);
+      }
+    current = next;
+    ref.set_privilege(current);
+    switched = true;
+  };
+
   // Cycle loop
   enum class Phase { run, drain, flush, registers, done };
   Phase phase = Phase::run;
@@ -1896,6 +1976,7 @@ int main(int argc, char **argv) {
       stores_at_reset = driver->stores_committed();
       fill_bytes_at_reset = l2.stats().fill_bytes;
       driver->reset();
+      if (vp) vp->reset();
       reads = {REG_CTRL};
       probing = true;
       read_taken = false;
@@ -1921,6 +2002,10 @@ int main(int argc, char **argv) {
     } catch (const std::exception &error) {
       failures.fail(cycle, "core", error.what());
       abort_reason = "core model stopped";
+    }
+    if (switched) {
+      in.satp = current.satp;
+      in.priv = uint8_t(current.priv);
     }
     if (in_reset) {
       // Transfers offered on the handshake ports during reset must not be taken
@@ -2008,6 +2093,14 @@ int main(int argc, char **argv) {
       abort_reason = "core model stopped";
     }
     if (!in_reset) chain.clock(cycle, in, settled);
+    if (vp && !in_reset) vp->clock(cycle, in, settled);
+    if (!switches.empty() && !in_reset && vp->quiet() && settled.store_path_empty &&
+        vp->last_load_pc() == switches.front().pc) {
+      std::printf("cycle %" PRIu64 ": %s switch after the load at %s\n", cycle, switches.front().satp ? "satp" : "privilege",
+                  hex(switches.front().pc).c_str());
+      switch_space(switches.front().satp);
+      switches.pop_front();
+    }
 
     dut->i_clk = 1;
     dut->eval();
@@ -2159,6 +2252,7 @@ int main(int argc, char **argv) {
                                             ", the L2 sent " + std::to_string(fill_bytes));
   }
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
+  if (!switches.empty()) failures.fail(cycle, "switch", "the run ended before the switch after " + hex(switches.front().pc));
 
   // Figures
   uint64_t cycles = (run_end > run_start ? run_end : cycle) - run_start;
@@ -2183,6 +2277,8 @@ int main(int argc, char **argv) {
               : target.figure == "exposed"  ? double(driver->exposed())
                                             : double(checker.stats().agent_values);
     }
+    if (!known && (target.figure.rfind("vp_", 0) == 0 || target.figure == "pred_latency"))
+      known = vp && vp->figure(target.figure, value);
     if (!known) {
       failures.fail(cycle, "target", "figure " + target.figure + " was not measured");
       continue;
@@ -2195,6 +2291,7 @@ int main(int argc, char **argv) {
 
   std::printf("%s\n", driver->summary().c_str());
   std::printf("%s\n", l2.summary().c_str());
+  if (vp) std::printf("%s\n", vp->summary().c_str());
   if (options.check_holdoff) std::printf("%s\n", holdoff.summary().c_str());
   if (device.pops()) std::printf("device FIFO reads %" PRIu64 "\n", device.pops());
   if (core_model)
@@ -2229,6 +2326,7 @@ int main(int argc, char **argv) {
                   driver->violations(), driver->exposed(), checker.stats().agent_values);
     figures += text;
   }
+  if (vp) figures += vp->figures();
   if (failures.failed()) {
     std::printf("FAIL %s %s: %" PRIu64 " failures, first: %s\n", options.name.c_str(), figures.c_str(), failures.count(),
                 failures.first().c_str());

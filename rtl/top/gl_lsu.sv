@@ -262,6 +262,7 @@ module gl_lsu
   dc_ls3_t dc_ls3[LD_PIPES];
   stq_fwd_t stq_fwd[LD_PIPES];
   fwd_t sbuf_fwd[LD_PIPES];
+  miss_req_t ldq_miss[LD_PIPES];
   miss_req_t ls3_miss[LD_PIPES];
   logic [LD_PIPES-1:0] miss_rsp_valid;
   miss_rsp_t miss_rsp[LD_PIPES];
@@ -399,9 +400,6 @@ module gl_lsu
   exc_cause_e ld_cmpl_cause[LD_PIPES];
   exc_cause_e st_cmpl_cause;
 
-  // Prefetch slot, idle until the prefetch engine is built
-  logic pf_ready;
-
   // Accesses at the ROB head: atomics, LR/SC and I/O, with their uncached port
   gl_sbuf_pkg::head_ld_t head_ld;
   gl_sbuf_pkg::head_st_t head_st;
@@ -440,7 +438,7 @@ module gl_lsu
   vt_update_t vt_update_amo;
   logic [STQ_DEPTH-1:0] stq_lr;
 
-  // Run-time enables; the predictors are not part of this build yet
+  // Run-time enables
   logic vp_enable;
   logic vpf_enable;
   logic mdp_enable;
@@ -454,6 +452,33 @@ module gl_lsu
   logic [STQ_IDX_WIDTH-1:0] violation_stq_idx;
   logic exposed_flush;
   logic line_leave_pending;
+  // Address table, its value-table lookup and prefetch candidates
+  gl_at_pkg::at_lookup_info_t at_disp_info[DEC_LOADS];
+  logic [DEC_LOADS-1:0] at_disp_fire;
+  logic [LDQ_DEPTH-1:0] at_ldq_key_valid;
+  gl_at_pkg::pc_key_t at_ldq_key[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] at_ldq_key_hold;
+  gl_at_pkg::at_train_t at_train[LD_PIPES];
+  vt_fill_t vt_fill;
+
+  // Value table, prefetch engine and their inputs
+  logic [DEC_LOADS-1:0] vt_lookup_valid;
+  vaddr_t vt_lookup_va[DEC_LOADS];
+  logic [DEC_LOADS-1:0] vt_lookup_hit;
+  xlen_t vt_lookup_data[DEC_LOADS];
+  logic [DEC_LOADS-1:0] pf_cand_valid;
+  vaddr_t pf_cand_va[DEC_LOADS];
+  vt_fill_t vt_demand_fill;
+  logic pf_valid;
+  logic pf_ready;
+  vaddr_t pf_va;
+  miss_req_t vpf_miss[LD_PIPES];
+  logic vpf_evt_issued;
+  logic [gl_vt_pkg::VPF_DROP_WIDTH-1:0] vpf_evt_dropped;
+  logic vpf_evt_filled;
+
+
+  assign vt_demand_fill = vt_fill;
 
   // Translation and address generation
   gl_agu #(
@@ -476,9 +501,9 @@ module gl_lsu
       .i_replay_va(replay_va),
       .i_replay_size(replay_size),
       .i_replay_from_fill(replay_from_fill),
-      .i_pf_valid(1'b0),
+      .i_pf_valid(pf_valid),
       .o_pf_ready(pf_ready),
-      .i_pf_va('0),
+      .i_pf_va(pf_va),
       .i_fill_next_valid(fill_next_valid),
       .i_fill_next_last(fill_next_last),
       .i_fill_next_no_data(fill_next_no_data),
@@ -549,7 +574,7 @@ module gl_lsu
       .i_dc_ls3(dc_ls3),
       .i_stq_fwd(stq_fwd),
       .i_sbuf_fwd(sbuf_fwd),
-      .o_ls3_miss(ls3_miss),
+      .o_ls3_miss(ldq_miss),
       .i_miss_rsp_valid(miss_rsp_valid),
       .i_miss_rsp(miss_rsp),
       .o_replay_valid(replay_valid),
@@ -601,6 +626,12 @@ module gl_lsu
       .i_head_done_valid(head_done_valid),
       .i_head_done_idx(head_done_ldq_idx),
       .o_wb_slot_busy(wb_slot_busy),
+      .i_disp_at(at_disp_info),
+      .o_at_key_valid(at_ldq_key_valid),
+      .o_at_key(at_ldq_key),
+      .o_at_key_hold(at_ldq_key_hold),
+      .o_at_train(at_train),
+      .o_vt_fill(vt_fill),
       .o_empty(ldq_empty)
   );
 
@@ -819,6 +850,7 @@ module gl_lsu
       .i_rst_n(i_rst_n),
       .i_ls0_req(ls0_dc_req),
       .i_ls0_from_fill(ls0_from_fill),
+      .i_ls0_prefetch(ls0_prefetch),
       .i_ls2(ls2),
       .o_ls3(dc_ls3),
       .i_drain_lookup_valid(drain_lookup_valid),
@@ -1018,6 +1050,134 @@ module gl_lsu
   assign o_l2_dat_beat = l2_dat.beat;
   assign o_l2_dat_data = l2_dat.data;
 
+  // Context changes: a satp write, SFENCE.VMA or a privilege change
+  logic context_active_r;
+  xlen_t context_satp_r;
+  logic [1:0] context_priv_r;
+  logic context_change;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      context_active_r <= 1'b0;
+      context_satp_r   <= '0;
+      context_priv_r   <= PRIV_M;
+    end else begin
+      context_active_r <= 1'b1;
+      context_satp_r   <= i_satp;
+      context_priv_r   <= i_priv;
+    end
+  end
+
+  assign context_change = context_active_r &&
+      (i_sfence_valid || (i_satp != context_satp_r) || (i_priv != context_priv_r));
+
+  // Prefetch misses take their pipe's request slot at the allocator
+  for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_ls3_miss
+    assign ls3_miss[pipe] = vpf_miss[pipe].valid ? vpf_miss[pipe] : ldq_miss[pipe];
+  end
+
+  // Value table
+  logic [DEC_LOADS-1:0] vt_probe_hit;
+  vaddr_t vt_probe_va[DEC_LOADS];
+  vt_fill_t vt_pf_fill;
+  logic vt_pf_fill_taken;
+  logic vt_snoop_valid;
+
+  assign vt_snoop_valid = dc_snp_valid && dc_snp_ready && (dc_snp_op == L2_SNP_INVALID);
+
+  if (VP_EN) begin : g_vt
+    gl_vt u_vt (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_lookup_valid(vt_lookup_valid),
+        .i_lookup_va(vt_lookup_va),
+        .o_lookup_hit(vt_lookup_hit),
+        .o_lookup_data(vt_lookup_data),
+        .i_probe_va(vt_probe_va),
+        .o_probe_hit(vt_probe_hit),
+        .i_ls2(ls2),
+        .i_dc_ls3(dc_ls3),
+        .i_pf_fill(vt_pf_fill),
+        .o_pf_fill_taken(vt_pf_fill_taken),
+        .i_demand_fill(vt_demand_fill),
+        .i_demand_enable(!VPF_EN || !vpf_enable),
+        .i_update(vt_update),
+        .i_update_amo(vt_update_amo),
+        .i_snoop_valid(vt_snoop_valid),
+        .i_snoop_set({dc_snp_colour, dc_snp_line[DC_SET_WIDTH-COLOUR_WIDTH-1:0]}),
+        .i_evict_valid(alloc_valid),
+        .i_evict_set(alloc_set),
+        .i_evict_way(alloc_way),
+        .i_clear(context_change || sbuf_err_valid)
+    );
+  end else begin : g_no_vt
+    assign vt_lookup_hit = '0;
+    assign vt_probe_hit = '0;
+    assign vt_pf_fill_taken = 1'b0;
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign vt_lookup_data[lane] = '0;
+    end
+
+    // Without a value table these feed nothing
+    logic unused_vt;
+    assign unused_vt = ^{vt_lookup_valid, vt_update, vt_update_amo, vt_demand_fill, vt_pf_fill, vt_snoop_valid,
+                         alloc_set, alloc_way};
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
+      logic unused_vt_lane;
+      assign unused_vt_lane = ^{vt_lookup_va[lane], vt_probe_va[lane]};
+    end
+  end
+
+  // Value prefetch engine
+  if (VPF_EN) begin : g_vpf
+    gl_vpf u_vpf (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_enable(vpf_enable),
+        .i_cancel(context_change),
+        .i_cand_valid(pf_cand_valid),
+        .i_cand_va(pf_cand_va),
+        .o_probe_va(vt_probe_va),
+        .i_probe_hit(vt_probe_hit),
+        .o_pf_valid(pf_valid),
+        .i_pf_ready(pf_ready),
+        .o_pf_va(pf_va),
+        .i_ls2(ls2),
+        .i_dc_ls3(dc_ls3),
+        .i_sbuf_fwd(sbuf_fwd),
+        .o_miss(vpf_miss),
+        .i_miss_rsp_valid(miss_rsp_valid),
+        .i_miss_rsp(miss_rsp),
+        .i_fill_done(fill_done),
+        .o_vt_fill(vt_pf_fill),
+        .i_vt_fill_taken(vt_pf_fill_taken),
+        .o_evt_issued(vpf_evt_issued),
+        .o_evt_dropped(vpf_evt_dropped),
+        .o_evt_filled(vpf_evt_filled)
+    );
+  end else begin : g_no_vpf
+    assign pf_valid = 1'b0;
+    assign pf_va = '0;
+    assign vt_pf_fill = '0;
+    assign vpf_evt_issued = 1'b0;
+    assign vpf_evt_dropped = '0;
+    assign vpf_evt_filled = 1'b0;
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign vt_probe_va[lane] = '0;
+    end
+    for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_pipe
+      assign vpf_miss[pipe] = '0;
+    end
+
+    // Without the engine these feed nothing
+    logic unused_vpf;
+    assign unused_vpf = ^{context_change, pf_ready, pf_cand_valid, vt_probe_hit, vt_pf_fill_taken};
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
+      logic unused_vpf_lane;
+      assign unused_vpf_lane = ^pf_cand_va[lane];
+    end
+  end
+
   // Register block and event counts
   logic [EVENT_COUNT_WIDTH-1:0] events[EVENTS];
   logic err_valid;
@@ -1038,10 +1198,23 @@ module gl_lsu
                                                (miss_rsp[pipe].result == MISS_ALLOC));
       events[EVT_BANK_CONFLICTS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && !dc_ls3[pipe].granted);
     end
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      events[EVT_PRED_MADE] += EVENT_COUNT_WIDTH'(o_pred_valid[lane]);
+      events[EVT_PRED_USED] += EVENT_COUNT_WIDTH'(at_disp_fire[lane] && disp_ld[lane].pred_used);
+    end
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      events[EVT_PRED_WRONG] += EVENT_COUNT_WIDTH'(o_ld_cmpl_flush_younger[pipe]);
+    end
     events[EVT_FILL_BYTES] = (fill.valid && !fill_no_data) ?
         EVENT_COUNT_WIDTH'(L2_DATA_WIDTH / 8) : '0;
     events[EVT_VIOLATIONS] = EVENT_COUNT_WIDTH'(violation_valid);
     events[EVT_EXPOSED_FLUSHES] = EVENT_COUNT_WIDTH'(exposed_flush);
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      events[EVT_VT_HITS] += EVENT_COUNT_WIDTH'(vt_lookup_hit[lane]);
+    end
+    events[EVT_PF_ISSUED]  = EVENT_COUNT_WIDTH'(vpf_evt_issued);
+    events[EVT_PF_DROPPED] = EVENT_COUNT_WIDTH'(vpf_evt_dropped);
+    events[EVT_PF_FILLED]  = EVENT_COUNT_WIDTH'(vpf_evt_filled);
   end
 
   // The store buffer's ownership error names the line; the MSHRs report the rest
@@ -1082,12 +1255,56 @@ module gl_lsu
       .i_event(events)
   );
 
-  // Features not built yet drive idle values
-  assign o_pred_valid = '0;
-  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_pred_idle
-    assign o_pred_tag[lane]   = '0;
-    assign o_pred_value[lane] = '0;
+  // Address table
+  assign at_disp_fire = i_disp_ld_valid & {DEC_LOADS{o_disp_ld_ready && !i_flush_valid}};
+
+  if (AT_EN) begin : g_at
+    mem_size_e dec_ld_size[DEC_LOADS];
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign dec_ld_size[lane] = mem_size_e'(i_dec_ld_size[lane]);
+    end
+
+    gl_at u_at (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_vp_enable(vp_enable),
+        .i_dec_valid(i_dec_ld_valid),
+        .i_dec_pc(i_dec_ld_pc),
+        .i_dec_size(dec_ld_size),
+        .i_dec_signed(i_dec_ld_signed),
+        .i_dec_tag(i_dec_ld_tag),
+        .i_flush_valid(i_flush_valid),
+        .i_disp_valid(at_disp_fire),
+        .i_disp_dec_tag(i_disp_ld_dec_tag),
+        .o_disp_info(at_disp_info),
+        .i_ldq_key_valid(at_ldq_key_valid),
+        .i_ldq_key(at_ldq_key),
+        .i_ldq_key_hold(at_ldq_key_hold),
+        .i_train(at_train),
+        .o_vt_lookup_valid(vt_lookup_valid),
+        .o_vt_lookup_va(vt_lookup_va),
+        .i_vt_lookup_hit(vt_lookup_hit),
+        .i_vt_lookup_data(vt_lookup_data),
+        .i_mdp_block(mdp_ld_block),
+        .o_pf_cand_valid(pf_cand_valid),
+        .o_pf_cand_va(pf_cand_va),
+        .o_pred_valid(o_pred_valid),
+        .o_pred_tag(o_pred_tag),
+        .o_pred_value(o_pred_value)
+    );
+  end else begin : g_no_at
+    assign o_pred_valid = '0;
+    assign vt_lookup_valid = '0;
+    assign pf_cand_valid = '0;
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      assign o_pred_tag[lane]   = '0;
+      assign o_pred_value[lane] = '0;
+      assign at_disp_info[lane] = '0;
+      assign vt_lookup_va[lane] = '0;
+      assign pf_cand_va[lane]   = '0;
+    end
   end
+
   assign o_head_cmpl_cause = head_cmpl_cause;
 
   // Translation is on for the head's exception value of an I/O load
@@ -1095,15 +1312,29 @@ module gl_lsu
 
   assign o_store_path_empty = stq_empty && sbuf_empty;
 
-  // Inputs of features not built yet
+  // Inputs that no unit of this build reads
   logic unused_inputs;
-  assign unused_inputs = ^{i_dec_ld_valid, i_dec_ld_signed, i_dec_st_valid, i_dec_st_pc,
-                           i_dec_st_tag, i_disp_st_dec_tag, vt_update, mshr_busy_count,
-                           vp_enable, vpf_enable, mdp_enable, mdp_ld_block, ldq_empty, pf_ready,
-                           vt_update_amo};
+  assign unused_inputs = ^{i_dec_st_valid, i_dec_st_pc, i_dec_st_tag, i_disp_st_dec_tag,
+                           mshr_busy_count, vp_enable, vpf_enable, mdp_enable, ldq_empty};
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
     logic unused_lane;
-    assign unused_lane = ^{i_dec_ld_pc[lane], i_dec_ld_size[lane], i_dec_ld_tag[lane]};
+    assign unused_lane = ^{vt_lookup_va[lane], pf_cand_va[lane]};
+  end
+  if (!AT_EN) begin : g_unused_dec
+    logic unused_dec;
+    assign unused_dec = ^{
+      i_dec_ld_valid, i_dec_ld_signed, at_disp_fire, at_ldq_key_valid, at_ldq_key_hold, at_train[0], at_train[1], vt_lookup_hit, mdp_ld_block
+    };
+    for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
+      logic unused_lane;
+      assign unused_lane = ^{
+        i_dec_ld_pc[lane], i_dec_ld_size[lane], i_dec_ld_tag[lane], vt_lookup_data[lane]
+      };
+    end
+    for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_key
+      logic unused_key;
+      assign unused_key = ^at_ldq_key[i];
+    end
   end
 
 `ifndef SYNTHESIS

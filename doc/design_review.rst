@@ -7,7 +7,8 @@ budgets, and reported only faults that could be shown with a failing case. A sec
 added the cases marked R2. A second round, after the first synthesis missed setup at 425 MHz by 730 ps
 on the LS3 miss allocation, reviewed the move of allocation into LS4 and the value-table fill without the
 prefetch engine, and added DR-14 to DR-18. The plan was fixed for every finding below. The last column
-names the test or run that covers the case; where that test has not landed yet, it says so.
+names the test or run that covers the case. Where it gives a result, that is from the last full ``make
+test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the reason it fails.
 
 .. list-table::
    :header-rows: 1
@@ -43,15 +44,16 @@ names the test or run that covers the case; where that test has not landed yet, 
      - high
      - AMO and successful SC writes update value-table entries and poison prefetches in flight, like
        stores entering the store buffer.
-     - Not landed. The store buffer drives ``o_vt_update_amo`` for every AMO and SC write, and the value
-       table is not built.
+     - ``vp_amo_counter`` reads a counter with a confident load while AMOADD and LR/SC update it.
+       It passes (``make test``).
    * - DR-4
      - In ``a[i] += a[i-1]`` the load forwards from an uncommitted store that the value table has not
        seen. Confidence recovers every seven instances and every used prediction is wrong.
      - high
      - A load that took any byte from the STQ sets its address-table confidence to 0 at commit.
-     - The rule is in ``gl_at_update``. The accuracy run on prefix_sum and spill_reload needs the value
-       table and has not landed.
+     - The rule is in ``gl_at_update``. ``vp_prefix_sum``, ``vp_spill_reload`` and
+       ``vp_vpf0_spill_reload`` run the two kernels, and their predictions count in the accuracy over all
+       trace runs. All pass (``make test``).
    * - DR-5
      - With four banks on VA[4:3] a fill beat occupies every bank, so a line costs three bank cycles and
        fill bandwidth stops at 67%.
@@ -73,7 +75,8 @@ names the test or run that covers the case; where that test has not landed yet, 
        a value from before the lock was taken, because the AMO is not a load.
      - high
      - Atomics take an LDQ entry too and count as loads not yet performed until they execute.
-     - Built. ``prog_acquire_litmus`` runs the acquire AMO and LR against the second hart's writes.
+     - ``prog_acquire_litmus`` runs the acquire AMO and LR against the second hart's writes.
+       It passes (``make test``).
    * - DR-8
      - A wrong-path walk is in flight across SFENCE.VMA and installs a stale PTE. The value table, which
        has no ASID, predicts another process's data after a satp switch.
@@ -81,15 +84,18 @@ names the test or run that covers the case; where that test has not landed yet, 
      - Walks in flight across SFENCE.VMA or a satp write are not installed. The value table is cleared
        and prefetches are cancelled on a satp write, SFENCE.VMA and a privilege change. The core holds
        SFENCE.VMA until the store path is empty.
-     - Walk-in-flight cases ran only in the gl_agu designer's own bench, not in the project's tests.
-       The value-table test needs the predictor.
+     - ``vp_switch`` moves satp and the privilege under a running program and checks that no value from
+       the old pages is predicted. The unit-vp test ``satp_cancels`` covers
+       prefetches cancelled by a context change. Both pass (``make test``).
+       ``prog_page_cross_pagefault_sv48`` stimulates SFENCE.VMA with walks in flight. No test has a walk in flight across a satp write, or
+       clears the value table with SFENCE.VMA.
    * - DR-9
      - A squashed load's MSHR waiter is keyed by LDQ slot. A new load reuses the slot, waits on another
        MSHR, and takes the first line's fill error as a precise access fault.
      - high
      - Fills and errors are delivered by MSHR id and taken only by LDQ entries waiting on that id.
      - Unit bench ``fill_error_by_id`` checks delivery by MSHR id. Slot reuse after a flush with an
-       error on the flushed line has no project test yet.
+       error on the flushed line has no test.
    * - DR-10
      - The predictor's P1 stage computes count + 1, a 16x7 multiply, a 48-bit add and the prefetch add
        in series, about 3.7 ns against 2.35 ns.
@@ -98,28 +104,28 @@ names the test or run that covers the case; where that test has not landed yet, 
        formed in parallel and the prefetch address is added in P2.
      - Built in ``gl_at`` as described. On the ``make synth`` netlist before placement (WC), no ``gl_at``
        endpoint fails. Its worst path, the P0 count from ``i_dec_ld_pc``, has 394 ps of slack.
+       ``vp_latency`` requires a mean lookup-to-prediction time of 3 cycles. It passes (``make test``).
    * - DR-11
      - A loop load that commits every cycle needs two address-table reads per cycle, so updates take the
        read port and no lookup predicts.
      - high
      - A four-entry write-through buffer of recent updates serves update reads.
-     - Built in ``gl_at_update``. The one-load tight-loop coverage run needs the value table and has not
-       landed.
+     - Built in ``gl_at_update``. ``vp_tight_loop`` runs a one-load loop against the coverage and
+       accuracy targets. It passes (``make test``). Lookups lost to update reads are not counted.
    * - DR-12
      - The address table, value table and prefetch engine come to 10.5% of the LSU area once the table
        logic and read ports are counted.
      - high
      - The value table keeps a 16-bit hashed virtual tag next to the exact physical address.
-     - Partly: ``make synth`` gives ``gl_at`` 6,792 um2 (2,202 of it in eight macros), 6.3% of a
-       107,314 um2 LSU without ``gl_vt``, ``gl_vpf`` and ``gl_mdp``. The share of the three units is not
-       measured until they land.
+     - The area report of ``make synth``. A run on a tree without ``gl_vt``, ``gl_vpf`` and ``gl_mdp``
+       gave ``gl_at`` 6,792 um2 (2,202 of it in eight macros), 6.3% of a 107,314 um2 LSU. No run with all
+       three units has been recorded, so their share against the 10% limit is not measured yet.
    * - DR-13
      - The prediction leaves no slack before dispatch if it is combinational in the dispatch cycle.
      - medium
      - P0 is the decode cycle and the prediction leaves a flop at the start of D+3.
-     - Assertion ``a_pred_three_after_lookup`` in ``gl_at``, and the core model's check of the
-       prediction cycle in every trace test. Predictions reach the core only once the value table
-       lands.
+     - Assertion ``a_pred_three_after_lookup`` in ``gl_at``, the predictor model's check of the
+       prediction cycle in every trace test, and ``vp_latency``, which passes (``make test``).
    * - R2-1
      - An AMO at the ROB head has written the L1D when an interrupt makes the core flush the head
        instruction. The AMO runs again after the handler and adds twice. An I/O load loses a device
@@ -127,8 +133,9 @@ names the test or run that covers the case; where that test has not landed yet, 
      - high
      - The LSU asserts ``o_head_started`` before the first irreversible step of an access at the head.
        From then until its completion the core must not flush it.
-     - Built. ``prog_atomics`` and ``dir_io`` run accesses at the head without flushes around the start.
-       The test with a flush at every cycle offset is not written yet.
+     - ``prog_amo_interrupt``, ``prog_lrsc_interrupt`` and ``prog_io_interrupt`` interrupt the n-th
+       access at the head n mod N cycles after it arrives, and fail unless the sweep hit the cycles
+       before, at and after ``o_head_started``. All pass (``make test``).
    * - R2-2
      - A load reads the tags one cycle before the last fill beat of its line writes them, misses, and
        reaches LS3 when the MSHR is freed. It allocates a second MSHR and the line is installed twice,
@@ -167,7 +174,7 @@ names the test or run that covers the case; where that test has not landed yet, 
        other, requests to one line share the allocation, and a request to another line replays.
      - Unit bench ``dr14_one_allocation`` (same-set misses from both pipes with the set empty and full,
        and an ownership request and a load miss in one cycle), and the gl_dc_state assertion that a fill
-       hits at most one way.
+       hits at most one way. The test passes (``make test``).
    * - DR-15
      - The drain looks line X up (in E, the PLRU victim) in cycle t and pins it at the end of t. A load
        missing in the same set proposes X's way in LS3 at t and LS4 evicts X at t+1, while the drain's
@@ -177,6 +184,7 @@ names the test or run that covers the case; where that test has not landed yet, 
        cycle counts as a pin.
      - Unit bench ``dr15_lookup_victim`` (the load's LS4 from two cycles before to seven after the
        lookup) and the load-pipe model's counterexample ``victim_recheck_in_ls4``.
+       It passes (``make test``).
    * - DR-16
      - A load matches MSHR M in LS3 in cycle t. M's last beat wakes its waiters in t+1 while the load is
        in LS4, and the load is written to wait on M only at the end of t+1. M is freed and the load waits
@@ -187,6 +195,7 @@ names the test or run that covers the case; where that test has not landed yet, 
      - Unit bench ``dr16_merge_at_last_beat`` (misses reaching LS4 at every cycle from two before the
        first beat to the last beat, with and without a gap between the beats), ``fill_race``, and the
        load-pipe model's counterexample ``merge_refused_after_first_beat``.
+       It passes (``make test``).
    * - DR-17
      - On a stream that keeps every MSHR busy, a freed MSHR is reused only after a parked load wakes and
        replays to LS4, about 39 cycles per use, 82% and not the 91% first claimed. One lost replay per
@@ -196,6 +205,7 @@ names the test or run that covers the case; where that test has not landed yet, 
        was restated.
      - Unit bench ``dr17_full_wake`` (the refused load allocates four cycles after the fill_done) and
        ``bw_stream_miss``, top-level ``perf_fill_bw_rotate``. Figures in the README.
+       All pass (``make test``).
    * - DR-18
      - Without the prefetch engine each instance of a zero-stride confident load fills the value table
        again, so one doubleword takes all four ways of its set, and a store that updates one copy leaves
@@ -204,4 +214,6 @@ names the test or run that covers the case; where that test has not landed yet, 
      - Every allocation first matches the exact physical address in the set and overwrites that way. A
        demand fill is skipped when the load's prediction hit, and it takes the cache doubleword before
        STQ bytes are merged.
-     - To be covered by the predictor's tests, which are not written yet (predictor not built).
+     - ``vp_invariant_store`` and, without the prefetch engine, ``vp_vpf0_invariant_store``,
+       ``vp_vpf0_spill_reload`` and ``vp_vpf0_stride_nest_w8``, and the unit-vp test
+       ``demand_fill_one_entry``, which checks one entry per doubleword. All pass (``make test``).

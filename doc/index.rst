@@ -2,9 +2,10 @@ Gladiolus-LSU documentation
 ===========================
 
 Gladiolus-LSU is the load-store unit of a 4-wide out-of-order RV64 core, with a 64 KiB L1 data cache, a
-credited link to a private L2, store sets and an address-first, value-next load value predictor. The
-memory path is built. The predictor, store sets, atomics and I/O accesses are specified but not built
-yet (see the specification's section on what is built).
+credited link to a private L2, store sets and an address-first, value-next load value predictor. Every
+unit is built: the memory path, the value predictor with its prefetch engine, store sets, and atomics,
+LR/SC and I/O accesses at the ROB head. Build options leave the predictor's units or store sets out (see
+the specification's build options).
 
 * `Interface <interface.rst>`_: ports, timing and the outcome wherever requests meet
 * `Registers <registers.rst>`_: register map, error log and counters

@@ -682,7 +682,8 @@ Where requests meet
      - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed
        store, AMO or SC to its doubleword, or a context change came in the prefetch's LS2 or LS3 cycle or
        in the cycle before its LS2. A store that entered the store buffer earlier drops it through the
-       forwarding mask. Invisible at the ports until the address table is built.
+       forwarding mask. At the ports a dropped fill shows only as a later lookup that gets no
+       prediction.
    * - Load and value prefetch on one bank
      - The load goes first, on either pipe. A prefetch also gives way to a waiting drain on its bank.
    * - Two misses to one line under different colours

@@ -15,8 +15,8 @@ commit (correct update), dispatch is never held for a late prediction (not-delay
 instances of the same load that are still in flight are counted rather than ignored. The sizes are the
 reference's: 512 AT entries, 64 VT entries, 3-bit confidence and 3-bit prefetch distance.
 
-The address table, the value table and the prefetch engine are built (``rtl/vp``). The few choices still
-open are listed in ``specification.rst`` under open points.
+The address table, the value table and the prefetch engine are in ``rtl/vp`` as ``gl_at``, ``gl_vt``
+and ``gl_vpf``.
 
 Address table
 -------------

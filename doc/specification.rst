@@ -97,22 +97,20 @@ Units
 What is built
 -------------
 
-The memory path is built and runs at the top level: gl_agu, gl_ldq (with its replay scheduler, the
-prediction check and the store-load and load-load ordering checks that drive ``o_flush_req_valid``),
-gl_stq, gl_sbuf, gl_dc, gl_mshr, gl_l2if and the register block, with atomics, the LR reservation and
-its snoop hold-off and I/O accesses run at the ROB head by gl_sbuf_amo. The following parts are specified
-in full here but are not built yet:
+Every unit in the table above is built and runs at the top level in the default build. The memory path
+is gl_agu, gl_ldq, gl_stq, gl_sbuf, gl_dc, gl_mshr, gl_l2if and the register block. gl_ldq contains the
+replay scheduler, the prediction check and the store-load and load-load ordering checks that drive
+``o_flush_req_valid``, and it reports each violation and exposed-load flush to the register block's
+counters. Load misses and the store buffer's ownership requests are allocated in LS4 (gl_ldq_ls4,
+gl_mshr_alloc). gl_sbuf_amo runs atomics, LR/SC with its reservation and snoop hold-off, and I/O accesses
+at the ROB head. gl_sbuf_hold holds snoops to a store-buffer line for up to 32 cycles so that the drain
+can write it first. The value predictor (gl_at, gl_vt, gl_vpf in ``rtl/vp``) and the store-set predictor
+(gl_mdp) are built as well, and the build options below can leave them out.
 
-* the value predictor, that is the address table (gl_at), the value table (gl_vt) and the value
-  prefetch engine (gl_vpf),
-* the store-set predictor (gl_mdp).
-
-Until they are built, ``o_pred_valid``, ``o_head_started`` and ``o_head_cmpl_valid`` stay low, and the
-counters of the missing units read zero. Atomics and I/O accesses do not behave as specified. An atomic's
-store part and an I/O store commit, coalesce and drain like cacheable stores, and their tests
-(``prog_atomics``, ``dir_io``) are listed as known failures. The store-load violation and exposed-load
-flush counters read zero as well, because gl_ldq does not yet tell the register block which check raised
-a flush request. The store buffer has two known weaknesses on ownership errors, described in
+The tests known to fail are listed with their reasons in ``dv/tests/known_failures.txt``. The list
+holds store-set runs that see more violations than their test allows, strided kernels whose prediction
+coverage is below the 40% target, ``vp_store_race``, and the random runs of the value-predictor unit bench
+since allocation moved to LS4. The store buffer also has two known weaknesses on ownership errors, described in
 ``spec_store.rst``.
 
 Addresses and geometry
@@ -263,10 +261,12 @@ is enough.
 Build options
 -------------
 
-Three parameters select the predictors at build time. Each defaults to 1, and every one of the eight
-combinations is linted and runs the smoke tests (file lists in ``rtl/builds``). A feature left out is not
-built at all, and its outputs and counters are tied to zero. The run-time enables in CTRL only switch a
-built feature off.
+Three options select the predictors at build time. They are the defines ``GL_VP_EN``, ``GL_VPF_EN`` and
+``GL_MDP_EN``, which ``gl_pkg`` turns into VP_EN, VPF_EN and MDP_EN. Each defaults to 1, and every one of
+the eight combinations is linted (file lists in ``rtl/builds``). Tests run on the default build and on
+``gl_lsu_vp1_vpf1_mdp0`` and ``gl_lsu_vp1_vpf0_mdp1`` (``test_plan.rst``), and the other five builds run
+no test. A feature left out is not built at all, and its outputs and counters are tied to zero. The
+run-time enables in CTRL only switch a built feature off.
 
 .. list-table::
    :header-rows: 1
@@ -310,23 +310,20 @@ built feature off.
      - x
      - Neither address table nor value table nor prefetch engine.
 
-MDP_EN adds or removes gl_mdp in every row. While the three units are not built, the eight builds differ
-only in the BUILD register and in ``i_disp_ld_pred_used`` being ignored when VP_EN is 0.
+MDP_EN adds or removes gl_mdp in every row. The eight builds therefore differ in which of gl_at, gl_vt,
+gl_vpf and gl_mdp they contain, each selected by its own generate block in ``gl_lsu`` (gl_at is present
+when VP_EN or VPF_EN is set). They also differ in the BUILD register, and ``i_disp_ld_pred_used`` is
+ignored when VP_EN is 0.
 
 Open points
 -----------
 
-These points are left for the work that builds the predictor, store sets and LR. They are written down
-here so that they are settled before that RTL is written.
-
-* Store-set training on a violation needs the store's PC or its SSIT index, and the STQ entry holds
-  neither yet.
-* The rotating counter that hands out new store-set ids is a choice of this specification, to be confirmed
-  by that work.
-* An eviction raises its line-left event 3 or 4 cycles after the line's state flops are cleared
-  (``spec_cache.rst``). An LR reservation on that line stays valid in between, so the LR reservation must
-  either watch the allocation itself or show that nothing reads it in that window. The value table
-  watches the allocation (``spec_predictor.rst``).
+An eviction raises its line-left event 3 or 4 cycles after the line's state flops are cleared
+(``spec_cache.rst``), and the LR reservation in gl_sbuf_amo is cleared by that event only. An SC that
+writes in between is refused by the line-state check of its write and asks for ownership again. We
+expect the event to clear the reservation before that ownership can return, but this has not been
+shown, and no test or model places an SC write in that window. The value table does not have this
+window, because it watches the allocation (``spec_predictor.rst``).
 
 Registers
 ---------

@@ -1,15 +1,16 @@
 Test plan
 =========
 
-We verify Gladiolus-LSU on two benches, and ``make test`` runs both. The top-level bench (``make
-tb-tests``) drives the Verilated ``gl_lsu`` from a trace-driven core model, or from a directed driver that
-sends lists of accesses straight at the ports. Behind the LSU sit an L2 model with a second-hart agent and
-an L2 TLB model. The core model replays the commit trace that QEMU writes for each test program in
-``dv/tests/cases/`` and checks every committed load value against it. Directed runs check each access at
-commit against the transaction-level reference model. The cache-cluster bench (``make unit-dc``) drives
-``gl_dc``, ``gl_mshr`` and ``gl_l2if`` directly and reaches cases that are hard to time from the core
-ports. The value-predictor bench (``make unit-vp``) drives ``gl_vt`` and ``gl_vpf`` with the real address
-pipes and MSHR allocator (``spec_predictor.rst``).
+We verify Gladiolus-LSU on a top-level bench and three unit benches, and ``make test`` runs them all.
+The top-level bench (``make tb-tests``) drives the Verilated ``gl_lsu`` from a trace-driven core model, or
+from a directed driver that sends lists of accesses straight at the ports. Behind the LSU sit an L2 model
+with a second-hart agent and an L2 TLB model. The core model replays the commit trace that QEMU writes
+for each test program in ``dv/tests/cases/`` and checks every committed load value against it. Directed
+runs check each access at commit against the transaction-level reference model. The cache-cluster bench
+(``make unit-dc``) drives ``gl_dc``, ``gl_mshr`` and ``gl_l2if`` directly and reaches cases that are hard
+to time from the core ports. The value-predictor bench (``make unit-vp``) drives ``gl_vt`` and ``gl_vpf``
+with the real address pipes and MSHR allocator (``spec_predictor.rst``), and the store-set bench (``make
+unit-mdp``) drives ``gl_mdp`` against a C++ model.
 
 Every run also checks the port rules of ``doc/interface.rst`` as they happen: wakeup in t+1 and exactly one
 of writeback or cancel in t+3, completions only for instructions in the ROB, readies and valids low in
@@ -22,19 +23,20 @@ Tests and results
 -----------------
 
 ``dv/tests/tests.list`` names the top-level tests with their program, seed and options, and
-``dv/unit/dc/unit.mk`` and ``dv/unit/vp/unit.mk`` name the unit tests. A test whose options include
-``--tb mdp0`` or ``--tb vpf0`` runs on a harness built from ``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f`` or
-``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``. Tests of all benches run in parallel. A test passes when it
-exits with status 0 and prints its ``PASS`` line. A test that fails and is listed in
-``dv/tests/known_failures.txt`` is reported as XFAIL and does not fail ``make test``. A listed test that
-passes is reported as XPASS, so that the list gets updated. A crash, a time-out or a missing result line is
-a failure even for a listed test. ``make test-summary`` then prints the counts of both benches and each
-measured target next to its requirement, and says when a figure is below its target.
+``dv/unit/dc/unit.mk``, ``dv/unit/mdp/unit.mk`` and ``dv/unit/vp/unit.mk`` name the unit tests. A test
+whose options include ``--tb mdp0`` or ``--tb vpf0`` runs on a harness built from
+``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f`` or ``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``. Tests of all benches run
+in parallel. A test passes when it exits with status 0 and prints its ``PASS`` line. A test that fails
+and is listed in ``dv/tests/known_failures.txt`` is reported as XFAIL and does not fail ``make test``. A
+listed test that passes is reported as XPASS, so that the list gets updated. A crash, a time-out or a
+missing result line is a failure even for a listed test. ``make test-summary`` then prints the counts of
+the top-level, cache-cluster and store-set benches and each measured target next to its requirement, and
+says when a figure is below its target.
 
 A subset runs with ``make tb-tests TB_TESTS="dir_smoke prog_misaligned"``. Logs are in
-``$(BUILD_DIR)/tests``, ``$(BUILD_DIR)/unit_dc/logs`` and ``$(BUILD_DIR)/unit_vp/logs``. The closing summary
-counts the top-level and cache-cluster benches only, and ``make test`` stops before it if a ``unit-vp``
-test fails.
+``$(BUILD_DIR)/tests``, ``$(BUILD_DIR)/unit_dc/logs``, ``$(BUILD_DIR)/unit_mdp/logs`` and
+``$(BUILD_DIR)/unit_vp/logs``. The closing summary leaves the ``unit-vp`` counts out, and ``make test``
+stops before it if a ``unit-vp`` test fails.
 
 Core model
 ----------
@@ -50,8 +52,9 @@ that cycle, and the core flushes from it, inclusive, one to four cycles later an
 new request is counted once: as a violation when an older store that overlaps the load sent its address in
 the cycle before the load issued or later, and as an exposed-load flush otherwise. The result line of a
 trace run prints both counts (``violations=``, ``exposed=``), and ``--target violations>=1`` or
-``--target exposed>=1`` fails a run in which they do not happen. The register block's two counters
-are read and printed, not checked, because gl_ldq does not report these events to it yet.
+``--target exposed>=1`` fails a run in which they do not happen. gl_ldq reports both events to the
+register block, whose two counters are read and printed at the end of the run but not compared with the
+core model's counts.
 
 The page-fault handler of the core model maps the page and then executes SFENCE.VMA for the faulting
 address, once the store path is empty, before it executes the instruction again. The LSU may keep the fault
@@ -266,9 +269,12 @@ committed one, in program order.
 The checker refuses some values that RVWMO allows. The two time bounds, and the rule that an agent read
 sees the stores written under ownership, describe what an invalidation protocol must deliver, not RVWMO:
 a load that returns a value overwritten before it issued, or one written after its writeback, fails
-although some order would allow it. The checker does not cover the ordering rules of atomics and acquire
-or release bits, which are not built, nor a load ordered behind a store that depends on an earlier load
-(a dependency through memory), so it can accept a value that only such a rule forbids. The byte loads
+although some order would allow it. Atomics are built, but the checker leaves them out. The writing
+agent never chooses a line that an atomic touches, and the checker has no rule for the aq and rl bits or
+for the order of an atomic against other accesses. Acquire ordering is checked by value in
+``prog_acquire_litmus`` instead (see above). The checker also does not cover a load ordered behind a
+store that depends on an earlier load (a dependency through memory). In both cases it can accept a value
+that only such a rule forbids. The byte loads
 that emulate a misaligned load do not carry the address dependency of the instruction they replace.
 The dependents of a watched load use the trace's value in the core model, because QEMU ran without the
 agent. RVWMO dependencies are syntactic, so their ordering is still checked, but a dependent's address
@@ -293,8 +299,8 @@ Ordering tests
        with FENCE r,r.
    * - ``lit_mp_ptr``
      - Message passing through a pointer in y to x, with the version in its low six bits. The read of x
-       depends on the read of y through its address. Once the predictor produces predictions the read of
-       y is predicted, until then it runs without one.
+       depends on the read of y through its address, and the read of y can be predicted. Whether a
+       prediction was used in the run is not counted.
    * - ``lit_corr``
      - Two reads of x in a row, and a word read of its upper half, while the agent writes x.
    * - ``lit_sb``, ``lit_sb_tight``
@@ -324,7 +330,9 @@ Ordering tests
    * - ``ss_late_0`` to ``ss_late_100``, ``ss_late_mdp0``
      - A store whose address comes from a load, and a load of its doubleword behind it, with loads issued
        early at rates 0, 0.25, 0.5, 0.75 and 1. At most one violation is allowed with store sets, and
-       none at rate 0.
+       none at rate 0. ``ss_late_100`` is a known failure with two violations, because a load waits only
+       for the last dispatched store of its set and an older store of the set got its address later.
+       ``ss_late_50`` is a known failure with two violations that have not been traced to their stores.
    * - ``ss_clear``
      - ``ss_once`` 1,000 times with a 13-cycle ALU, on a harness whose store-set table clears every
        16,384 cycles (``--tb clear``). The run takes 24,785 cycles (``make test``), so the clear falls
@@ -489,8 +497,9 @@ Translation
    * - Non-canonical address
      - Not covered: no test program or directed list forms one.
    * - satp change and SFENCE.VMA with a walk in flight (DR-8)
-     - Stimulated by ``prog_page_cross_pagefault_sv48`` for SFENCE.VMA. A satp change is not covered,
-       because the core model holds satp constant.
+     - Stimulated by ``prog_page_cross_pagefault_sv48`` for SFENCE.VMA. A satp change with a walk in
+       flight is not covered, because ``vp_switch``, the only test that changes satp, does so once no
+       access is in flight.
 
 Errors
 ~~~~~~
@@ -569,7 +578,7 @@ Ordering
      - ``prog_acquire_litmus``
    * - Second-hart litmus outcomes against the RVWMO-legal set
      - ``lit_mp``, ``lit_mp_fence``, ``lit_mp_ptr``, ``lit_corr``, ``lit_sb``, ``lit_lb``. The acquire
-       AMO and LR of DR-7 wait for atomics.
+       AMO and LR of DR-7 are checked by value in ``prog_acquire_litmus``, not against the legal set.
 
 Predictor and store sets
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -587,7 +596,10 @@ the four-MSHR gate and the single value-table entry per doubleword of DR-18.
    * - Cover point
      - Tests
    * - Coverage of at least 40% on every strided-array kernel, accuracy of at least 99.5%
-     - ``vp_stride_*`` (one for each ``stride_*`` kernel), accuracy also over every trace run
+     - ``vp_stride_*`` (one for each ``stride_*`` kernel), accuracy also over every trace run. Ten of
+       them are known failures below 40% coverage: the ``stride_nest`` kernels have more instances in
+       flight than one row holds, and in the ``stride_sum`` kernels the prefetch engine turns most
+       candidates away or cannot get an MSHR and a pipe slot in time.
    * - Prediction exactly three cycles after its lookup (DR-13)
      - Checked on every prediction of every trace run, and measured by ``vp_latency``
    * - A one-load tight loop (DR-11)
@@ -595,7 +607,8 @@ the four-MSHR gate and the single value-table entry per doubleword of DR-18.
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
      - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs
    * - A store commits to a predicted address between prediction and verification
-     - ``vp_store_race`` (counted as ``vp_store_races``)
+     - ``vp_store_race`` (counted as ``vp_store_races``). It is a known failure and has not passed since
+       prefetch slots stopped forwarding, the fix for the ``a_no_younger_forward`` firing it found.
    * - A snoop invalidation races a value-prefetch fill
      - Stimulated by ``vp_snoop_prefetch``, ``vp_random_sum2_h24`` and ``vp_random_nest_b24``. No port
        shows the fill.
@@ -672,7 +685,7 @@ Atomics and I/O
    * - Interrupt before, in and after the cycle of ``o_head_started``, for AMOs, LR/SC and I/O loads
      - ``prog_amo_interrupt``, ``prog_lrsc_interrupt``, ``prog_io_interrupt``
    * - AMO and SC updating the value table (DR-3)
-     - Not covered: the predictor is not built.
+     - ``vp_amo_counter``. It passes (``make test``).
    * - I/O loads and stores in program order, uncached, FIFO reads never repeated
      - ``prog_io_fifo``, ``prog_io_interrupt``, ``dir_io``
 

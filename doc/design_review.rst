@@ -85,10 +85,10 @@ test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the r
        and prefetches are cancelled on a satp write, SFENCE.VMA and a privilege change. The core holds
        SFENCE.VMA until the store path is empty.
      - ``vp_switch`` moves satp and the privilege under a running program and checks that no value from
-       the old pages is predicted. The unit-vp test ``satp_cancels`` covers
-       prefetches cancelled by a context change. Both pass (``make test``).
-       ``prog_page_cross_pagefault_sv48`` stimulates SFENCE.VMA with walks in flight. No test has a walk in flight across a satp write, or
-       clears the value table with SFENCE.VMA.
+       the old pages is predicted. The unit-vp test ``satp_cancels`` covers prefetches cancelled by a
+       context change. Both pass (``make test``). ``prog_page_cross_pagefault_sv48`` stimulates
+       SFENCE.VMA with walks in flight. No test has a walk in flight across a satp write, or clears the
+       value table with SFENCE.VMA.
    * - DR-9
      - A squashed load's MSHR waiter is keyed by LDQ slot. A new load reuses the slot, waits on another
        MSHR, and takes the first line's fill error as a precise access fault.

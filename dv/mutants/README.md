@@ -34,7 +34,7 @@ A survivor that has a proof in `eqy/ID.eqy` is then given to eqy, with the unmod
 
 A run costs one build of the top-level harness per top-level row and one build of the cache-cluster bench per cache-cluster row, so its length is roughly the total compile time divided by the cores, plus a tail. The tail is the rows whose fault hangs the pipeline, which run to the cycle watchdog of their test. On the shared 8-core machine, loaded by other builds to a load average of about 17, `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` took 3,306 s. Of that, 429 s went to building and testing the unmodified tree. A top-level row's build on one compile job took between 197 and 780 s and a cache-cluster row's about 60 s, depending on the load, and a test that ran to its watchdog took up to 585 s (m23). An earlier `make mutants` with two compile jobs per build took 45 to 70 s per top-level build and about 10 s per cache-cluster build.
 
-No run on an idle machine has been timed, so CI's share is an estimate from the earlier build times: 1,700 to 2,400 CPU-seconds of builds, which is 5 to 10 minutes on 8 cores with the default `MUT_JOBS`, about 10 to 15 minutes on 4 cores and 20 to 25 minutes on 2. The target of about ten minutes for all of `make ci` on 8 cores is therefore likely to be exceeded. `MUT_OPT` with `-O0` builds faster and runs the watchdog tails slower, and has not been measured.
+No run on an idle machine has been timed. An estimate from the earlier build times is 1,700 to 2,400 CPU-seconds of builds, which is 5 to 10 minutes on 8 cores with the default `MUT_JOBS`, about 10 to 15 minutes on 4 cores and 20 to 25 minutes on 2, so adding the table to `make ci` would likely take it past its aim of about ten minutes on 8 cores. `MUT_OPT` with `-O0` builds faster and runs the watchdog tails slower, and has not been measured.
 
 ## Status
 

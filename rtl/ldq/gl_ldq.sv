@@ -58,8 +58,7 @@ module gl_ldq
     input logic i_tlb_wake,
     input logic i_st_data_wake_valid,
     input logic [STQ_IDX_WIDTH-1:0] i_st_data_wake_idx,
-    input logic i_st_addr_wake_valid,
-    input logic [STQ_IDX_WIDTH-1:0] i_st_addr_wake_idx,
+    input gl_mdp_pkg::set_resolve_t i_st_set,
 
     // Writeback and completion
     output logic [LD_PIPES-1:0] o_wakeup_valid,
@@ -310,8 +309,8 @@ module gl_ldq
     end
   end
 
-  // Store-set dependences, set at dispatch and cleared when the named store's
-  // address arrives. Atomics wait at the ROB head instead.
+  // Store-set dependences, set at dispatch and cleared when the named store is
+  // set-resolved. Atomics wait at the ROB head instead.
   logic [LDQ_DEPTH-1:0] st_wait_r;
   logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[LDQ_DEPTH];
   logic [LD_PIPES-1:0] ls2_st_wait;
@@ -321,7 +320,7 @@ module gl_ldq
       st_wait_r <= '0;
     end else begin
       for (int i = 0; i < LDQ_DEPTH; i++) begin
-        if (i_st_addr_wake_valid && (st_wait_idx_r[i] == i_st_addr_wake_idx)) begin
+        if (gl_mdp_pkg::set_resolved(i_st_set, st_wait_idx_r[i])) begin
           st_wait_r[i] <= 1'b0;
         end
       end

@@ -1,10 +1,13 @@
 // Store-set dependence predictor. The SSIT maps a PC hash to a store-set id and
 // is read at decode for two loads and a store; the answer waits under the
 // decode tag until dispatch. The LFST names, for each set, the STQ slot of the
-// last dispatched store whose address is not known yet, and a load of that set
-// dispatched meanwhile is told to wait for that store. A violation reported by
-// the LDQ puts its store and load into one set with a read-modify-write of the
-// id rows, and every valid bit is cleared once per CLEAR_PERIOD cycles.
+// last dispatched store, and each store of a set records the store the LFST
+// named when it was dispatched, so the stores in flight form a chain. A store
+// is set-resolved once its address is known and its predecessor is
+// set-resolved; a load waits for the set-resolved flag of the store it names.
+// A violation reported by the LDQ puts its store and load into one set with a
+// read-modify-write of the id rows, and every valid bit is cleared once per
+// CLEAR_PERIOD cycles.
 module gl_mdp
   import gl_pkg::*;
   import gl_mdp_pkg::*;
@@ -43,6 +46,9 @@ module gl_mdp
     // Store address known (translated or faulted)
     input logic i_st_addr_wake_valid,
     input logic [STQ_IDX_WIDTH-1:0] i_st_addr_wake_idx,
+
+    // Set-resolved stores, for the LDQ
+    output set_resolve_t o_st_set,
 
     // Store-load violation found by the LDQ
     input logic i_violation_valid,
@@ -96,6 +102,17 @@ module gl_mdp
   logic [STQ_IDX_WIDTH-1:0] lfst_idx_r[LFST_ENTRIES];
   rob_id_t lfst_rob_id_r[LFST_ENTRIES];
   logic [LFST_ENTRIES-1:0] lfst_valid_nxt;
+  logic [LFST_ENTRIES-1:0] lfst_live;
+
+  // Store chains, by STQ slot
+  logic [STQ_DEPTH-1:0] pred_valid_r;
+  logic [STQ_IDX_WIDTH-1:0] pred_idx_r[STQ_DEPTH];
+  logic [STQ_DEPTH-1:0] addressed_r;
+  logic [STQ_DEPTH-1:0] resolved_r;
+  logic [STQ_DEPTH-1:0] pred_valid_nxt;
+  logic [STQ_DEPTH-1:0] addressed_nxt;
+  logic [STQ_DEPTH-1:0] resolved_nxt;
+  set_resolve_t st_set;
 
   // Dispatch
   logic disp_st_fire;
@@ -227,6 +244,24 @@ module gl_mdp
     end
   end
 
+  // Set-resolved state. An address that arrives for a store with no
+  // predecessor left resolves it in this cycle, and the LDQ sees that at once.
+  always_comb begin
+    st_set.resolved   = resolved_r;
+    st_set.wake_valid = i_st_addr_wake_valid && !pred_valid_r[i_st_addr_wake_idx];
+    st_set.wake_idx   = i_st_addr_wake_idx;
+  end
+
+  assign o_st_set = st_set;
+
+  // An entry whose store resolves in this cycle is no longer live, because a
+  // load told to wait on it now could miss the flag once the slot is reused
+  always_comb begin
+    for (int entry = 0; entry < LFST_ENTRIES; entry++) begin
+      lfst_live[entry] = lfst_valid_r[entry] && !set_resolved(st_set, lfst_idx_r[entry]);
+    end
+  end
+
   // Dispatch. A dispatch in the cycle of a flush is dropped by the queues.
   assign disp_st_fire = i_disp_st_valid && !i_flush_valid;
   assign disp_st_set  = set_for_tag(i_disp_st_tag, read_valid_r, read_tag_r, read_set, tag_set_r);
@@ -234,7 +269,6 @@ module gl_mdp
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       logic  same_group;
-      logic  lfst_live;
       ssid_t ssid;
       disp_ld_fire[lane] = i_disp_ld_valid[lane] && !i_flush_valid;
       disp_ld_set[lane] =
@@ -242,23 +276,63 @@ module gl_mdp
       ssid = disp_ld_set[lane].ssid;
       same_group = i_disp_st_valid && i_disp_st_older[lane] && disp_st_set.valid &&
           (disp_st_set.ssid == ssid);
-      // An address arriving in this cycle clears the entry too late for this read
-      lfst_live = lfst_valid_r[ssid] &&
-          !(i_st_addr_wake_valid && (lfst_idx_r[ssid] == i_st_addr_wake_idx));
-      o_disp_ld_wait[lane] = i_enable && disp_ld_set[lane].valid && (same_group || lfst_live);
+      o_disp_ld_wait[lane] = i_enable && disp_ld_set[lane].valid && (same_group || lfst_live[ssid]);
       o_disp_ld_wait_idx[lane] = same_group ? i_disp_stq_idx : lfst_idx_r[ssid];
     end
   end
 
-  // LFST: squash and address clear, then the dispatched store
+  // Store chains. A predecessor is dropped once it is seen resolved, because
+  // its slot may be reused after that. Commit needs no term here: stores commit
+  // in order and a cycle after their address at the earliest, so a store is
+  // always set-resolved by the cycle in which it commits.
+  always_comb begin
+    pred_valid_nxt = pred_valid_r;
+    addressed_nxt  = addressed_r;
+    resolved_nxt   = resolved_r;
+    for (int slot = 0; slot < STQ_DEPTH; slot++) begin
+      logic address_known;
+      logic pred_done;
+      address_known = addressed_r[slot] ||
+          (i_st_addr_wake_valid && (i_st_addr_wake_idx == STQ_IDX_WIDTH'(slot)));
+      pred_done = !pred_valid_r[slot] || resolved_r[pred_idx_r[slot]];
+      pred_valid_nxt[slot] = !pred_done;
+      addressed_nxt[slot] = address_known;
+      if (address_known && pred_done) begin
+        resolved_nxt[slot] = 1'b1;
+      end
+    end
+    if (disp_st_fire) begin
+      pred_valid_nxt[i_disp_stq_idx] = disp_st_set.valid && lfst_live[disp_st_set.ssid];
+      addressed_nxt[i_disp_stq_idx]  = 1'b0;
+      resolved_nxt[i_disp_stq_idx]   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pred_valid_r <= '0;
+      addressed_r  <= '0;
+      resolved_r   <= '1;
+    end else begin
+      pred_valid_r <= pred_valid_nxt;
+      addressed_r  <= addressed_nxt;
+      resolved_r   <= resolved_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (disp_st_fire) begin
+      pred_idx_r[i_disp_stq_idx] <= lfst_idx_r[disp_st_set.ssid];
+    end
+  end
+
+  // LFST: squash and set-resolved clear, then the dispatched store
   always_comb begin
     for (int entry = 0; entry < LFST_ENTRIES; entry++) begin
       logic squashed;
-      logic resolved;
       squashed = i_flush_valid && (rob_older(i_flush_rob_id, lfst_rob_id_r[entry], i_rob_head) ||
                                    (i_flush_inclusive && (lfst_rob_id_r[entry] == i_flush_rob_id)));
-      resolved = i_st_addr_wake_valid && (lfst_idx_r[entry] == i_st_addr_wake_idx);
-      lfst_valid_nxt[entry] = lfst_valid_r[entry] && !squashed && !resolved;
+      lfst_valid_nxt[entry] = lfst_live[entry] && !squashed;
     end
     if (disp_st_fire && disp_st_set.valid) begin
       lfst_valid_nxt[disp_st_set.ssid] = 1'b1;
@@ -462,7 +536,7 @@ module gl_mdp
   end
 
   // Live LFST entries name distinct STQ slots, because a slot is reused only
-  // after its store has resolved its address or been squashed
+  // after its store has resolved or been squashed
   logic lfst_slots_distinct;
   always_comb begin
     lfst_slots_distinct = 1'b1;
@@ -496,6 +570,10 @@ module gl_mdp
   a_disp_load_slots_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &i_disp_ld_valid |-> i_disp_ldq_idx[0][0] != i_disp_ldq_idx[1][0]);
+  a_pred_not_self :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    disp_st_fire && disp_st_set.valid && lfst_live[disp_st_set.ssid] |->
+    lfst_idx_r[disp_st_set.ssid] != i_disp_stq_idx);
   a_wait_only_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disp_ld_wait != '0 |-> i_enable);
   a_one_write_per_training :

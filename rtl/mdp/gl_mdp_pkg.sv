@@ -31,6 +31,15 @@ package gl_mdp_pkg;
     ssid_t ssid;
   } store_set_t;
 
+  // Set-resolved state of the STQ slots, as the LDQ sees it: the registered
+  // flags, and an address arriving this cycle for a store with nothing older to
+  // wait for
+  typedef struct packed {
+    logic [STQ_DEPTH-1:0] resolved;
+    logic wake_valid;
+    logic [STQ_IDX_WIDTH-1:0] wake_idx;
+  } set_resolve_t;
+
   typedef enum logic [2:0] {
     TRAIN_IDLE = 3'd0,
     TRAIN_READ_STORE = 3'd1,
@@ -56,6 +65,11 @@ package gl_mdp_pkg;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic set_resolved(input set_resolve_t state,
+                                        input logic [STQ_IDX_WIDTH-1:0] slot);
+    return state.resolved[slot] || (state.wake_valid && (state.wake_idx == slot));
+  endfunction
 
   function automatic ssid_t row_id(input ssit_row_t row, input ssit_column_t column);
     return row[column*SSID_WIDTH+:SSID_WIDTH];

@@ -447,6 +447,7 @@ module gl_lsu
   logic [DEC_LOADS-1:0] disp_st_wait;
   logic [STQ_IDX_WIDTH-1:0] disp_st_wait_idx[DEC_LOADS];
   logic [DEC_LOADS-1:0] mdp_ld_block;
+  gl_mdp_pkg::set_resolve_t st_set;
   logic violation_valid;
   logic [LDQ_IDX_WIDTH-1:0] violation_ldq_idx;
   logic [STQ_IDX_WIDTH-1:0] violation_stq_idx;
@@ -593,8 +594,7 @@ module gl_lsu
       .i_tlb_wake(tlb_wake),
       .i_st_data_wake_valid(st_data_wake_valid),
       .i_st_data_wake_idx(st_data_wake_idx),
-      .i_st_addr_wake_valid(st_addr_wake_valid),
-      .i_st_addr_wake_idx(st_addr_wake_idx),
+      .i_st_set(st_set),
       .o_wakeup_valid(o_wakeup_valid),
       .o_wakeup_ptag(o_wakeup_ptag),
       .o_wb_valid(ldq_wb_valid),
@@ -735,6 +735,7 @@ module gl_lsu
         .o_disp_ld_wait_idx(disp_st_wait_idx),
         .i_st_addr_wake_valid(st_addr_wake_valid),
         .i_st_addr_wake_idx(st_addr_wake_idx),
+        .o_st_set(st_set),
         .i_violation_valid(violation_valid),
         .i_violation_ldq_idx(violation_ldq_idx),
         .i_violation_stq_idx(violation_stq_idx),
@@ -746,13 +747,15 @@ module gl_lsu
   end else begin : g_no_mdp
     assign mdp_ld_block = '0;
     assign disp_st_wait = '0;
+    assign st_set = '{resolved: '1, wake_valid: 1'b0, wake_idx: '0};
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
       assign disp_st_wait_idx[lane] = '0;
     end
 
-    // The training pair has no user in this build
+    // The training pair and the address wake have no user in this build
     logic unused_violation;
-    assign unused_violation = ^{violation_ldq_idx, violation_stq_idx};
+    assign unused_violation = ^{violation_ldq_idx, violation_stq_idx, st_addr_wake_valid,
+                                st_addr_wake_idx};
   end
 
   // Committed store buffer

@@ -12,6 +12,7 @@ void Model::reset() {
   ssit_valid_.fill(false);
   for (auto &set : tag_set_) set = Set{};
   for (auto &entry : lfst_) entry = Lfst{};
+  for (auto &slot : slots_) slot = Slot{};
   for (unsigned lane = 0; lane < kLoadLanes; lane++) {
     gate_next_[lane] = Gate{};
     gate_now_[lane] = Gate{};
@@ -29,6 +30,10 @@ bool Model::squashed(const Inputs &in, unsigned rob) {
 
 Outputs Model::outputs(const Inputs &in) const {
   Outputs out;
+  for (unsigned slot = 0; slot < kStqDepth; slot++) out.resolved[slot] = slots_[slot].resolved;
+  out.set_wake_valid = in.wake_valid && !slots_[in.wake_idx].pred_valid;
+  out.set_wake_idx = in.wake_idx;
+
   for (unsigned lane = 0; lane < kLoadLanes; lane++) {
     const Gate &gate = gate_now_[lane];
     out.ld_block[lane] = in.enable && gate.valid && lfst_[gate.id].valid;
@@ -41,11 +46,10 @@ Outputs Model::outputs(const Inputs &in) const {
     if (!set.valid || !in.enable) continue;
     bool group = in.disp_st_valid && in.disp_st_older[lane] && store_set.valid && store_set.id == set.id;
     const Lfst &entry = lfst_[set.id];
-    bool live = entry.valid && !(in.wake_valid && entry.slot == in.wake_idx);
     if (group) {
       out.wait[lane] = true;
       out.wait_idx[lane] = in.disp_stq_idx;
-    } else if (live) {
+    } else if (live(entry, out)) {
       out.wait[lane] = true;
       out.wait_idx[lane] = entry.slot;
     }
@@ -151,17 +155,38 @@ void Model::step(const Inputs &in) {
       } else if (in.enable) {
         Set set = set_for_dispatch(in.disp_ld_tag[lane]);
         const Lfst &entry = lfst_[set.id];
-        if (set.valid && entry.valid && in.wake_valid && entry.slot == in.wake_idx) stats_.waits_masked_by_wake++;
+        if (set.valid && entry.valid && out.released(entry.slot)) stats_.waits_masked_by_wake++;
       }
     }
   }
 
+  // Store chains: a slot resolves once its address is known and its predecessor
+  // has resolved; a predecessor seen resolved is dropped
+  std::array<Slot, kStqDepth> next = slots_;
+  for (unsigned k = 0; k < kStqDepth; k++) {
+    const Slot &slot = slots_[k];
+    bool address_known = slot.addressed || (in.wake_valid && in.wake_idx == k);
+    bool pred_done = !slot.pred_valid || slots_[slot.pred].resolved;
+    next[k].addressed = address_known;
+    next[k].pred_valid = !pred_done;
+    if (!slot.resolved && address_known && pred_done && slot.pred_valid) stats_.resolved_by_chain++;
+    if (address_known && pred_done) next[k].resolved = true;
+  }
+  if (store_fire) {
+    const Lfst &entry = lfst_[store_set.id];
+    bool chained = store_set.valid && live(entry, out);
+    next[in.disp_stq_idx] = Slot{chained, entry.slot, false, false};
+    if (chained) stats_.chained_stores++;
+  }
+  slots_ = next;
+
+  // LFST: squash and resolution, then the dispatched store
   for (auto &entry : lfst_) {
     if (!entry.valid) continue;
     if (squashed(in, entry.rob)) {
       entry.valid = false;
       stats_.lfst_squashed++;
-    } else if (in.wake_valid && entry.slot == in.wake_idx) {
+    } else if (!live(entry, out)) {
       entry.valid = false;
       stats_.lfst_resolved++;
     }

@@ -53,6 +53,13 @@ struct Outputs {
   bool ld_block[kLoadLanes] = {};
   bool wait[kLoadLanes] = {};
   unsigned wait_idx[kLoadLanes] = {};
+  // Set-resolved flags by STQ slot, and the address of this cycle that resolves its store at once
+  std::array<bool, kStqDepth> resolved{};
+  bool set_wake_valid = false;
+  unsigned set_wake_idx = 0;
+
+  // The LDQ's rule: a load waiting on this slot is released in this cycle
+  bool released(unsigned slot) const { return resolved[slot] || (set_wake_valid && set_wake_idx == slot); }
 };
 
 // Events the model saw, for the coverage checks of the tests
@@ -69,6 +76,8 @@ struct Stats {
   uint64_t lfst_squashed = 0;
   uint64_t lfst_resolved = 0;
   uint64_t clears = 0;
+  uint64_t chained_stores = 0;
+  uint64_t resolved_by_chain = 0;
 };
 
 unsigned ssit_index(uint64_t pc);
@@ -89,6 +98,8 @@ class Model {
   bool entry_valid(uint64_t pc) const { return ssit_valid_[ssit_index(pc)]; }
   int entry_id(uint64_t pc) const { return ssit_id_[ssit_index(pc)]; }
   bool training() const { return phase_ != 0; }
+  bool has_pred(unsigned slot) const { return slots_[slot].pred_valid; }
+  unsigned pred(unsigned slot) const { return slots_[slot].pred; }
   const Stats &stats() const { return stats_; }
 
  private:
@@ -105,9 +116,17 @@ class Model {
     bool valid = false;
     int id = 0;
   };
+  // Store chain state of one STQ slot
+  struct Slot {
+    bool pred_valid = false;
+    unsigned pred = 0;
+    bool addressed = false;
+    bool resolved = true;
+  };
 
   Set set_for_dispatch(unsigned tag) const { return tag_set_[tag]; }
   static bool squashed(const Inputs &in, unsigned rob);
+  bool live(const Lfst &entry, const Outputs &out) const { return entry.valid && !out.released(entry.slot); }
 
   unsigned clear_period_;
   uint64_t cycles_since_reset_ = 0;
@@ -118,6 +137,7 @@ class Model {
   std::array<Lfst, kLfstEntries> lfst_{};
   std::array<unsigned, kStqDepth> store_index_{};
   std::array<unsigned, kLdqDepth> load_index_{};
+  std::array<Slot, kStqDepth> slots_{};
 
   // Gate pipeline: lookups of the last cycle and of the cycle before
   Gate gate_next_[kLoadLanes];

@@ -85,6 +85,17 @@ class Bench {
              ", model " + std::to_string(expected.wait_idx[lane]));
       }
     }
+    for (unsigned slot = 0; slot < mdp::kStqDepth; slot++) {
+      if (out.resolved[slot] != expected.resolved[slot]) {
+        fail("set-resolved flag of slot " + std::to_string(slot) + " is " + std::to_string(out.resolved[slot]) +
+             ", model " + std::to_string(expected.resolved[slot]));
+      }
+    }
+    if (out.set_wake_valid != expected.set_wake_valid) {
+      fail("set wake is " + std::to_string(out.set_wake_valid) + ", model " + std::to_string(expected.set_wake_valid));
+    } else if (out.set_wake_valid && out.set_wake_idx != expected.set_wake_idx) {
+      fail("set wake slot is " + std::to_string(out.set_wake_idx) + ", model " + std::to_string(expected.set_wake_idx));
+    }
     clock();
     model_.step(in);
     in = Inputs{};
@@ -144,6 +155,11 @@ class Bench {
       o.wait[lane] = (dut_->o_disp_ld_wait >> lane) & 1;
       o.wait_idx[lane] = dut_->o_disp_ld_wait_idx[lane];
     }
+    // o_st_set packs the flags above the wake valid bit and the 6-bit wake slot
+    uint64_t set = dut_->o_st_set;
+    for (unsigned slot = 0; slot < mdp::kStqDepth; slot++) o.resolved[slot] = (set >> (7 + slot)) & 1;
+    o.set_wake_valid = (set >> 6) & 1;
+    o.set_wake_idx = set & 0x3f;
   }
 
   void clock() {
@@ -222,6 +238,40 @@ class Front {
     b_.in.wake_idx = store.slot;
   }
 
+  // Flush from this instruction, inclusive; the STQ tail moves back to its slot
+  // when it is a store
+  void flush_from(const Op &op, unsigned rob_head) {
+    b_.in.flush_valid = true;
+    b_.in.flush_rob = op.rob;
+    b_.in.flush_inclusive = true;
+    b_.in.rob_head = rob_head;
+    if (op.store) stq_tail_ = op.slot;
+    rob_ = op.rob;
+  }
+
+  // Stores of an untrained PC up to this STQ slot, one a cycle, each given its
+  // address when asked
+  void fill_to(unsigned slot, bool address) {
+    std::deque<Op> decoded, dispatched;
+    while (stq_tail_ != slot || !decoded.empty() || !dispatched.empty()) {
+      if (!dispatched.empty()) {
+        wake(dispatched.front());
+        dispatched.pop_front();
+      }
+      if (!decoded.empty()) {
+        dispatch_store(decoded.front());
+        dispatched.push_back(decoded.front());
+        decoded.pop_front();
+        if (!address) dispatched.clear();
+      }
+      unsigned pending = static_cast<unsigned>(decoded.size());
+      if ((stq_tail_ + pending) % mdp::kStqDepth != slot) decoded.push_back(decode_store(kFillerPc));
+      b_.tick();
+    }
+  }
+
+  unsigned stq_tail() const { return stq_tail_; }
+
   // Report a violation and let its training finish
   void violate(const Op &store, const Op &load) {
     b_.in.violation_valid = true;
@@ -257,6 +307,7 @@ class Front {
   unsigned rob_ = 0;
   unsigned ldq_tail_ = 0;
   unsigned stq_tail_ = 0;
+  static constexpr uint64_t kFillerPc = 0x6f00;
 };
 
 struct Check {
@@ -265,6 +316,12 @@ struct Check {
     if (!condition) b.fail("expected " + what);
   }
   // The answer to the load dispatched in this lane in the last cycle
+  // Whether the LDQ would release a load waiting on this slot in the last cycle
+  void expect_released(unsigned slot, bool released, const std::string &what) {
+    if (b.out.released(slot) != released) {
+      b.fail("expected " + what + ": slot " + std::to_string(slot) + (released ? " released" : " still waited on"));
+    }
+  }
   void expect_wait(unsigned lane, bool wait, unsigned slot, const std::string &what) {
     if (b.out.wait[lane] != wait) {
       b.fail("expected " + what + ": o_disp_ld_wait[" + std::to_string(lane) + "] " + std::to_string(wait));
@@ -524,6 +581,178 @@ void test_disable(Bench &b) {
   dispatch_and_expect(b, f, kStoreA, kLoadA, true, "training done while disabled to count once enabled");
 }
 
+// Two stores of one set get their addresses in reverse order: the load named
+// on the younger one is released two cycles after the older one's address
+void test_chain(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);
+
+  Op s1 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s1);
+  Op s2 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s2);
+  Op l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  b.tick();
+  c.expect_wait(0, true, s2.slot, "the load to wait on the last store");
+
+  f.wake(s2);
+  b.tick();
+  c.expect_released(s2.slot, false, "the younger store's address alone not to release the load");
+  for (int k = 0; k < 4; k++) {
+    b.tick();
+    c.expect_released(s2.slot, false, "no release while the older store has no address");
+  }
+  Op l2 = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l2);
+  b.tick();
+  c.expect_wait(0, true, s2.slot, "the LFST entry to stay live until its store is set-resolved");
+
+  f.wake(s1);
+  b.tick();
+  c.expect_released(s1.slot, true, "the older store, with no predecessor, released in its address cycle");
+  c.expect_released(s2.slot, false, "the younger store one cycle later");
+  b.tick();
+  c.expect_released(s2.slot, false, "the younger store resolving at the end of this cycle");
+  b.tick();
+  c.expect_released(s2.slot, true, "the younger store set-resolved");
+
+  Op l3 = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l3);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait once the set is resolved");
+
+  // In address order the last store resolves in its own address cycle plus one
+  Op s3 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s3);
+  Op s4 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s4);
+  b.tick();
+  f.wake(s3);
+  b.tick();
+  f.wake(s4);
+  b.tick();
+  c.expect_released(s4.slot, false, "the last store waiting for its predecessor's flag");
+  b.tick();
+  c.expect_released(s4.slot, true, "the last store one cycle after its address");
+}
+
+// A flush squashes the middle and last stores of a chain and the load. The
+// LFST entry goes with the last store, the slots are reused by the stores
+// dispatched again, and nothing of the old chain reaches the new one.
+void test_squash(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);
+
+  Op s1 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s1);
+  Op s2 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s2);
+  Op s3 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s3);
+  Op l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  b.tick();
+  c.expect_wait(0, true, s3.slot, "the load to wait on the last store");
+
+  f.flush_from(s2, s1.rob);
+  b.tick();
+  Op l_after = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l_after);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait once the LFST's store is squashed");
+
+  // Dispatched again into the same slots: a new chain of two
+  Op t2 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(t2);
+  Op t3 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(t3);
+  Op l2 = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l2);
+  b.tick();
+  c.expect(t2.slot == s2.slot && t3.slot == s3.slot, "the squashed slots to be reused");
+  c.expect_wait(0, true, t3.slot, "the load dispatched again to wait on the new last store");
+
+  f.wake(t3);
+  b.tick();
+  c.expect_released(t3.slot, false, "the new last store to wait for the new middle one");
+  f.wake(t2);
+  b.tick();
+  c.expect_released(t2.slot, true, "the new middle store, whose LFST predecessor was squashed, released at once");
+  b.tick();
+  b.tick();
+  c.expect_released(t3.slot, true, "the new chain resolved while the surviving older store has no address");
+
+  f.wake(s1);
+  b.tick();
+  c.expect_released(s1.slot, true, "the surviving store resolved by its own address");
+}
+
+// A predecessor that commits and whose slot is dispatched again must neither
+// release nor block the store that named it
+void test_reuse(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);
+
+  // Move the STQ to slot 46 with stores of no set
+  f.fill_to(mdp::kStqDepth - 2, true);
+
+  Op s1 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s1);
+  Op s2 = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(s2);
+  Op l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  b.tick();
+  c.expect_wait(0, true, s2.slot, "the load to wait on the second store");
+
+  // The first store resolves and commits
+  f.wake(s1);
+  b.tick();
+  b.tick();
+
+  // Fill slots 0 to 45, then reuse the first store's slot for a store of the set
+  f.fill_to(s1.slot, false);
+  Op n = f.decode_store(kStoreA);
+  b.tick();
+  f.dispatch_store(n);
+  b.tick();
+  c.expect(n.slot == s1.slot, "the first store's slot to be reused");
+  c.expect(b.model().has_pred(n.slot) && b.model().pred(n.slot) == s2.slot,
+           "the store in the reused slot to be chained behind the second store");
+  c.expect_released(s2.slot, false, "the second store to wait for its own address");
+
+  f.wake(s2);
+  b.tick();
+  c.expect_released(s2.slot, true, "the second store released by its address, not held by the reused slot");
+  f.wake(n);
+  b.tick();
+  b.tick();
+  b.tick();
+  c.expect_released(n.slot, true, "the store in the reused slot resolved behind the second store");
+}
+
 // Random traffic with flushes, violations, enable changes and resets
 void test_random(Bench &b, uint64_t seed, bool with_resets) {
   std::mt19937_64 rng(seed);
@@ -543,6 +772,11 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
     unsigned slot = 0;
     unsigned rob = 0;
     bool addressed = false;
+    uint64_t addressed_at = 0;
+    // Loads: the store slot named at dispatch, while the load is held
+    bool waiting = false;
+    unsigned wait_slot = 0;
+    uint64_t ready_since = 0;
   };
   std::deque<Inst> front;            // decoded, not yet dispatched, program order
   std::deque<Inst> window;           // dispatched, program order
@@ -654,6 +888,20 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
       in.wake_valid = true;
       in.wake_idx = window[k].slot;
       window[k].addressed = true;
+      window[k].addressed_at = b.cycle();
+    }
+
+    // Retire from the head in program order, loads at random and at most one
+    // store a cycle, which must have had its address in an earlier cycle
+    size_t retire = 0;
+    if (!flush) {
+      bool store_retired = false;
+      while (retire < window.size() && chance(0.5)) {
+        const Inst &inst = window[retire];
+        if (inst.store && (store_retired || !inst.addressed || inst.addressed_at >= b.cycle())) break;
+        if (inst.store) store_retired = true;
+        retire++;
+      }
     }
 
     // Violations between a dispatched store and a dispatched load
@@ -666,6 +914,40 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
     }
 
     b.tick();
+
+    // Independent of the model: a held load is released only once its store has
+    // an address, and within a chain's length once every store up to its own has one
+    for (size_t k = 0; k < window.size(); k++) {
+      Inst &load = window[k];
+      if (load.store || !load.waiting) continue;
+      bool all_addressed = true;
+      const Inst *named = nullptr;
+      for (size_t j = 0; j < k; j++) {
+        if (!window[j].store) continue;
+        if (window[j].slot == load.wait_slot) named = &window[j];
+        if (!named || named == &window[j]) all_addressed = all_addressed && window[j].addressed;
+      }
+      if (b.out.released(load.wait_slot)) {
+        if (named && !named->addressed) b.fail("a load released before the store it names has an address");
+        load.waiting = false;
+        continue;
+      }
+      if (!all_addressed) {
+        load.ready_since = b.cycle();
+      } else if (b.cycle() - load.ready_since > mdp::kStqDepth + 2) {
+        b.fail("a load still held long after every store up to the one it names has an address");
+        load.waiting = false;
+      }
+    }
+    for (unsigned lane = 0, k = 0; k < group.size(); k++) {
+      if (group[k].store) continue;
+      if (b.out.wait[lane] && !flush) {
+        group[k].waiting = true;
+        group[k].wait_slot = b.out.wait_idx[lane];
+        group[k].ready_since = b.cycle();
+      }
+      lane++;
+    }
 
     // A flush drops this cycle's group, everything decoded and the squashed
     // part of the window, and the queue tails move back
@@ -700,11 +982,8 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
       }
     }
 
-    // Retire from the head: loads at random, stores once they have an address
-    while (!window.empty() && chance(0.5)) {
-      Inst &head_inst = window.front();
-      if (head_inst.store && !head_inst.addressed) break;
-      if (head_inst.store) {
+    for (size_t k = 0; k < retire; k++) {
+      if (window.front().store) {
         stq_count--;
       } else {
         ldq_count--;
@@ -735,6 +1014,9 @@ int main(int argc, char **argv) {
       {"clear", [&] { test_clear(bench); }},
       {"gate", [&] { test_gate(bench); }},
       {"disable", [&] { test_disable(bench); }},
+      {"chain", [&] { test_chain(bench); }},
+      {"squash", [&] { test_squash(bench); }},
+      {"reuse", [&] { test_reuse(bench); }},
       {"random", [&] { test_random(bench, seed, false); }},
       {"random_reset", [&] { test_random(bench, seed, true); }},
   };
@@ -747,19 +1029,21 @@ int main(int argc, char **argv) {
 
   const mdp::Stats &s = bench.model().stats();
   std::printf("%s: %llu cycles, waits %llu (group %llu), blocks %llu, sets new %llu joined %llu merged %llu "
-              "(same row %llu, dropped %llu), LFST cleared by address %llu and squash %llu, table clears %llu\n",
+              "(same row %llu, dropped %llu), LFST cleared by resolution %llu and squash %llu, table clears %llu, "
+              "chained stores %llu, resolved through a chain %llu\n",
               name.c_str(), static_cast<unsigned long long>(bench.cycle()),
               static_cast<unsigned long long>(s.waits_lfst + s.waits_group),
               static_cast<unsigned long long>(s.waits_group), static_cast<unsigned long long>(s.blocks),
               static_cast<unsigned long long>(s.trains_new), static_cast<unsigned long long>(s.trains_join),
               static_cast<unsigned long long>(s.trains_merge), static_cast<unsigned long long>(s.trains_same_row),
               static_cast<unsigned long long>(s.trains_dropped), static_cast<unsigned long long>(s.lfst_resolved),
-              static_cast<unsigned long long>(s.lfst_squashed), static_cast<unsigned long long>(s.clears));
+              static_cast<unsigned long long>(s.lfst_squashed), static_cast<unsigned long long>(s.clears),
+              static_cast<unsigned long long>(s.chained_stores), static_cast<unsigned long long>(s.resolved_by_chain));
   if (bench.errors() == 0 && test.rfind("random", 0) == 0) {
     // A random run must reach every rule it is meant to test
     if (s.waits_lfst == 0 || s.waits_group == 0 || s.blocks == 0 || s.trains_new == 0 || s.trains_join == 0 ||
         s.trains_merge == 0 || s.trains_same_row == 0 || s.lfst_resolved == 0 || s.lfst_squashed == 0 ||
-        s.clears == 0) {
+        s.clears == 0 || s.chained_stores == 0 || s.resolved_by_chain == 0) {
       bench.fail("a random run that missed one of the rules above");
     }
   }

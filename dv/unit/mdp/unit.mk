@@ -26,6 +26,9 @@ MDU_TESTS := \
   clear:1 \
   gate:1 \
   disable:1 \
+  chain:1 \
+  squash:1 \
+  reuse:1 \
   random:1 \
   random:2 \
   random:3 \

@@ -111,7 +111,7 @@ Store sets
 ----------
 
 Store sets keep a load from running ahead of a store that it has conflicted with before. gl_mdp holds two
-tables.
+tables and a chain record for every STQ slot.
 
 .. list-table::
    :header-rows: 1
@@ -126,10 +126,14 @@ tables.
        and a store) and one that training reads, and every write goes to all four.
    * - LFST
      - 64 entries, one per SSID, each a valid bit and the STQ slot and ROB id of the last dispatched store
-       of the set whose address is not known yet. An entry with its valid bit set is live.
+       of the set, while that store is not set-resolved (below). An entry with its valid bit set is live.
+   * - Store chains
+     - 48 records in flops, one per STQ slot: a predecessor valid bit and STQ slot, an address-known bit
+       and a set-resolved bit.
 
-Reset clears the SSIT valid bits, the LFST, the answers kept for dispatch and any training in progress.
-The id rows keep their contents, but an id is never used behind a clear valid bit.
+Reset clears the SSIT valid bits, the LFST, the predecessor and address-known bits, the answers kept for
+dispatch and any training in progress, and sets every set-resolved bit. The id rows keep their contents,
+but an id is never used behind a clear valid bit.
 
 Decode and dispatch
 ~~~~~~~~~~~~~~~~~~~
@@ -141,7 +145,9 @@ one cycle after its lookup.
 
 At dispatch:
 
-* a store of a valid set writes its STQ slot and ROB id into the set's LFST entry, which makes it live,
+* a store of a valid set takes the store that the set's live LFST entry names, if there is one, as its
+  predecessor, and then writes its own STQ slot and ROB id into the entry, which makes it live,
+* every store clears its slot's address-known and set-resolved bits,
 * a load of a valid set depends on the store that the set's live LFST entry names, if there is one,
 * a store dispatched in the same group and older than the load (``i_disp_st_older``) counts as dispatched
   first, so a load of the same set depends on it, while a younger store of the group does not count,
@@ -151,28 +157,86 @@ The dependence is kept in the load's LDQ entry as an STQ slot. The LFST is writt
 load only ever depends on a store older than itself, and a waiting load cannot hold back the store it
 waits for.
 
-A store's LFST entry is cleared when the store's address arrives (the STQ's address-wake event, which
-comes one cycle after the address is written, for a translated address or a fault but not for a DTLB
-miss), or when a flush squashes the store. A load dispatched in the cycle of that address wake does not
-depend on the store.
+A store's LFST entry is cleared when the store becomes set-resolved, or when a flush squashes the store. A
+load dispatched in the cycle in which the named store becomes set-resolved does not depend on it, and
+neither does a store dispatched in that cycle.
+
+Store chains
+~~~~~~~~~~~~
+
+The store-set rule of the architecture is that a load waits for the address of the last dispatched store
+of its set. The core may send the addresses of a set's stores out of order, so the load could still run
+ahead of an older store of the set and violate again. We refine the rule in the way of the original design ("Memory
+Dependence Prediction using Store Sets", Chrysos and Emer, ISCA 1998, the section on the last fetched
+store table), in which every store of a set depends on the store of the set dispatched before it, so a
+load that waits for the last store waits for all of them. The core issues store addresses on its own and
+the LSU cannot hold a store back, so we build that wait inside gl_mdp instead.
+
+Each store records its predecessor at dispatch, so the stores of a set in flight form a chain from the
+oldest to the one the LFST names. A store is set-resolved once its own address is known and its
+predecessor, if it has one, is set-resolved. The address is known from the STQ's address-wake event,
+which comes one cycle after the address is written, for a translated address or a fault but not for a
+DTLB miss. The bits are registered and each store looks only at its own predecessor, so a chain resolves
+one store per cycle:
+
+* a store without a predecessor, or one that has dropped it, becomes set-resolved in the cycle of its
+  address wake, and a load that depends on it is released in that cycle,
+* any other store becomes set-resolved at the end of the first cycle in which its address is known and
+  its predecessor's set-resolved bit is set, and its waiting loads are released in the next cycle,
+* a store drops its predecessor at the end of the first cycle in which it sees the predecessor's
+  set-resolved bit, because the predecessor's slot may be dispatched again after that.
+
+Reused slots cannot confuse a chain. A flush that squashes a store squashes every younger store and load
+too, so a squashed predecessor only ever has squashed successors. A store
+commits in order and at least one cycle after its address wake, so by induction along the chain it is
+set-resolved by the cycle in which it commits, and its slot is dispatched again one cycle later at the
+earliest. Its successor and every load that waits on it therefore see its set-resolved bit for at least
+one cycle before the slot is reused.
+
+For example, stores A and B of set 0 are dispatched into STQ slots 12 and 15 with no other store of the
+set in flight, and a load L of set 0 follows them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - dispatch
+     - A finds LFST entry 0 empty and takes no predecessor, and entry 0 names slot 12. B takes slot 12 as
+       its predecessor, and entry 0 names slot 15. L depends on slot 15.
+   * - 127
+     - B's address wake. B's predecessor is not set-resolved, so B is not, and L stays parked.
+   * - 133
+     - A's address wake. A has no predecessor, so it is set-resolved at once.
+   * - 134
+     - B sees A's set-resolved bit and its own address, and becomes set-resolved at the end of the cycle.
+   * - 135
+     - B's set-resolved bit is set. L's dependence clears at the end of the cycle and LFST entry 0 is
+       cleared with it.
+
+Under the last-store rule L would have been released at the end of cycle 127 and would have run ahead of A.
+When the addresses come in program order, a store has usually dropped its predecessor before its own
+address wake and is released in that cycle, as under the last-store rule. It takes one cycle more only when
+its predecessor became set-resolved in the cycle before, and a chain whose addresses come out of order
+takes one cycle per store after the last address.
+
+After a flush the LFST entry of a set whose last store was squashed is cleared, as the architecture
+requires, and the set's surviving older stores are in no chain that a store or load dispatched later can
+join. A load dispatched again after the flush can therefore still run ahead of one of them and violate.
 
 Waiting
 ~~~~~~~
 
 A load with a dependence goes through the pipe when the core issues it, like any other. If the dependence
 is still there when the load leaves LS2, it parks in LS3 with WAIT_ST_ADDR and the STQ slot, without
-writing back (row 7 of the LS3 outcome in ``spec_pipeline.rst``). The address-wake event of that slot
-clears the entry's dependence, and the load is ready for replay once it is clear, also when the event came
-while the load was still in the pipe. The replay sees the store in the forwarding match, so the pair cannot
-violate again. To the core, a waiting load is one that cancelled its wakeup (``o_wb_cancel``) and writes
-back later, like a load that waits for store data.
-
-A load waits only for the store that the LFST names, which is the last dispatched store of its set, and
-the core may send the addresses of a set's stores out of order. When an older store of the set gets its
-address after the named one, the load can execute ahead of it and violate again. That violation trains
-a pair that is already in one set, so nothing changes. For example, a load that depends on the store in
-STQ slot 15 replays once that address is known, and the store in slot 12 of the same set gets its address
-three cycles later and flags the load.
+writing back (row 7 of the LS3 outcome in ``spec_pipeline.rst``). The named store becoming set-resolved
+clears the entry's dependence, and the load is ready for replay once it is clear, also when that happened
+while the load was still in the pipe. The LDQ reads the set-resolved bits of gl_mdp as a level, together
+with the address wake of a store that has no predecessor, so a store that resolved while the load was in
+the pipe is not missed. The replay sees every store of the chain in the forwarding match, so the pair
+cannot violate again. To the core, a waiting load is one that cancelled its wakeup (``o_wb_cancel``) and
+writes back later, like a load that waits for store data.
 
 Training
 ~~~~~~~~
@@ -203,14 +267,15 @@ Periodic clear
 
 All SSIT valid bits are cleared at the end of every cycle n with n mod 2^20 = 2^20 - 1, where n counts from
 0 in the first cycle after reset. A lookup in that cycle still sees the old entries, and a lookup in the
-next cycle finds none. A training write in the same cycle stands. The LFST is not cleared and empties as
-its stores resolve.
+next cycle finds none. A training write in the same cycle stands. The LFST and the store chains are not
+cleared, and they empty as their stores resolve.
 
 A pair that violated before the clear violates again after it, and the training puts both into a new
-set. Stores of the pair that were dispatched before that training are not named in the LFST under the
-new set, so the load can violate once more for each of them that is still in flight. In ``ss_clear``
-about eight iterations are in flight, and the load violates seven times after the clear before it waits
-again (``make test``).
+set. Stores of the pair that were dispatched before that training are in no chain of the new set. Those
+dispatched before the clear stay chained under the old SSID, and those dispatched after it are in no set
+at all. The load can therefore violate once more for each of them that is still in flight, and each such
+violation trains a pair that is already in the new set. In ``ss_clear`` about eight iterations are in
+flight, and the load violates seven times after the clear before it waits again (``make test``).
 
 The period is the ``MDP_CLEAR_PERIOD`` parameter of gl_lsu, which sets ``CLEAR_PERIOD`` of gl_mdp. The
 product keeps the default of 2^20 cycles. Testbenches shorten it, because 2^20 cycles take minutes in the

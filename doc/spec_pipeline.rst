@@ -176,8 +176,8 @@ an STQ index. When its event arrives it becomes ready for replay.
    * - WAIT_ST_ADDR
      - The load's entry still depends on an older store named by the store sets at dispatch
        (``spec_ordering.rst``).
-     - The STQ's address-wake event for that slot, which clears the dependence, also when it came
-       while the load was in the pipe.
+     - That store becoming set-resolved, which clears the dependence, also when it happened while the
+       load was in the pipe.
    * - WAIT_ST_DATA
      - The youngest older store that writes one of the load's bytes has no data yet.
      - Data arriving for that STQ index.

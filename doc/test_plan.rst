@@ -330,9 +330,8 @@ Ordering tests
    * - ``ss_late_0`` to ``ss_late_100``, ``ss_late_mdp0``
      - A store whose address comes from a load, and a load of its doubleword behind it, with loads issued
        early at rates 0, 0.25, 0.5, 0.75 and 1. At most one violation is allowed with store sets, and
-       none at rate 0. ``ss_late_100`` is a known failure with two violations, because a load waits only
-       for the last dispatched store of its set and an older store of the set got its address later.
-       ``ss_late_50`` is a known failure with two violations that have not been traced to their stores.
+       none at rate 0. The stores of several iterations are in flight and their addresses can come out of
+       order, so these tests depend on the store chains of ``spec_ordering.rst``.
    * - ``ss_clear``
      - ``ss_once`` 1,000 times with a 13-cycle ALU, on a harness whose store-set table clears every
        16,384 cycles (``--tb clear``). The run takes 24,785 cycles (``make test``), so the clear falls
@@ -637,7 +636,9 @@ Store sets are tested by the gl_mdp unit bench (``make unit-mdp``, ``dv/unit/mdp
 ports from C++ and compares every output in every cycle with a C++ model of the rules in
 ``spec_ordering.rst``. The bench is built with a clear period of 256 cycles, and at the top level
 ``ss_clear`` runs with 16,384. The other ``ss_*`` tests run store sets at the top level with loads
-issued ahead of older store addresses.
+issued ahead of older store addresses. Apart from the model, the random tests check on their own that a
+held load is never released before the store it names has an address, and that it is released within 50
+cycles once every older store up to that one has an address.
 
 .. list-table::
    :header-rows: 1
@@ -654,6 +655,13 @@ issued ahead of older store addresses.
      - ``lfst``, ``random``
    * - The STQ slot named for a waiting load
      - ``alloc``, ``merge``, ``lfst``, and every wait in ``random``
+   * - Store chains: two stores of a set whose addresses come in reverse order, and in order
+     - ``chain``, and every chained store in ``random`` (at least one resolved through its predecessor)
+   * - A flush that squashes the middle and last stores of a chain, and the squashed slots reused
+     - ``squash``, ``random``
+   * - A predecessor that resolves and whose slot is dispatched again while its successor still waits for
+       its own address
+     - ``reuse``, ``random``
    * - Periodic clear, in the last cycle of the period and the first of the next
      - ``clear``, ``random``, and ``ss_clear`` at the top level
    * - Prediction gate in D+2, and no gate or wait while disabled

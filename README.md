@@ -46,8 +46,9 @@ Built and running at the top level:
   load-load ordering checks that raise flush requests.
 - A 48-entry store queue with byte-mask forwarding from several older stores and partial overlaps.
 - A store-set dependence predictor (1,024-entry SSIT, 64-entry LFST) that makes loads wait for the
-  address of a store they conflicted with before, trains on store-load violations, clears itself every
-  2^20 cycles and withholds value predictions from loads that depend on a store in flight.
+  addresses of every store of the set they conflicted with before, through a chain of the set's stores in
+  flight, trains on store-load violations, clears itself every 2^20 cycles and withholds value
+  predictions from loads that depend on a store in flight.
 - The load value predictor: a 512-entry address table in register-file macros with two lookups per
   cycle, counting of in-flight instances and training at commit through an update queue, a 64-entry
   value table kept coherent with committed stores, atomics, snoops and evictions, and a prefetch engine
@@ -148,12 +149,11 @@ configurations ran past the limit (`doc/protocol_models.rst`).
   bench proposes victims itself without gl_dc's LS4 re-check, and whether the bench or the RTL is at fault
   has not been found. The top-level predictor model, which compares every predicted value with committed
   memory, found no stale value.
-- `ss_late_50`, `ss_late_100` and `ss_clear` see more store-load violations than the tests allow. A load
-  waits only for the last dispatched store of its set, so an older store of the set whose address comes
-  later can still be passed, and after the periodic clear the stores already in flight are not in the
-  LFST under the pair's new set. The specification allows both, so either the tests' bounds or the
-  store-set rule (wait for every older store of the set) must change. The clear is tested at 16,384
-  cycles and at 256 in the unit bench. No test runs the product period of 2^20 cycles.
+- `ss_clear` sees seven store-load violations after the periodic clear where the test allows one. The
+  pair is trained into a new set after the clear, and the stores of earlier iterations still in flight are
+  chained under the old set or in no set, so the load passes each of them once. The specification allows
+  this, so either the test's bound or the training rule must change. The clear is tested at 16,384 cycles
+  and at 256 in the unit bench. No test runs the product period of 2^20 cycles.
 - Setup timing at 425 MHz is not met (`make synth`, -65.5 ps on 101 endpoints before the predictor,
   atomics and store sets were added). 100 of those endpoints are the fill-beat notice from the response
   register of gl_l2if through the MSHRs' beat decode into the replay pick of gl_ldq. Only one synthesis

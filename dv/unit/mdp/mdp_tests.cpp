@@ -270,6 +270,28 @@ class Front {
     }
   }
 
+  // Stores of one PC decoded and dispatched one a cycle; the last dispatch is
+  // left for the next tick
+  std::vector<Op> stores(uint64_t pc, unsigned count) {
+    std::vector<Op> ops;
+    for (unsigned k = 0; k < count; k++) {
+      ops.push_back(decode_store(pc));
+      b_.tick();
+      dispatch_store(ops.back());
+    }
+    return ops;
+  }
+
+  // A load decoded in this tick and dispatched in the next; the bench's outputs
+  // then hold its answer
+  Op load(uint64_t pc) {
+    Op op = decode_load(pc);
+    b_.tick();
+    dispatch_load(op);
+    b_.tick();
+    return op;
+  }
+
   unsigned stq_tail() const { return stq_tail_; }
 
   // Report a violation and let its training finish
@@ -588,61 +610,41 @@ void test_chain(Bench &b) {
   Check c{b};
   f.train_pair(kStoreA, kLoadA);
 
-  Op s1 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(s1);
-  Op s2 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(s2);
-  Op l = f.decode_load(kLoadA);
-  b.tick();
-  f.dispatch_load(l);
-  b.tick();
-  c.expect_wait(0, true, s2.slot, "the load to wait on the last store");
+  std::vector<Op> s = f.stores(kStoreA, 2);
+  f.load(kLoadA);
+  c.expect_wait(0, true, s[1].slot, "the load to wait on the last store");
 
-  f.wake(s2);
+  f.wake(s[1]);
   b.tick();
-  c.expect_released(s2.slot, false, "the younger store's address alone not to release the load");
+  c.expect_released(s[1].slot, false, "the younger store's address alone not to release the load");
   for (int k = 0; k < 4; k++) {
     b.tick();
-    c.expect_released(s2.slot, false, "no release while the older store has no address");
+    c.expect_released(s[1].slot, false, "no release while the older store has no address");
   }
-  Op l2 = f.decode_load(kLoadA);
-  b.tick();
-  f.dispatch_load(l2);
-  b.tick();
-  c.expect_wait(0, true, s2.slot, "the LFST entry to stay live until its store is set-resolved");
+  f.load(kLoadA);
+  c.expect_wait(0, true, s[1].slot, "the LFST entry to stay live until its store is set-resolved");
 
-  f.wake(s1);
+  f.wake(s[0]);
   b.tick();
-  c.expect_released(s1.slot, true, "the older store, with no predecessor, released in its address cycle");
-  c.expect_released(s2.slot, false, "the younger store one cycle later");
+  c.expect_released(s[0].slot, true, "the older store, with no predecessor, released in its address cycle");
+  c.expect_released(s[1].slot, false, "the younger store one cycle later");
   b.tick();
-  c.expect_released(s2.slot, false, "the younger store resolving at the end of this cycle");
+  c.expect_released(s[1].slot, false, "the younger store resolving at the end of this cycle");
   b.tick();
-  c.expect_released(s2.slot, true, "the younger store set-resolved");
-
-  Op l3 = f.decode_load(kLoadA);
-  b.tick();
-  f.dispatch_load(l3);
-  b.tick();
+  c.expect_released(s[1].slot, true, "the younger store set-resolved");
+  f.load(kLoadA);
   c.expect_wait(0, false, 0, "no wait once the set is resolved");
 
   // In address order the last store resolves in its own address cycle plus one
-  Op s3 = f.decode_store(kStoreA);
+  std::vector<Op> t = f.stores(kStoreA, 2);
   b.tick();
-  f.dispatch_store(s3);
-  Op s4 = f.decode_store(kStoreA);
+  f.wake(t[0]);
   b.tick();
-  f.dispatch_store(s4);
+  f.wake(t[1]);
   b.tick();
-  f.wake(s3);
+  c.expect_released(t[1].slot, false, "the last store waiting for its predecessor's flag");
   b.tick();
-  f.wake(s4);
-  b.tick();
-  c.expect_released(s4.slot, false, "the last store waiting for its predecessor's flag");
-  b.tick();
-  c.expect_released(s4.slot, true, "the last store one cycle after its address");
+  c.expect_released(t[1].slot, true, "the last store one cycle after its address");
 }
 
 // A flush squashes the middle and last stores of a chain and the load. The
@@ -653,56 +655,34 @@ void test_squash(Bench &b) {
   Check c{b};
   f.train_pair(kStoreA, kLoadA);
 
-  Op s1 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(s1);
-  Op s2 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(s2);
-  Op s3 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(s3);
-  Op l = f.decode_load(kLoadA);
-  b.tick();
-  f.dispatch_load(l);
-  b.tick();
-  c.expect_wait(0, true, s3.slot, "the load to wait on the last store");
+  std::vector<Op> s = f.stores(kStoreA, 3);
+  f.load(kLoadA);
+  c.expect_wait(0, true, s[2].slot, "the load to wait on the last store");
 
-  f.flush_from(s2, s1.rob);
+  f.flush_from(s[1], s[0].rob);
   b.tick();
-  Op l_after = f.decode_load(kLoadA);
-  b.tick();
-  f.dispatch_load(l_after);
-  b.tick();
+  f.load(kLoadA);
   c.expect_wait(0, false, 0, "no wait once the LFST's store is squashed");
 
   // Dispatched again into the same slots: a new chain of two
-  Op t2 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(t2);
-  Op t3 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(t3);
-  Op l2 = f.decode_load(kLoadA);
-  b.tick();
-  f.dispatch_load(l2);
-  b.tick();
-  c.expect(t2.slot == s2.slot && t3.slot == s3.slot, "the squashed slots to be reused");
-  c.expect_wait(0, true, t3.slot, "the load dispatched again to wait on the new last store");
+  std::vector<Op> t = f.stores(kStoreA, 2);
+  f.load(kLoadA);
+  c.expect(t[0].slot == s[1].slot && t[1].slot == s[2].slot, "the squashed slots to be reused");
+  c.expect_wait(0, true, t[1].slot, "the load dispatched again to wait on the new last store");
 
-  f.wake(t3);
+  f.wake(t[1]);
   b.tick();
-  c.expect_released(t3.slot, false, "the new last store to wait for the new middle one");
-  f.wake(t2);
+  c.expect_released(t[1].slot, false, "the new last store to wait for the new middle one");
+  f.wake(t[0]);
   b.tick();
-  c.expect_released(t2.slot, true, "the new middle store, whose LFST predecessor was squashed, released at once");
+  c.expect_released(t[0].slot, true, "the new middle store, whose LFST predecessor was squashed, released at once");
   b.tick();
   b.tick();
-  c.expect_released(t3.slot, true, "the new chain resolved while the surviving older store has no address");
+  c.expect_released(t[1].slot, true, "the new chain resolved while the surviving older store has no address");
 
-  f.wake(s1);
+  f.wake(s[0]);
   b.tick();
-  c.expect_released(s1.slot, true, "the surviving store resolved by its own address");
+  c.expect_released(s[0].slot, true, "the surviving store resolved by its own address");
 }
 
 // A predecessor that commits and whose slot is dispatched again must neither
@@ -715,42 +695,32 @@ void test_reuse(Bench &b) {
   // Move the STQ to slot 46 with stores of no set
   f.fill_to(mdp::kStqDepth - 2, true);
 
-  Op s1 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(s1);
-  Op s2 = f.decode_store(kStoreA);
-  b.tick();
-  f.dispatch_store(s2);
-  Op l = f.decode_load(kLoadA);
-  b.tick();
-  f.dispatch_load(l);
-  b.tick();
-  c.expect_wait(0, true, s2.slot, "the load to wait on the second store");
+  std::vector<Op> s = f.stores(kStoreA, 2);
+  f.load(kLoadA);
+  c.expect_wait(0, true, s[1].slot, "the load to wait on the second store");
 
   // The first store resolves and commits
-  f.wake(s1);
+  f.wake(s[0]);
   b.tick();
   b.tick();
 
   // Fill slots 0 to 45, then reuse the first store's slot for a store of the set
-  f.fill_to(s1.slot, false);
-  Op n = f.decode_store(kStoreA);
+  f.fill_to(s[0].slot, false);
+  std::vector<Op> n = f.stores(kStoreA, 1);
   b.tick();
-  f.dispatch_store(n);
-  b.tick();
-  c.expect(n.slot == s1.slot, "the first store's slot to be reused");
-  c.expect(b.model().has_pred(n.slot) && b.model().pred(n.slot) == s2.slot,
+  c.expect(n[0].slot == s[0].slot, "the first store's slot to be reused");
+  c.expect(b.model().has_pred(n[0].slot) && b.model().pred(n[0].slot) == s[1].slot,
            "the store in the reused slot to be chained behind the second store");
-  c.expect_released(s2.slot, false, "the second store to wait for its own address");
+  c.expect_released(s[1].slot, false, "the second store to wait for its own address");
 
-  f.wake(s2);
+  f.wake(s[1]);
   b.tick();
-  c.expect_released(s2.slot, true, "the second store released by its address, not held by the reused slot");
-  f.wake(n);
+  c.expect_released(s[1].slot, true, "the second store released by its address, not held by the reused slot");
+  f.wake(n[0]);
   b.tick();
   b.tick();
   b.tick();
-  c.expect_released(n.slot, true, "the store in the reused slot resolved behind the second store");
+  c.expect_released(n[0].slot, true, "the store in the reused slot resolved behind the second store");
 }
 
 // Random traffic with flushes, violations, enable changes and resets

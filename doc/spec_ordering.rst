@@ -128,12 +128,13 @@ tables and a chain record for every STQ slot.
      - 64 entries, one per SSID, each a valid bit and the STQ slot and ROB id of the last dispatched store
        of the set, while that store is not set-resolved (below). An entry with its valid bit set is live.
    * - Store chains
-     - 48 records in flops, one per STQ slot: a predecessor valid bit and STQ slot, an address-known bit
-       and a set-resolved bit.
+     - 48 records in flops, one per STQ slot: a predecessor valid bit and STQ slot, an address-known bit,
+       a set-resolved bit, the set the store was dispatched with (valid bit and SSID), the store's ROB id
+       and a relink bit.
 
-Reset clears the SSIT valid bits, the LFST, the predecessor and address-known bits, the answers kept for
-dispatch and any training in progress, and sets every set-resolved bit. The id rows keep their contents,
-but an id is never used behind a clear valid bit.
+Reset clears the SSIT valid bits, the LFST, the predecessor, address-known, dispatch-set and relink bits,
+the answers kept for dispatch and any training in progress, and sets every set-resolved bit. The id rows
+keep their contents, but an id is never used behind a clear valid bit.
 
 Decode and dispatch
 ~~~~~~~~~~~~~~~~~~~
@@ -147,7 +148,8 @@ At dispatch:
 
 * a store of a valid set takes the store that the set's live LFST entry names, if there is one, as its
   predecessor, and then writes its own STQ slot and ROB id into the entry, which makes it live,
-* every store clears its slot's address-known and set-resolved bits,
+* every store clears its slot's address-known and set-resolved bits, and records in its slot the set it
+  was dispatched with (or no set) and its ROB id,
 * a load of a valid set depends on the store that the set's live LFST entry names, if there is one,
 * a store dispatched in the same group and older than the load (``i_disp_st_older``) counts as dispatched
   first, so a load of the same set depends on it, while a younger store of the group does not count,
@@ -157,9 +159,10 @@ The dependence is kept in the load's LDQ entry as an STQ slot. The LFST is writt
 load only ever depends on a store older than itself, and a waiting load cannot hold back the store it
 waits for.
 
-A store's LFST entry is cleared when the store becomes set-resolved, or when a flush squashes the store. A
-load dispatched in the cycle in which the named store becomes set-resolved does not depend on it, and
-neither does a store dispatched in that cycle.
+A store's LFST entry is cleared when the store becomes set-resolved, or when a flush squashes the store (an
+older store of the set may then take the entry back, see Flushes below). A load dispatched in the cycle in
+which the named store becomes set-resolved does not depend on it, and neither does a store dispatched in
+that cycle.
 
 Store chains
 ~~~~~~~~~~~~
@@ -221,9 +224,59 @@ address wake and is released in that cycle, as under the last-store rule. It tak
 its predecessor became set-resolved in the cycle before, and a chain whose addresses come out of order
 takes one cycle per store after the last address.
 
-After a flush the LFST entry of a set whose last store was squashed is cleared, as the architecture
-requires, and the set's surviving older stores are in no chain that a store or load dispatched later can
-join. A load dispatched again after the flush can therefore still run ahead of one of them and violate.
+Flushes
+~~~~~~~
+
+A flush squashes the young end of a chain. Take stores S1, S2 and S3 of one set in flight and a flush
+that squashes S2 and S3. The LFST entry named S3 and is cleared with it, but S1 is still in flight, and a
+load or a store S2' of the set dispatched again after the flush must wait for S1 as well. So we put the
+entry back on S1, the youngest store of the chain that survived.
+
+In the flush cycle every slot whose ROB id the flush squashes is compared with the predecessor of every
+other slot. A slot that is not squashed and not set-resolved, and that is the predecessor of a squashed
+slot whose predecessor valid bit is set, holds the youngest surviving store of its chain, and its relink
+bit is set. For every slot it squashes, the flush clears the predecessor valid bit and the relink bit
+and sets the set-resolved bit. A relink bit is also cleared in every cycle in which the slot's
+set-resolved bit is set, and when the slot is dispatched. The comparison uses every slot's ROB id, also
+of slots whose store has left the queue, and such a slot may look squashed. It has no predecessor and is
+set-resolved, so it sets no relink bit.
+
+Clearing the predecessor of a squashed slot matters when the core does not dispatch into that slot
+again soon. Its stale predecessor slot may hold a new store by the time of a later flush, and the
+comparison would then mark that store.
+
+In every later cycle without a flush, the lowest slot whose relink bit is set and whose set-resolved bit
+is clear is taken, and its relink bit is cleared. The LFST entry of the set that the slot's store was
+dispatched with is written with the slot and its ROB id at the end of the cycle, which makes it live
+again, if:
+
+* the store is not set-resolved in that cycle,
+* the entry is not valid, and
+* no store of that set is dispatched in that cycle.
+
+Otherwise nothing is written, because the store has resolved or a store dispatched after the flush has
+taken the entry.
+
+For example, S1, S2 and S3 sit in slots 4, 9 and 11 and a flush squashes S2 and S3 in cycle f. Slot 9 is
+squashed and names slot 4 as its predecessor, so slot 4 sets its relink bit, and the set's LFST entry is
+cleared with S3. In f+1 slot 4 is taken and the entry names it at the end of f+1. S2' and a load of the
+set dispatched from f+2 on wait for S1.
+
+The rewind reads only the state of the flush cycle, when every squashed slot still holds its
+predecessor, so a squashed slot that the core dispatches again right after the flush cannot mislead it.
+No store or load waits on a squashed slot, because an entry naming a squashed store is cleared, and the
+predecessors of surviving stores and the stores that surviving loads wait on are older than any squashed
+store.
+
+One entry is put back per cycle, the first at the end of the cycle after the flush. A store or load of
+the set dispatched before its entry is put back does not wait for the surviving stores and can still run
+ahead of one of them. A dispatch in the cycle after the flush needs a lookup in the flush cycle or
+before, so the first entry is back in time unless the core looked up an instruction of the new path in
+the cycle of the flush. Several sets with squashed stores in one flush take one cycle each.
+
+``ss_flush`` runs the ``ss_once`` loop with a 13-cycle ALU and a branch flush in 1% of cycles, so that a
+flush often leaves older stores of the set in flight. The load violates exactly once, in the iteration
+that trains the pair (``make test``).
 
 Waiting
 ~~~~~~~
@@ -243,10 +296,12 @@ Training
 
 A store-load violation trains the store whose search found it and the oldest load that the search flagged.
 The LDQ reports their STQ and LDQ slots one cycle after the search, and gl_mdp keeps the SSIT index of
-every queued store and load by slot, written at dispatch. Both instructions then join one set:
+every queued store and load by slot, written at dispatch. The store's dispatch set is read from its slot
+in the cycle of the report. Both instructions then join one set:
 
-* if neither has a valid SSIT entry, both get a new SSID from a counter that starts at 0 after reset, counts
-  up by one for every new set and wraps at 64,
+* if neither has a valid SSIT entry, both join the set that the store was dispatched with, or, if the
+  store was dispatched with no set, get a new SSID from a counter that starts at 0 after reset, counts up
+  by one for every new set and wraps at 64,
 * if one has, the other joins its set,
 * if both have, both take the smaller SSID.
 
@@ -257,10 +312,11 @@ valid bit is set with its row write. A violation reported in cycles v+1 to v+3, 
 two writes, is not trained. Violations are rare, and the next violation of that pair trains it.
 
 For example, a store at PC 0x1000 (index 0x002) and a load at PC 0x1004 (index 0x000) violate while neither
-has a set. Both entries are in row 0, so both get SSID 0 at the end of v+3. The next time the store is
-dispatched it makes LFST entry 0 live, and the load that follows it waits for the store's address. If a
-store at PC 0x2400 (index 0x204) with SSID 1 later violates with the same load, the store moves to SSID 0,
-and the load then waits for whichever of the two stores was dispatched last.
+has a set, and the store was dispatched with no set. Both entries are in row 0, so both get SSID 0 at the
+end of v+3. The next time the store is dispatched it makes LFST entry 0 live, and the load that follows it
+waits for the store's address. If a store at PC 0x2400 (index 0x204) with SSID 1 later violates with the
+same load, the store moves to SSID 0, and the load then waits for whichever of the two stores was dispatched
+last.
 
 Periodic clear
 ~~~~~~~~~~~~~~
@@ -270,12 +326,14 @@ All SSIT valid bits are cleared at the end of every cycle n with n mod 2^20 = 2^
 next cycle finds none. A training write in the same cycle stands. The LFST and the store chains are not
 cleared, and they empty as their stores resolve.
 
-A pair that violated before the clear violates again after it, and the training puts both into a new
-set. Stores of the pair that were dispatched before that training are in no chain of the new set. Those
-dispatched before the clear stay chained under the old SSID, and those dispatched after it are in no set
-at all. The load can therefore violate once more for each of them that is still in flight, and each such
-violation trains a pair that is already in the new set. In ``ss_clear`` about eight iterations are in
-flight, and the load violates seven times after the clear before it waits again (``make test``).
+A pair that violated before the clear violates again after it, because the load's lookup after the clear
+finds no set. The store of that violation was usually dispatched before the clear, so the training puts
+both back into the store's old set, in which the stores of the pair dispatched before the clear are still
+chained. The load dispatched again after the training waits for all of them. A store of the pair
+dispatched between the clear and the training is in no set, and a load can still run ahead of it. In
+``ss_clear`` the load violates once before the clear and once after it (``make test``). Had the pair
+been given a new set, the older stores in flight would be in no chain of that set, and the load would
+pass each of them once.
 
 The period is the ``MDP_CLEAR_PERIOD`` parameter of gl_lsu, which sets ``CLEAR_PERIOD`` of gl_mdp. The
 product keeps the default of 2^20 cycles. Testbenches shorten it, because 2^20 cycles take minutes in the

@@ -334,10 +334,13 @@ Ordering tests
        order, so these tests depend on the store chains of ``spec_ordering.rst``.
    * - ``ss_clear``
      - ``ss_once`` 1,000 times with a 13-cycle ALU, on a harness whose store-set table clears every
-       16,384 cycles (``--tb clear``). The run takes 24,785 cycles (``make test``), so the clear falls
+       16,384 cycles (``--tb clear``). The run takes 24,635 cycles (``make test``), so the clear falls
        between its first and last iteration, and it must violate exactly twice, once before the clear
-       and once after. The cycle limit of 32,000 keeps a second clear out of the run. It fails today with
-       seven violations after the clear (``dv/tests/known_failures.txt``).
+       and once after. The cycle limit of 32,000 keeps a second clear out of the run.
+   * - ``ss_flush``
+     - ``ss_once`` with a 13-cycle ALU and a branch flush in 1% of cycles. Flushes often squash the
+       young end of the set's chain while older stores stay in flight, and the LFST entry must go back
+       to the youngest survivor, so exactly one violation is allowed.
 
 The tests that end in ``_mdp0`` run on a second harness built from
 ``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f`` (``--tb mdp0`` in ``tests.list``) and check that BUILD reads 3.
@@ -657,8 +660,15 @@ cycles once every older store up to that one has an address.
      - ``alloc``, ``merge``, ``lfst``, and every wait in ``random``
    * - Store chains: two stores of a set whose addresses come in reverse order, and in order
      - ``chain``, and every chained store in ``random`` (at least one resolved through its predecessor)
-   * - A flush that squashes the middle and last stores of a chain, and the squashed slots reused
-     - ``squash``, ``random``
+   * - A flush that squashes the middle and last stores of a chain: the LFST entry put back on the first
+       store, and the stores dispatched again into the squashed slots chained behind it
+     - ``squash``, ``random``, and ``ss_flush`` at the top level
+   * - A load dispatched in the cycle of the rewind, a survivor that has resolved, two sets put back one
+       a cycle, a second flush that squashes a marked survivor
+     - ``rewind``, ``rewind_sets``, ``random``
+   * - A violation after the periodic clear trains the pair into the store's dispatch set, and a store
+       dispatched with no set still takes a new id
+     - ``clear_train``, ``random``, and ``ss_clear`` at the top level
    * - A predecessor that resolves and whose slot is dispatched again while its successor still waits for
        its own address
      - ``reuse``, ``random``

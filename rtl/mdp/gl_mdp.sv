@@ -5,9 +5,10 @@
 // named when it was dispatched, so the stores in flight form a chain. A store
 // is set-resolved once its address is known and its predecessor is
 // set-resolved; a load waits for the set-resolved flag of the store it names.
-// A violation reported by the LDQ puts its store and load into one set with a
-// read-modify-write of the id rows, and every valid bit is cleared once per
-// CLEAR_PERIOD cycles.
+// A flush that squashes the young end of a chain hands the LFST entry back to
+// the youngest survivor. A violation reported by the LDQ puts its store and
+// load into one set with a read-modify-write of the id rows, and every valid
+// bit is cleared once per CLEAR_PERIOD cycles.
 module gl_mdp
   import gl_pkg::*;
   import gl_mdp_pkg::*;
@@ -113,6 +114,19 @@ module gl_mdp
   logic [STQ_DEPTH-1:0] addressed_nxt;
   logic [STQ_DEPTH-1:0] resolved_nxt;
   set_resolve_t st_set;
+  store_set_t store_set_r[STQ_DEPTH];
+  rob_id_t store_rob_id_r[STQ_DEPTH];
+
+  // Relink after a flush
+  logic [STQ_DEPTH-1:0] slot_squashed;
+  logic [STQ_DEPTH-1:0] successor_squashed;
+  logic [STQ_DEPTH-1:0] relink_r;
+  logic [STQ_DEPTH-1:0] relink_nxt;
+  logic [STQ_DEPTH-1:0] relink_ready;
+  logic relink_pick;
+  logic [STQ_IDX_WIDTH-1:0] relink_idx;
+  store_set_t relink_set;
+  logic relink_write;
 
   // Dispatch
   logic disp_st_fire;
@@ -131,6 +145,7 @@ module gl_mdp
   ssit_index_t train_store_index;
   logic train_store_valid_r;
   logic train_load_valid_r;
+  store_set_t train_dispatch_set_r;
   ssit_row_t train_store_row_r;
   ssit_row_t train_load_row_r;
   ssid_t train_store_id;
@@ -284,7 +299,9 @@ module gl_mdp
   // Store chains. A predecessor is dropped once it is seen resolved, because
   // its slot may be reused after that. Commit needs no term here: stores commit
   // in order and a cycle after their address at the earliest, so a store is
-  // always set-resolved by the cycle in which it commits.
+  // always set-resolved by the cycle in which it commits. A squashed slot is
+  // made resolved and drops its predecessor, so that a slot left idle after a
+  // flush never points into a reused slot at a later flush.
   always_comb begin
     pred_valid_nxt = pred_valid_r;
     addressed_nxt  = addressed_r;
@@ -301,10 +318,57 @@ module gl_mdp
         resolved_nxt[slot] = 1'b1;
       end
     end
+    pred_valid_nxt = pred_valid_nxt & ~slot_squashed;
+    resolved_nxt   = resolved_nxt | slot_squashed;
     if (disp_st_fire) begin
       pred_valid_nxt[i_disp_stq_idx] = disp_st_set.valid && lfst_live[disp_st_set.ssid];
       addressed_nxt[i_disp_stq_idx]  = 1'b0;
       resolved_nxt[i_disp_stq_idx]   = 1'b0;
+    end
+  end
+
+  // Youngest survivors of squashed chains. Only the flush cycle is read, while
+  // every squashed slot still holds its predecessor; the slots can be dispatched
+  // again from the next cycle.
+  always_comb begin
+    successor_squashed = '0;
+    for (int slot = 0; slot < STQ_DEPTH; slot++) begin
+      slot_squashed[slot] = squashed_by(i_flush_valid, i_flush_rob_id, i_flush_inclusive,
+                                        i_rob_head, store_rob_id_r[slot]);
+      if (slot_squashed[slot] && pred_valid_r[slot]) begin
+        successor_squashed[pred_idx_r[slot]] = 1'b1;
+      end
+    end
+  end
+
+  // Relink pick, lowest slot first
+  assign relink_ready = relink_r & ~resolved_r;
+
+  always_comb begin
+    relink_pick = 1'b0;
+    relink_idx  = '0;
+    for (int slot = STQ_DEPTH - 1; slot >= 0; slot--) begin
+      if (relink_ready[slot]) begin
+        relink_pick = 1'b1;
+        relink_idx  = STQ_IDX_WIDTH'(slot);
+      end
+    end
+    relink_set = store_set_r[relink_idx];
+    relink_write = relink_pick && !i_flush_valid && !set_resolved(st_set, relink_idx) &&
+        !lfst_valid_r[relink_set.ssid] &&
+        !(disp_st_fire && disp_st_set.valid && (disp_st_set.ssid == relink_set.ssid));
+  end
+
+  always_comb begin
+    relink_nxt = relink_r & ~resolved_r;
+    if (i_flush_valid) begin
+      relink_nxt = (relink_nxt & ~slot_squashed) |
+          (successor_squashed & ~slot_squashed & ~resolved_r);
+    end else if (relink_pick) begin
+      relink_nxt[relink_idx] = 1'b0;
+    end
+    if (disp_st_fire) begin
+      relink_nxt[i_disp_stq_idx] = 1'b0;
     end
   end
 
@@ -313,26 +377,36 @@ module gl_mdp
       pred_valid_r <= '0;
       addressed_r  <= '0;
       resolved_r   <= '1;
+      relink_r     <= '0;
+      for (int slot = 0; slot < STQ_DEPTH; slot++) begin
+        store_set_r[slot] <= '0;
+      end
     end else begin
       pred_valid_r <= pred_valid_nxt;
       addressed_r  <= addressed_nxt;
       resolved_r   <= resolved_nxt;
+      relink_r     <= relink_nxt;
+      if (disp_st_fire) begin
+        store_set_r[i_disp_stq_idx] <= disp_st_set;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (disp_st_fire) begin
       pred_idx_r[i_disp_stq_idx] <= lfst_idx_r[disp_st_set.ssid];
+      store_rob_id_r[i_disp_stq_idx] <= i_disp_st_rob_id;
     end
   end
 
-  // LFST: squash and set-resolved clear, then the dispatched store
+  // LFST: squash and set-resolved clear, the relink, then the dispatched store
   always_comb begin
     for (int entry = 0; entry < LFST_ENTRIES; entry++) begin
-      logic squashed;
-      squashed = i_flush_valid && (rob_older(i_flush_rob_id, lfst_rob_id_r[entry], i_rob_head) ||
-                                   (i_flush_inclusive && (lfst_rob_id_r[entry] == i_flush_rob_id)));
-      lfst_valid_nxt[entry] = lfst_live[entry] && !squashed;
+      lfst_valid_nxt[entry] = lfst_live[entry] && !squashed_by(
+          i_flush_valid, i_flush_rob_id, i_flush_inclusive, i_rob_head, lfst_rob_id_r[entry]);
+    end
+    if (relink_write) begin
+      lfst_valid_nxt[relink_set.ssid] = 1'b1;
     end
     if (disp_st_fire && disp_st_set.valid) begin
       lfst_valid_nxt[disp_st_set.ssid] = 1'b1;
@@ -348,6 +422,10 @@ module gl_mdp
   end
 
   always_ff @(posedge i_clk) begin
+    if (relink_write) begin
+      lfst_idx_r[relink_set.ssid] <= relink_idx;
+      lfst_rob_id_r[relink_set.ssid] <= store_rob_id_r[relink_idx];
+    end
     if (disp_st_fire && disp_st_set.valid) begin
       lfst_idx_r[disp_st_set.ssid] <= i_disp_stq_idx;
       lfst_rob_id_r[disp_st_set.ssid] <= i_disp_st_rob_id;
@@ -425,7 +503,7 @@ module gl_mdp
         TRAIN_READ_LOAD: train_state_r <= TRAIN_WRITE_STORE;
         TRAIN_WRITE_STORE: begin
           train_state_r <= train_same_row ? TRAIN_IDLE : TRAIN_WRITE_LOAD;
-          if (!train_store_valid_r && !train_load_valid_r) begin
+          if (!train_store_valid_r && !train_load_valid_r && !train_dispatch_set_r.valid) begin
             alloc_ssid_r <= alloc_ssid_r + 1'b1;
           end
         end
@@ -442,6 +520,7 @@ module gl_mdp
   always_ff @(posedge i_clk) begin
     if (train_accept) begin
       load_bank_r <= i_violation_ldq_idx[0];
+      train_dispatch_set_r <= store_set_r[i_violation_stq_idx];
     end
     if (train_state_r == TRAIN_READ_STORE) begin
       train_store_index_r <= store_index_rdata;
@@ -461,7 +540,9 @@ module gl_mdp
   assign row_re[TRAIN_COPY] = valid_read;
   assign row_raddr[TRAIN_COPY] = ssit_row(valid_read_index);
 
-  // New set if neither has one, the one set if one has, the smaller id if both
+  // The smaller id if both have a set, the one set if one has, else the store's
+  // dispatch set or a new one. The dispatch set keeps a pair together across the
+  // periodic clear, with the stores already chained in flight.
   always_comb begin
     train_store_id = row_id(train_store_row_r, ssit_column(train_store_index_r));
     train_load_id  = row_id(row_rdata[TRAIN_COPY], ssit_column(train_load_index_r));
@@ -472,7 +553,7 @@ module gl_mdp
       2'b11:   train_id = (train_store_id < train_load_id) ? train_store_id : train_load_id;
       2'b10:   train_id = train_store_id;
       2'b01:   train_id = train_load_id;
-      default: train_id = alloc_ssid_r;
+      default: train_id = train_dispatch_set_r.valid ? train_dispatch_set_r.ssid : alloc_ssid_r;
     endcase
   end
 
@@ -576,6 +657,11 @@ module gl_mdp
     lfst_idx_r[disp_st_set.ssid] != i_disp_stq_idx);
   a_wait_only_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disp_ld_wait != '0 |-> i_enable);
+  a_relink_set_by_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (relink_nxt & ~relink_r) != '0 |-> i_flush_valid);
+  a_relink_names_store_of_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) relink_write |-> relink_set.valid);
   a_one_write_per_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_we |-> (train_state_r == TRAIN_WRITE_STORE) || (train_state_r == TRAIN_WRITE_LOAD));

@@ -71,6 +71,13 @@ package gl_mdp_pkg;
     return state.resolved[slot] || (state.wake_valid && (state.wake_idx == slot));
   endfunction
 
+  function automatic logic squashed_by(input logic flush_valid, input rob_id_t flush_rob_id,
+                                       input logic flush_inclusive, input rob_id_t rob_head,
+                                       input rob_id_t rob_id);
+    return flush_valid && (rob_older(flush_rob_id, rob_id, rob_head) ||
+                           (flush_inclusive && (rob_id == flush_rob_id)));
+  endfunction
+
   function automatic ssid_t row_id(input ssit_row_t row, input ssit_column_t column);
     return row[column*SSID_WIDTH+:SSID_WIDTH];
   endfunction

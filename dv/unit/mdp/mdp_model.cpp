@@ -93,6 +93,9 @@ void Model::step(const Inputs &in) {
     } else if (l.valid) {
       train_id_ = l.id;
       stats_.trains_join++;
+    } else if (train_dispatch_set_.valid) {
+      train_id_ = train_dispatch_set_.id;
+      stats_.trains_dispatch_set++;
     } else {
       train_id_ = static_cast<int>(alloc_id_);
       alloc_id_ = (alloc_id_ + 1) % kLfstEntries;
@@ -117,6 +120,7 @@ void Model::step(const Inputs &in) {
     if (idle) {
       train_store_ = store_index_[in.violation_stq_idx];
       train_load_ = load_index_[in.violation_ldq_idx];
+      train_dispatch_set_ = slots_[in.violation_stq_idx].set;
       phase_ = 1;
     } else {
       stats_.trains_dropped++;
@@ -172,15 +176,56 @@ void Model::step(const Inputs &in) {
     if (!slot.resolved && address_known && pred_done && slot.pred_valid) stats_.resolved_by_chain++;
     if (address_known && pred_done) next[k].resolved = true;
   }
+
+  // Relink bits: cleared by resolution, then by a flush that squashes the slot,
+  // then set for the youngest survivor of a chain whose young end is squashed
+  for (unsigned k = 0; k < kStqDepth; k++) {
+    if (slots_[k].resolved) next[k].relink = false;
+  }
+  if (in.flush_valid) {
+    std::array<bool, kStqDepth> gone{};
+    for (unsigned k = 0; k < kStqDepth; k++) gone[k] = squashed(in, slots_[k].rob);
+    for (unsigned k = 0; k < kStqDepth; k++) {
+      if (!gone[k]) continue;
+      next[k].relink = false;
+      next[k].pred_valid = false;
+      next[k].resolved = true;
+    }
+    for (unsigned k = 0; k < kStqDepth; k++) {
+      unsigned t = slots_[k].pred;
+      if (gone[k] && slots_[k].pred_valid && !gone[t] && !slots_[t].resolved) {
+        if (!next[t].relink) stats_.relinks_marked++;
+        next[t].relink = true;
+      }
+    }
+  }
+
+  // One relink a cycle outside flushes, lowest slot first
+  bool relink_write = false;
+  unsigned relink_slot = 0;
+  if (!in.flush_valid) {
+    for (unsigned k = 0; k < kStqDepth; k++) {
+      if (slots_[k].relink && !slots_[k].resolved) {
+        relink_slot = k;
+        const Slot &slot = slots_[k];
+        bool taken = store_fire && store_set.valid && store_set.id == slot.set.id;
+        relink_write = !out.released(k) && !lfst_[slot.set.id].valid && !taken;
+        next[k].relink = false;
+        break;
+      }
+    }
+  }
+
   if (store_fire) {
     const Lfst &entry = lfst_[store_set.id];
     bool chained = store_set.valid && live(entry, out);
-    next[in.disp_stq_idx] = Slot{chained, entry.slot, false, false};
+    next[in.disp_stq_idx] = Slot{chained, entry.slot, false, false, store_set, in.disp_st_rob, false};
     if (chained) stats_.chained_stores++;
   }
+  std::array<Slot, kStqDepth> before = slots_;
   slots_ = next;
 
-  // LFST: squash and resolution, then the dispatched store
+  // LFST: squash and resolution, the relink, then the dispatched store
   for (auto &entry : lfst_) {
     if (!entry.valid) continue;
     if (squashed(in, entry.rob)) {
@@ -190,6 +235,11 @@ void Model::step(const Inputs &in) {
       entry.valid = false;
       stats_.lfst_resolved++;
     }
+  }
+  if (relink_write) {
+    const Slot &slot = before[relink_slot];
+    lfst_[slot.set.id] = Lfst{true, relink_slot, slot.rob};
+    stats_.lfst_relinked++;
   }
   if (store_fire && store_set.valid) {
     lfst_[store_set.id] = Lfst{true, in.disp_stq_idx, in.disp_st_rob};

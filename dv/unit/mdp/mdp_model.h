@@ -69,6 +69,7 @@ struct Stats {
   uint64_t waits_masked_by_wake = 0;
   uint64_t blocks = 0;
   uint64_t trains_new = 0;
+  uint64_t trains_dispatch_set = 0;
   uint64_t trains_join = 0;
   uint64_t trains_merge = 0;
   uint64_t trains_same_row = 0;
@@ -78,6 +79,8 @@ struct Stats {
   uint64_t clears = 0;
   uint64_t chained_stores = 0;
   uint64_t resolved_by_chain = 0;
+  uint64_t relinks_marked = 0;
+  uint64_t lfst_relinked = 0;
 };
 
 unsigned ssit_index(uint64_t pc);
@@ -100,6 +103,9 @@ class Model {
   bool training() const { return phase_ != 0; }
   bool has_pred(unsigned slot) const { return slots_[slot].pred_valid; }
   unsigned pred(unsigned slot) const { return slots_[slot].pred; }
+  bool relink(unsigned slot) const { return slots_[slot].relink; }
+  // The slot that the set's LFST entry names, or -1 when the entry is not valid
+  int lfst_slot(unsigned ssid) const { return lfst_[ssid].valid ? static_cast<int>(lfst_[ssid].slot) : -1; }
   const Stats &stats() const { return stats_; }
 
  private:
@@ -116,12 +122,15 @@ class Model {
     bool valid = false;
     int id = 0;
   };
-  // Store chain state of one STQ slot
+  // Store chain state of one STQ slot, with the store's dispatch set and ROB id
   struct Slot {
     bool pred_valid = false;
     unsigned pred = 0;
     bool addressed = false;
     bool resolved = true;
+    Set set;
+    unsigned rob = 0;
+    bool relink = false;
   };
 
   Set set_for_dispatch(unsigned tag) const { return tag_set_[tag]; }
@@ -149,6 +158,7 @@ class Model {
   unsigned train_load_ = 0;
   Set train_store_set_;
   Set train_load_set_;
+  Set train_dispatch_set_;
   int train_id_ = 0;
   unsigned alloc_id_ = 0;
 

@@ -270,17 +270,19 @@ class Front {
     }
   }
 
-  // Stores of one PC decoded and dispatched one a cycle; the last dispatch is
-  // left for the next tick
-  std::vector<Op> stores(uint64_t pc, unsigned count) {
+  // Stores of these PCs decoded and dispatched one a cycle; the last dispatch
+  // is left for the next tick
+  std::vector<Op> stores(const std::vector<uint64_t> &pcs) {
     std::vector<Op> ops;
-    for (unsigned k = 0; k < count; k++) {
+    for (uint64_t pc : pcs) {
       ops.push_back(decode_store(pc));
       b_.tick();
       dispatch_store(ops.back());
     }
     return ops;
   }
+
+  std::vector<Op> stores(uint64_t pc, unsigned count) { return stores(std::vector<uint64_t>(count, pc)); }
 
   // A load decoded in this tick and dispatched in the next; the bench's outputs
   // then hold its answer
@@ -647,42 +649,51 @@ void test_chain(Bench &b) {
   c.expect_released(t[1].slot, true, "the last store one cycle after its address");
 }
 
-// A flush squashes the middle and last stores of a chain and the load. The
-// LFST entry goes with the last store, the slots are reused by the stores
-// dispatched again, and nothing of the old chain reaches the new one.
-void test_squash(Bench &b) {
-  Front f(b);
+// Store A and load A trained, three stores of the set in flight and a load
+// waiting on the last
+std::vector<Op> chain_of_three(Bench &b, Front &f) {
   Check c{b};
   f.train_pair(kStoreA, kLoadA);
-
   std::vector<Op> s = f.stores(kStoreA, 3);
   f.load(kLoadA);
   c.expect_wait(0, true, s[2].slot, "the load to wait on the last store");
+  return s;
+}
+
+// A flush squashes the middle and last stores of a chain and the load. The
+// entry goes back to the first store, and the stores dispatched again into the
+// squashed slots chain behind it.
+void test_squash(Bench &b) {
+  Front f(b);
+  Check c{b};
+  std::vector<Op> s = chain_of_three(b, f);
 
   f.flush_from(s[1], s[0].rob);
   b.tick();
-  f.load(kLoadA);
-  c.expect_wait(0, false, 0, "no wait once the LFST's store is squashed");
-
-  // Dispatched again into the same slots: a new chain of two
+  b.tick();
   std::vector<Op> t = f.stores(kStoreA, 2);
   f.load(kLoadA);
   c.expect(t[0].slot == s[1].slot && t[1].slot == s[2].slot, "the squashed slots to be reused");
+  c.expect(b.model().has_pred(t[0].slot) && b.model().pred(t[0].slot) == s[0].slot,
+           "the first store dispatched again chained behind the surviving store");
   c.expect_wait(0, true, t[1].slot, "the load dispatched again to wait on the new last store");
 
   f.wake(t[1]);
   b.tick();
-  c.expect_released(t[1].slot, false, "the new last store to wait for the new middle one");
   f.wake(t[0]);
   b.tick();
-  c.expect_released(t[0].slot, true, "the new middle store, whose LFST predecessor was squashed, released at once");
-  b.tick();
-  b.tick();
-  c.expect_released(t[1].slot, true, "the new chain resolved while the surviving older store has no address");
-
+  for (int k = 0; k < 3; k++) {
+    b.tick();
+    c.expect_released(t[1].slot, false, "the new chain held while the surviving store has no address");
+  }
   f.wake(s[0]);
   b.tick();
   c.expect_released(s[0].slot, true, "the surviving store resolved by its own address");
+  b.tick();
+  b.tick();
+  c.expect_released(t[0].slot, true, "the new middle store resolved behind it");
+  b.tick();
+  c.expect_released(t[1].slot, true, "the new last store resolved a cycle later");
 }
 
 // A predecessor that commits and whose slot is dispatched again must neither
@@ -721,6 +732,128 @@ void test_reuse(Bench &b) {
   b.tick();
   b.tick();
   c.expect_released(n[0].slot, true, "the store in the reused slot resolved behind the second store");
+}
+
+// After the periodic clear a pair is trained back into the set that its store
+// was dispatched with, so the stores of the set still in flight keep holding
+// the load. A store dispatched with no set still takes a new id.
+void test_clear_train(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);  // set 0
+  f.train_pair(kStoreC, kLoadB);  // set 1
+
+  // Two stores of set 0 in flight across the clear
+  std::vector<Op> s = f.stores(kStoreA, 2);
+  b.tick();
+  uint64_t period = kClearPeriod;
+  while ((b.cycle() - 3) % period != 0) b.tick();
+  c.expect(!b.model().entry_valid(kStoreA) && !b.model().entry_valid(kLoadA), "the clear to empty the table");
+
+  Op l = f.load(kLoadA);
+  c.expect_wait(0, false, 0, "no wait for a load looked up after the clear");
+  f.violate(s[1], l);
+  c.expect(b.model().entry_valid(kStoreA) && b.model().entry_id(kStoreA) == 0, "the store back in set 0");
+  c.expect(b.model().entry_valid(kLoadA) && b.model().entry_id(kLoadA) == 0, "the load in set 0");
+
+  // The load waits on the younger store, which waits for the older one
+  f.load(kLoadA);
+  c.expect_wait(0, true, s[1].slot, "the load to wait on the store in flight since before the clear");
+  f.wake(s[1]);
+  b.tick();
+  b.tick();
+  c.expect_released(s[1].slot, false, "the younger store still chained behind the older one");
+  f.wake(s[0]);
+  b.tick();
+  b.tick();
+  b.tick();
+  c.expect_released(s[1].slot, true, "the chain resolved");
+
+  // A store dispatched with no set: the next new id, 2
+  std::vector<Op> t = f.stores(kStoreB, 1);
+  l = f.load(kLoadC);
+  f.violate(t[0], l);
+  c.expect(b.model().entry_id(kStoreB) == 2 && b.model().entry_id(kLoadC) == 2, "a new set, id 2");
+  f.wake(t[0]);
+  b.tick();
+}
+
+// A flush squashes the young end of a chain: the LFST entry goes back to the
+// youngest survivor, and a load or store dispatched after that waits for it
+void test_rewind(Bench &b) {
+  Front f(b);
+  Check c{b};
+  std::vector<Op> s = chain_of_three(b, f);
+
+  // A load looked up in the flush cycle and dispatched in the next one misses
+  // the rewind, which lands at the end of that cycle
+  f.flush_from(s[1], s[0].rob);
+  Op early = f.decode_load(kLoadA);
+  b.tick();
+  c.expect(b.model().relink(s[0].slot), "the surviving store marked");
+  f.dispatch_load(early);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait in the cycle of the rewind");
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(s[0].slot), "the entry back on the surviving store");
+
+  f.load(kLoadA);
+  c.expect_wait(0, true, s[0].slot, "a load dispatched after the rewind to wait on the surviving store");
+
+  f.wake(s[0]);
+  b.tick();
+  b.tick();
+
+  // A survivor that has resolved is not put back
+  std::vector<Op> u = f.stores(kStoreA, 2);
+  b.tick();
+  f.wake(u[0]);
+  b.tick();
+  b.tick();
+  f.flush_from(u[1], u[0].rob);
+  b.tick();
+  c.expect(!b.model().relink(u[0].slot), "no mark on a resolved survivor");
+  b.tick();
+  f.load(kLoadA);
+  c.expect_wait(0, false, 0, "no wait once the only survivor has resolved");
+}
+
+// Two sets squashed by one flush are put back one a cycle, and a second flush
+// that squashes a marked survivor drops its mark
+void test_rewind_sets(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);  // set 0
+  f.train_pair(kStoreC, kLoadB);  // set 1
+
+  std::vector<Op> s = f.stores({kStoreA, kStoreC, kStoreA, kStoreC, kStoreA, kStoreC});
+  b.tick();
+  f.flush_from(s[4], s[0].rob);
+  b.tick();
+  c.expect(b.model().relink(s[2].slot) && b.model().relink(s[3].slot), "both survivors marked");
+  c.expect(!b.model().relink(s[0].slot) && !b.model().relink(s[1].slot), "only the youngest survivors marked");
+  b.tick();
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(s[2].slot), "set 0 back first, from the lower slot");
+  c.expect(b.model().lfst_slot(1) == -1, "set 1 not yet");
+  b.tick();
+  c.expect(b.model().lfst_slot(1) == static_cast<int>(s[3].slot), "set 1 back a cycle later");
+
+  // Again, with a second flush while set 1 is still marked
+  f.flush_from(s[2], s[0].rob);
+  b.tick();
+  c.expect(b.model().relink(s[0].slot) && b.model().relink(s[1].slot), "the older stores marked");
+  f.flush_from(s[1], s[0].rob);
+  b.tick();
+  c.expect(!b.model().relink(s[1].slot), "the second flush to drop the squashed mark");
+  b.tick();
+  b.tick();
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(s[0].slot), "set 0 back on its oldest store");
+  c.expect(b.model().lfst_slot(1) == -1, "set 1 left empty");
+  f.load(kLoadB);
+  c.expect_wait(0, false, 0, "no wait for set 1");
+  f.load(kLoadA);
+  c.expect_wait(0, true, s[0].slot, "set 0 waits on its survivor");
+  f.wake(s[0]);
+  b.tick();
 }
 
 // Random traffic with flushes, violations, enable changes and resets
@@ -987,6 +1120,9 @@ int main(int argc, char **argv) {
       {"chain", [&] { test_chain(bench); }},
       {"squash", [&] { test_squash(bench); }},
       {"reuse", [&] { test_reuse(bench); }},
+      {"clear_train", [&] { test_clear_train(bench); }},
+      {"rewind", [&] { test_rewind(bench); }},
+      {"rewind_sets", [&] { test_rewind_sets(bench); }},
       {"random", [&] { test_random(bench, seed, false); }},
       {"random_reset", [&] { test_random(bench, seed, true); }},
   };
@@ -1000,7 +1136,8 @@ int main(int argc, char **argv) {
   const mdp::Stats &s = bench.model().stats();
   std::printf("%s: %llu cycles, waits %llu (group %llu), blocks %llu, sets new %llu joined %llu merged %llu "
               "(same row %llu, dropped %llu), LFST cleared by resolution %llu and squash %llu, table clears %llu, "
-              "chained stores %llu, resolved through a chain %llu\n",
+              "chained stores %llu, resolved through a chain %llu, trained into the store's dispatch set %llu, "
+              "relinks marked %llu and written %llu\n",
               name.c_str(), static_cast<unsigned long long>(bench.cycle()),
               static_cast<unsigned long long>(s.waits_lfst + s.waits_group),
               static_cast<unsigned long long>(s.waits_group), static_cast<unsigned long long>(s.blocks),
@@ -1008,12 +1145,15 @@ int main(int argc, char **argv) {
               static_cast<unsigned long long>(s.trains_merge), static_cast<unsigned long long>(s.trains_same_row),
               static_cast<unsigned long long>(s.trains_dropped), static_cast<unsigned long long>(s.lfst_resolved),
               static_cast<unsigned long long>(s.lfst_squashed), static_cast<unsigned long long>(s.clears),
-              static_cast<unsigned long long>(s.chained_stores), static_cast<unsigned long long>(s.resolved_by_chain));
+              static_cast<unsigned long long>(s.chained_stores), static_cast<unsigned long long>(s.resolved_by_chain),
+              static_cast<unsigned long long>(s.trains_dispatch_set),
+              static_cast<unsigned long long>(s.relinks_marked), static_cast<unsigned long long>(s.lfst_relinked));
   if (bench.errors() == 0 && test.rfind("random", 0) == 0) {
     // A random run must reach every rule it is meant to test
     if (s.waits_lfst == 0 || s.waits_group == 0 || s.blocks == 0 || s.trains_new == 0 || s.trains_join == 0 ||
         s.trains_merge == 0 || s.trains_same_row == 0 || s.lfst_resolved == 0 || s.lfst_squashed == 0 ||
-        s.clears == 0 || s.chained_stores == 0 || s.resolved_by_chain == 0) {
+        s.clears == 0 || s.chained_stores == 0 || s.resolved_by_chain == 0 || s.trains_dispatch_set == 0 ||
+        s.lfst_relinked == 0) {
       bench.fail("a random run that missed one of the rules above");
     }
   }

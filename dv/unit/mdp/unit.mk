@@ -29,6 +29,9 @@ MDU_TESTS := \
   chain:1 \
   squash:1 \
   reuse:1 \
+  clear_train:1 \
+  rewind:1 \
+  rewind_sets:1 \
   random:1 \
   random:2 \
   random:3 \

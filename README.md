@@ -149,11 +149,13 @@ configurations ran past the limit (`doc/protocol_models.rst`).
   bench proposes victims itself without gl_dc's LS4 re-check, and whether the bench or the RTL is at fault
   has not been found. The top-level predictor model, which compares every predicted value with committed
   memory, found no stale value.
-- `ss_clear` sees seven store-load violations after the periodic clear where the test allows one. The
-  pair is trained into a new set after the clear, and the stores of earlier iterations still in flight are
-  chained under the old set or in no set, so the load passes each of them once. The specification allows
-  this, so either the test's bound or the training rule must change. The clear is tested at 16,384 cycles
-  and at 256 in the unit bench. No test runs the product period of 2^20 cycles.
+- Store sets leave two windows in which a load can still pass an older store of its set, both found by
+  reasoning and not produced by any test. A store of the pair dispatched between a periodic clear and
+  the pair's next training is in no set. After a flush, a load or store dispatched before its set's LFST
+  entry is put back does not wait for the surviving stores, which happens only when the core looks up an
+  instruction of the new path in the flush cycle or when several sets lose stores in one flush
+  (`doc/spec_ordering.rst`). No test runs the product's clear period of 2^20 cycles. The clear is tested
+  at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
 - Setup timing at 425 MHz is not met (`make synth`, -65.5 ps on 101 endpoints before the predictor,
   atomics and store sets were added). 100 of those endpoints are the fill-beat notice from the response
   register of gl_l2if through the MSHRs' beat decode into the replay pick of gl_ldq. Only one synthesis

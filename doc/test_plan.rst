@@ -607,8 +607,13 @@ the four-MSHR gate and the single value-table entry per doubleword of DR-18.
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
      - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs
    * - A store commits to a predicted address between prediction and verification
-     - ``vp_store_race`` (counted as ``vp_store_races``). It is a known failure and has not passed since
-       prefetch slots stopped forwarding, the fix for the ``a_no_younger_forward`` firing it found.
+     - ``vp_store_race``, and ``vp_store_race_flush`` with flushes and backpressure (counted as
+       ``vp_store_races``). A zero-stride load follows a store to its doubleword in every fourth
+       iteration, and its address waits on three ALU results. With ``--alu-latency 16`` the store
+       commits after the load's prediction and before the load reads the cache, so the load neither
+       forwards from the STQ nor was predicted from the new value. The stored value changes every 64
+       iterations, so most raced predictions are right and 15 are wrong and recovered. In
+       ``vp_store_race`` 223 of the 256 stores race (``make tb-tests``).
    * - A snoop invalidation races a value-prefetch fill
      - Stimulated by ``vp_snoop_prefetch``, ``vp_random_sum2_h24`` and ``vp_random_nest_b24``. No port
        shows the fill.

@@ -507,9 +507,12 @@ Verification
 ------------
 
 The unit testbench (``make unit-vp``) runs gl_vt and gl_vpf with the real address pipes and MSHR
-allocator, and with small models of the cache, store buffer and MSHRs. After every cycle it checks that
-each valid VT entry lies on a line the cache model holds at the entry's location and carries the
-committed value. Its directed tests are:
+allocator, and with small models of the cache, store buffer and MSHRs. The cache model answers the
+allocator's victim requests as gl_dc does: it proposes a way for the LS3 set, registers it, and in LS4
+withdraws it if a tag write lands in that way, and its fills reach the allocator as installs. After every
+cycle the bench checks that each valid VT entry lies on a line the cache model holds at the entry's
+location and carries the committed value, and that no eviction takes a way that another MSHR will fill.
+Its directed tests are:
 
 .. list-table::
    :header-rows: 1

@@ -108,10 +108,9 @@ can write it first. The value predictor (gl_at, gl_vt, gl_vpf in ``rtl/vp``) and
 (gl_mdp) are built as well, and the build options below can leave them out.
 
 The tests known to fail are listed with their reasons in ``dv/tests/known_failures.txt``. The list
-holds store-set runs that see more violations than their test allows, strided kernels whose prediction
-coverage is below the 40% target, ``vp_store_race``, and the random runs of the value-predictor unit bench
-since allocation moved to LS4. The store buffer also has two known weaknesses on ownership errors, described in
-``spec_store.rst``.
+holds store-set runs that see more violations than their test allows and strided kernels whose
+prediction coverage is below the 40% target. The store buffer also has two known weaknesses on ownership
+errors, described in ``spec_store.rst``.
 
 Addresses and geometry
 ----------------------

@@ -276,8 +276,82 @@ module gl_vp_unit_tb;
     end
   end
 
-  // Victim for each request: an invalid way, else the way after the highest one in
-  // use, and never a way another MSHR will fill
+  function automatic logic present(input vaddr_t va);
+    dc_set_t set;
+    logic found;
+    set   = va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
+    found = 1'b0;
+    for (int w = 0; w < DC_WAYS; w++) begin
+      if (cache_valid[set][w] && cache_line[set][w] == line_addr_t'(va >> LINE_OFFSET_WIDTH)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Requests from the test sequence
+  logic install_valid;
+  vaddr_t install_va;
+  logic [MSHR_NUM-1:0] hold_set;
+  logic [MSHR_NUM-1:0] hold_clear;
+
+  // Tag writes of this cycle. At most one MSHR finishes per cycle, because
+  // allocations are one per cycle and all take FILL_LATENCY. Only MSHR fills
+  // reach the allocator as installs, since the test's install stands for a line
+  // that was there before the test. It takes the lowest invalid way that no MSHR
+  // will fill.
+  logic fill_valid;
+  dc_set_t fill_set;
+  dc_way_t fill_way;
+  line_addr_t fill_line;
+  logic install_write;
+  dc_set_t install_set;
+  dc_way_t install_way;
+
+  always_comb begin
+    fill_valid = 1'b0;
+    fill_set   = '0;
+    fill_way   = '0;
+    fill_line  = '0;
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      if (mshr_valid[k] && !mshr_hold[k] && mshr_count[k] == 0) begin
+        fill_valid = 1'b1;
+        fill_set   = line_set_of(mshr_line[k], mshr_colour[k]);
+        fill_way   = mshr_way[k];
+        fill_line  = mshr_line[k];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [DC_WAYS-1:0] reserved;
+    install_set = install_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
+    reserved = '0;
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      if (mshr_valid[k] && line_set_of(mshr_line[k], mshr_colour[k]) == install_set) begin
+        reserved[mshr_way[k]] = 1'b1;
+      end
+    end
+    install_write = 1'b0;
+    install_way   = '0;
+    for (int w = DC_WAYS - 1; w >= 0; w--) begin
+      if (!cache_valid[install_set][w] && !reserved[w]) begin
+        install_write = 1'b1;
+        install_way   = dc_way_t'(w);
+      end
+    end
+    install_write &= install_valid && !present(install_va);
+  end
+
+  // Victim proposal in LS3 for each request: an invalid way, else the way after the highest
+  // one in use, and never a way another MSHR will fill. Registered, and in LS4 dropped when a
+  // tag write lands in the proposed way, as gl_dc does.
+  logic [VICTIM_REQS-1:0] propose_valid;
+  dc_way_t propose_way[VICTIM_REQS];
+  logic [VICTIM_REQS-1:0] proposed_valid_r;
+  dc_set_t proposed_set_r[VICTIM_REQS];
+  dc_way_t proposed_way_r[VICTIM_REQS];
+
   always_comb begin
     for (int r = 0; r < VICTIM_REQS; r++) begin
       logic [DC_WAYS-1:0] reserved;
@@ -287,19 +361,35 @@ module gl_vp_unit_tb;
           reserved[mshr_way[k]] = 1'b1;
         end
       end
-      victim_valid[r] = (reserved != '1);
-      victim_way[r]   = '0;
+      propose_valid[r] = (reserved != '1);
+      propose_way[r]   = '0;
       for (int w = DC_WAYS - 1; w >= 0; w--) begin
         if (!reserved[w] && cache_valid[victim_set[r]][w]) begin
-          victim_way[r] = dc_way_t'(w);
+          propose_way[r] = dc_way_t'(w);
         end
       end
       for (int w = DC_WAYS - 1; w >= 0; w--) begin
         if (!reserved[w] && !cache_valid[victim_set[r]][w]) begin
-          victim_way[r] = dc_way_t'(w);
+          propose_way[r] = dc_way_t'(w);
         end
       end
-      victim_state[r] = cache_valid[victim_set[r]][victim_way[r]] ? LINE_S : LINE_I;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    proposed_valid_r <= rst_n ? propose_valid : '0;
+    proposed_set_r   <= victim_set;
+    proposed_way_r   <= propose_way;
+  end
+
+  always_comb begin
+    for (int r = 0; r < VICTIM_REQS; r++) begin
+      victim_valid[r] = proposed_valid_r[r] &&
+          !(fill_valid && (fill_set == proposed_set_r[r]) && (fill_way == proposed_way_r[r])) &&
+          !(install_write && (install_set == proposed_set_r[r]) &&
+            (install_way == proposed_way_r[r]));
+      victim_way[r] = proposed_way_r[r];
+      victim_state[r] = cache_valid[proposed_set_r[r]][proposed_way_r[r]] ? LINE_S : LINE_I;
     end
   end
 
@@ -326,10 +416,10 @@ module gl_vp_unit_tb;
       .i_mshr_colour(mshr_colour),
       .i_mshr_way(mshr_way),
       .i_busy_count(busy_count),
-      .i_install_valid(1'b0),
-      .i_install_line('0),
-      .i_install_colour('0),
-      .i_install_way('0),
+      .i_install_valid(fill_valid),
+      .i_install_line(fill_line),
+      .i_install_colour(fill_set[DC_SET_WIDTH-1-:COLOUR_WIDTH]),
+      .i_install_way(fill_way),
       .i_lost_valid(1'b0),
       .i_lost_line('0),
       .i_lost_colour('0),
@@ -354,25 +444,6 @@ module gl_vp_unit_tb;
       .o_stale_done_valid(stale_done_valid),
       .i_stale_done_taken(1'b0)
   );
-
-  function automatic logic present(input vaddr_t va);
-    dc_set_t set;
-    logic found;
-    set   = va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
-    found = 1'b0;
-    for (int w = 0; w < DC_WAYS; w++) begin
-      if (cache_valid[set][w] && cache_line[set][w] == line_addr_t'(va >> LINE_OFFSET_WIDTH)) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
-  // Requests from the test sequence
-  logic install_valid;
-  vaddr_t install_va;
-  logic [MSHR_NUM-1:0] hold_set;
-  logic [MSHR_NUM-1:0] hold_clear;
 
   // Snoops change the line state one cycle after the value table sees them
   logic snoop_late_r;
@@ -401,20 +472,9 @@ module gl_vp_unit_tb;
       if (alloc_valid) begin
         cache_valid[alloc_set][alloc_way] <= 1'b0;
       end
-      if (install_valid) begin
-        dc_set_t set;
-        dc_way_t way;
-        set = install_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
-        way = '0;
-        for (int w = DC_WAYS - 1; w >= 0; w--) begin
-          if (!cache_valid[set][w]) begin
-            way = dc_way_t'(w);
-          end
-        end
-        if (!present(install_va)) begin
-          cache_valid[set][way] <= 1'b1;
-          cache_line[set][way]  <= line_addr_t'(install_va >> LINE_OFFSET_WIDTH);
-        end
+      if (install_write) begin
+        cache_valid[install_set][install_way] <= 1'b1;
+        cache_line[install_set][install_way]  <= line_addr_t'(install_va >> LINE_OFFSET_WIDTH);
       end
       if (snoop_late_r) begin
         for (int w = 0; w < DC_WAYS; w++) begin
@@ -426,8 +486,8 @@ module gl_vp_unit_tb;
       for (int k = 0; k < MSHR_NUM; k++) begin
         if (mshr_valid[k] && !mshr_hold[k]) begin
           if (mshr_count[k] == 0) begin
-            cache_valid[line_set_of(mshr_line[k], mshr_colour[k])][mshr_way[k]] <= !fill_error;
-            cache_line[line_set_of(mshr_line[k], mshr_colour[k])][mshr_way[k]] <= mshr_line[k];
+            cache_valid[fill_set][fill_way] <= !fill_error;
+            cache_line[fill_set][fill_way] <= mshr_line[k];
             fill_done <= '{valid: 1'b1, mshr_id: mshr_id_t'(k), error: fill_error};
             mshr_valid[k] <= 1'b0;
           end else begin
@@ -607,6 +667,20 @@ module gl_vp_unit_tb;
                  )
                  ));
           end
+        end
+      end
+    end
+  end
+
+  // An eviction never takes a way that another MSHR will fill
+  always @(negedge clk) begin
+    if (rst_n && alloc_valid) begin
+      for (int k = 0; k < MSHR_NUM; k++) begin
+        if (mshr_valid[k] && line_set_of(
+                mshr_line[k], mshr_colour[k]
+            ) == alloc_set && mshr_way[k] == alloc_way) begin
+          fail($sformatf(
+               "eviction of set %h way %0d, which MSHR %0d will fill", alloc_set, alloc_way, k));
         end
       end
     end

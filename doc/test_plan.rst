@@ -107,7 +107,9 @@ that it accepts a confident prediction of the committed value, of a value just s
 second hart wrote, and that it
 rejects a prediction from the wrong address, one below confidence 7, one older than a committed store, one
 that returns this hart's store after the second hart overwrote it, and one that comes two cycles after its
-lookup.
+lookup. A last sequence commits an older store to the predicted doubleword between a load's dispatch and
+its writeback, and checks that the model counts one store race and one wrong prediction made with a store
+in flight.
 
 The core model checks the rest of the recovery: that a wrong used prediction completes with
 ``o_ld_cmpl_flush_younger``, and that no instruction that consumed a wrong value commits.

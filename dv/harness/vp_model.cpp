@@ -373,6 +373,7 @@ void VpModel::commit(const LsuInputs &in) {
     if (load.pred_used) {
       stats_.used++;
       if (load.wb_seen && load.wb_value == load.pred_value) stats_.correct++;
+      else if (load.store_in_flight) stats_.wrong_store_in_flight++;
     }
     train(load);
   }
@@ -401,15 +402,16 @@ void VpModel::commit(const LsuInputs &in) {
   }
   if (store.atomic) stats_.atomic_writes++;
 
-  for (const Load &load : loads_) {
-    if (!load.pred_used || load.wb_seen) continue;
+  bool raced = false;
+  for (Load &load : loads_) {
+    if (!load.pred_used) continue;
     bool same = std::any_of(load.candidates.begin(), load.candidates.end(),
                             [&](const Candidate &candidate) { return candidate.addr / 8 == store.va / 8; });
-    if (same) {
-      stats_.store_races++;
-      break;
-    }
+    if (!same) continue;
+    load.store_in_flight = true;
+    raced |= !load.wb_seen;
   }
+  if (raced) stats_.store_races++;
   write(store.va, store.size, value);
 }
 
@@ -524,6 +526,7 @@ bool VpModel::figure(const std::string &name, double &value) const {
   else if (name == "vp_accuracy" && s.used) value = 100.0 * double(s.correct) / double(s.used);
   else if (name == "pred_latency" && s.predictions) value = double(s.latency_sum) / double(s.predictions);
   else if (name == "vp_store_races") value = double(s.store_races);
+  else if (name == "vp_wrong_store_in_flight") value = double(s.wrong_store_in_flight);
   else if (name == "vp_used_faulted") value = double(s.used_faulted);
   else if (name == "vp_used_crossing") value = double(s.used_crossing);
   else if (name == "vp_flush_splits") value = double(s.flush_splits);
@@ -554,17 +557,18 @@ std::string VpModel::figures() const {
 
 std::string VpModel::summary() const {
   const VpStats &s = stats_;
-  char text[800];
+  char text[900];
   std::snprintf(text, sizeof text,
                 "vp model: %" PRIu64 " lookups, %" PRIu64 " at model confidence 7 (%" PRIu64 " of them not predicted), %" PRIu64
                 " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share an entry or key),"
                 " largest in-flight count %u; committed loads %" PRIu64
-                " used %" PRIu64 " correct %" PRIu64 "; store races %" PRIu64 ", used and faulted %" PRIu64
+                " used %" PRIu64 " correct %" PRIu64 " (%" PRIu64 " of the wrong ones with an older store to the"
+                " doubleword in flight at dispatch); store races %" PRIu64 ", used and faulted %" PRIu64
                 ", used and crossing %" PRIu64 ", flushes splitting a load's instances %" PRIu64
                 ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64 ", second-hart writes %" PRIu64,
                 s.lookups, s.confident_lookups, s.confident_unpredicted, s.predictions, s.older_version, s.aliased_skipped,
                 s.aliased_pcs, s.max_in_flight,
-                s.loads, s.used, s.correct, s.store_races, s.used_faulted, s.used_crossing, s.flush_splits,
+                s.loads, s.used, s.correct, s.wrong_store_in_flight, s.store_races, s.used_faulted, s.used_crossing, s.flush_splits,
                 s.mode_changes, s.atomic_writes, s.agent_writes);
   return text;
 }

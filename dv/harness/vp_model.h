@@ -35,6 +35,9 @@ struct VpStats {
 
   // corner cases seen at the ports
   uint64_t store_races = 0;
+  // used and wrong, with an older store or atomic to the predicted doubleword still in flight
+  // when the load was dispatched
+  uint64_t wrong_store_in_flight = 0;
   uint64_t used_faulted = 0;
   uint64_t used_crossing = 0;
   uint64_t flush_splits = 0;
@@ -118,6 +121,7 @@ class VpModel {
     uint64_t va = 0;
     bool wb_seen = false;
     uint64_t wb_value = 0;
+    bool store_in_flight = false;
   };
 
   struct Store {

@@ -27,9 +27,11 @@ class Bench {
     cycle_++;
   }
 
-  void idle() {
+  void idle() { idle(next_rob_); }
+
+  void idle(uint8_t head) {
     LsuInputs in{};
-    in.rob_head = next_rob_;
+    in.rob_head = head;
     step(in, ready());
   }
 
@@ -43,9 +45,11 @@ class Bench {
   }
 
   // Lookup, dispatch three cycles later, issue, writeback and commit of one load
-  uint8_t lookup(uint64_t pc) {
+  uint8_t lookup(uint64_t pc) { return lookup(pc, next_rob_); }
+
+  uint8_t lookup(uint64_t pc, uint8_t head) {
     LsuInputs in{};
-    in.rob_head = next_rob_;
+    in.rob_head = head;
     in.dec_ld_valid[0] = true;
     in.dec_ld_pc[0] = pc;
     in.dec_ld_size[0] = 3;
@@ -58,6 +62,14 @@ class Bench {
     uint8_t tag = lookup(pc);
     idle();
     idle();
+    uint8_t ldq = dispatch_load(next_rob_, next_rob_, pc, tag, predict, value, false);
+    finish_load(next_rob_, ldq, va, memory(va));
+    next_rob_++;
+  }
+
+  // Dispatch with the prediction arriving in the same cycle; returns the LDQ slot
+  uint8_t dispatch_load(uint8_t head, uint8_t rob, uint64_t pc, uint8_t tag, bool predict, uint64_t value,
+                        bool used) {
     LsuOutputs out = ready();
     if (predict) {
       out.pred_valid[0] = true;
@@ -65,67 +77,93 @@ class Bench {
       out.pred_value[0] = value;
     }
     LsuInputs in{};
-    in.rob_head = next_rob_;
+    in.rob_head = head;
     in.disp_ld_valid[0] = true;
-    in.disp_ld_rob_id[0] = next_rob_;
+    in.disp_ld_rob_id[0] = rob;
     in.disp_ld_has_dest[0] = true;
     in.disp_ld_size[0] = 3;
     in.disp_ld_pc[0] = pc;
     in.disp_ld_dec_tag[0] = tag;
+    in.disp_ld_pred_used[0] = used;
+    in.disp_ld_pred_value[0] = used ? value : 0;
     step(in, out);
-    uint8_t rob = next_rob_;
-    uint8_t ldq = out.disp_ldq_idx[0];
+    return out.disp_ldq_idx[0];
+  }
 
-    in = LsuInputs{};
+  // Issue, writeback and commit of a load at the ROB head
+  void finish_load(uint8_t rob, uint8_t ldq, uint64_t va, uint64_t value) {
+    LsuInputs in{};
     in.rob_head = rob;
     in.ld_issue_valid[0] = true;
     in.ld_issue_ldq_idx[0] = ldq;
     in.ld_issue_base[0] = va;
     step(in, ready());
 
-    out = ready();
+    LsuOutputs out = ready();
     out.wb_valid[0] = true;
     out.wb_rob_id[0] = rob;
-    out.wb_data[0] = memory(va);
+    out.wb_data[0] = value;
     in = LsuInputs{};
     in.rob_head = rob;
     step(in, out);
 
-    in = LsuInputs{};
-    in.rob_head = rob;
     in.commit_ld_valid[0] = true;
     step(in, ready());
-    next_rob_++;
   }
 
   // A store dispatched, issued and committed; returns the cycle of its commit
   uint64_t run_store(uint64_t va, uint64_t data) {
+    uint8_t stq = dispatch_store(next_rob_);
+    issue_store(next_rob_, stq, va, data);
+    uint64_t commit = cycle_;
+    commit_store(next_rob_, va, data);
+    next_rob_++;
+    return commit;
+  }
+
+  uint8_t dispatch_store(uint8_t rob) {
     LsuInputs in{};
-    in.rob_head = next_rob_;
+    in.rob_head = rob;
     in.disp_st_valid = true;
-    in.disp_st_rob_id = next_rob_;
+    in.disp_st_rob_id = rob;
     in.disp_st_size = 3;
     in.disp_st_pc = STORE_PC;
     LsuOutputs out = ready();
     step(in, out);
-    uint8_t stq = out.disp_stq_idx;
+    return out.disp_stq_idx;
+  }
 
-    in = LsuInputs{};
-    in.rob_head = next_rob_;
+  void issue_store(uint8_t head, uint8_t stq, uint64_t va, uint64_t data) {
+    LsuInputs in{};
+    in.rob_head = head;
     in.st_issue_valid = in.st_data_valid = true;
     in.st_issue_stq_idx = in.st_data_stq_idx = stq;
     in.st_issue_base = va;
     in.st_data = data;
     step(in, ready());
+  }
 
-    in = LsuInputs{};
-    in.rob_head = next_rob_;
+  void commit_store(uint8_t head, uint64_t va, uint64_t data) {
+    LsuInputs in{};
+    in.rob_head = head;
     in.commit_st_valid = true;
-    uint64_t commit = cycle_;
     step(in, ready());
     stored_[va] = data;
-    next_rob_++;
-    return commit;
+  }
+
+  // A store to the predicted doubleword that is older than the load, dispatched before the
+  // lookup and committed between the load's dispatch and its writeback
+  void run_race(uint64_t pc, uint64_t va, uint64_t data) {
+    uint8_t store_rob = next_rob_++;
+    uint8_t stq = dispatch_store(store_rob);
+    uint8_t tag = lookup(pc, store_rob);
+    idle(store_rob);
+    idle(store_rob);
+    uint8_t rob = next_rob_++;
+    uint8_t ldq = dispatch_load(store_rob, rob, pc, tag, true, memory(va), true);
+    issue_store(store_rob, stq, va, data);
+    commit_store(store_rob, va, data);
+    finish_load(rob, ldq, va, data);
   }
 
   uint64_t memory(uint64_t va) const {
@@ -230,6 +268,17 @@ int main() {
     out.pred_value[0] = bench.memory(BASE + 72);
     bench.step(in, out);
     results.push_back({"prediction two cycles after its lookup", true, bench.failures()});
+  }
+
+  {
+    Bench bench;
+    train(bench);
+    bench.run_race(PC, BASE + 72, 0x1234);
+    const VpStats &stats = bench.model().stats();
+    bool counted = stats.store_races == 1 && stats.used == 1 && stats.correct == 0 && stats.wrong_store_in_flight == 1;
+    results.push_back({"store committed between a predicted load's dispatch and writeback, counted as one race"
+                       " and one wrong prediction with the store in flight",
+                       false, bench.failures() + (counted ? 0 : 1)});
   }
 
   int status = 0;

@@ -142,12 +142,11 @@ configurations ran past the limit (`doc/protocol_models.rst`).
   instances are in flight, more than a row, so confident lookups aim past the row end. Accuracy is
   99.33% against 99.5%. The largest losses are `prog_forward_partial`, the stride_nest kernels,
   `vp_invariant_store` and atomics, whose next load is looked up before the atomic ahead of it runs.
-- `vp_store_race` never produces the race it is written for, so it checks nothing yet.
-- The predictor's unit bench fails its random test (`vp_random:1` to `vp_random:3`) since allocation
-  moved to LS4: a value-table entry sits on a line that the bench's cache stand-in no longer holds. The
-  bench proposes victims itself without gl_dc's LS4 re-check, and whether the bench or the RTL is at fault
-  has not been found. The top-level predictor model, which compares every predicted value with committed
-  memory, found no stale value.
+  The value table learns a store or atomic only when it commits or writes the cache, so a load looked
+  up while an older one to its doubleword is in flight is predicted from the old value. The model
+  counts these (`make tb-tests`): they are all 247 wrong predictions of `vp_invariant_store`, all 94 of
+  `vp_amo_counter`, all 37 of `prog_atomics` and 171 of the 283 of `prog_forward_partial`. The use rule
+  has no term that would catch them.
 - `ss_late_50`, `ss_late_100` and `ss_clear` see more store-load violations than the tests allow. A load
   waits only for the last dispatched store of its set, so an older store of the set whose address comes
   later can still be passed, and after the periodic clear the stores already in flight are not in the

@@ -402,16 +402,21 @@ void VpModel::commit(const LsuInputs &in) {
   }
   if (store.atomic) stats_.atomic_writes++;
 
+  auto same = [&](const std::vector<Candidate> &candidates) {
+    return std::any_of(candidates.begin(), candidates.end(),
+                       [&](const Candidate &candidate) { return candidate.addr / 8 == store.va / 8; });
+  };
   bool raced = false;
   for (Load &load : loads_) {
-    if (!load.pred_used) continue;
-    bool same = std::any_of(load.candidates.begin(), load.candidates.end(),
-                            [&](const Candidate &candidate) { return candidate.addr / 8 == store.va / 8; });
-    if (!same) continue;
+    if (!load.pred_used || !same(load.candidates)) continue;
     load.store_in_flight = true;
     raced |= !load.wb_seen;
   }
   if (raced) stats_.store_races++;
+  for (const auto &slot : window_) {
+    auto found = lookups_.find(slot.first);
+    if (found != lookups_.end() && same(found->second.candidates)) found->second.store_in_flight = true;
+  }
   write(store.va, store.size, value);
 }
 
@@ -461,7 +466,10 @@ void VpModel::dispatch(const LsuInputs &in, const LsuOutputs &out) {
     auto slot = std::find_if(window_.begin(), window_.end(), [&](const auto &entry) { return entry.first == tag; });
     if (slot != window_.end()) window_.erase(slot);
     auto found = lookups_.find(tag);
-    if (found != lookups_.end() && found->second.pc == load.pc) load.candidates = found->second.candidates;
+    if (found != lookups_.end() && found->second.pc == load.pc) {
+      load.candidates = found->second.candidates;
+      load.store_in_flight = found->second.store_in_flight;
+    }
     loads_.push_back(load);
   }
   if (in.disp_st_valid) {
@@ -563,7 +571,7 @@ std::string VpModel::summary() const {
                 " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share an entry or key),"
                 " largest in-flight count %u; committed loads %" PRIu64
                 " used %" PRIu64 " correct %" PRIu64 " (%" PRIu64 " of the wrong ones with an older store to the"
-                " doubleword in flight at dispatch); store races %" PRIu64 ", used and faulted %" PRIu64
+                " doubleword in flight at lookup); store races %" PRIu64 ", used and faulted %" PRIu64
                 ", used and crossing %" PRIu64 ", flushes splitting a load's instances %" PRIu64
                 ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64 ", second-hart writes %" PRIu64,
                 s.lookups, s.confident_lookups, s.confident_unpredicted, s.predictions, s.older_version, s.aliased_skipped,

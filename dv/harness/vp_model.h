@@ -36,7 +36,7 @@ struct VpStats {
   // corner cases seen at the ports
   uint64_t store_races = 0;
   // used and wrong, with an older store or atomic to the predicted doubleword still in flight
-  // when the load was dispatched
+  // when the load was looked up
   uint64_t wrong_store_in_flight = 0;
   uint64_t used_faulted = 0;
   uint64_t used_crossing = 0;
@@ -104,6 +104,7 @@ class VpModel {
     uint64_t newest = 0;
     std::vector<Candidate> candidates;
     bool answered = false;
+    bool store_in_flight = false;
   };
 
   struct Load {

@@ -145,8 +145,9 @@ configurations ran past the limit (`doc/protocol_models.rst`).
   The value table learns a store or atomic only when it commits or writes the cache, so a load looked
   up while an older one to its doubleword is in flight is predicted from the old value. The model
   counts these (`make tb-tests`): they are all 247 wrong predictions of `vp_invariant_store`, all 94 of
-  `vp_amo_counter`, all 37 of `prog_atomics` and 171 of the 283 of `prog_forward_partial`. The use rule
-  has no term that would catch them.
+  `vp_amo_counter`, all 37 of `prog_atomics` and 188 of the 283 of `prog_forward_partial`, where gl_at
+  also reports 309 confident lookups with a wrong address. The use rule has no term that would catch
+  them.
 - `ss_late_50`, `ss_late_100` and `ss_clear` see more store-load violations than the tests allow. A load
   waits only for the last dispatched store of its set, so an older store of the set whose address comes
   later can still be passed, and after the periodic clear the stores already in flight are not in the

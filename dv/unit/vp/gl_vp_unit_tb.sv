@@ -289,6 +289,18 @@ module gl_vp_unit_tb;
     return found;
   endfunction
 
+  // Ways that an MSHR will fill
+  function automatic logic [DC_WAYS-1:0] reserved_ways(input dc_set_t set);
+    logic [DC_WAYS-1:0] reserved;
+    reserved = '0;
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      if (mshr_valid[k] && line_set_of(mshr_line[k], mshr_colour[k]) == set) begin
+        reserved[mshr_way[k]] = 1'b1;
+      end
+    end
+    return reserved;
+  endfunction
+
   // Requests from the test sequence
   logic install_valid;
   vaddr_t install_va;
@@ -326,14 +338,9 @@ module gl_vp_unit_tb;
   always_comb begin
     logic [DC_WAYS-1:0] reserved;
     install_set = install_va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
-    reserved = '0;
-    for (int k = 0; k < MSHR_NUM; k++) begin
-      if (mshr_valid[k] && line_set_of(mshr_line[k], mshr_colour[k]) == install_set) begin
-        reserved[mshr_way[k]] = 1'b1;
-      end
-    end
+    reserved = reserved_ways(install_set);
     install_write = 1'b0;
-    install_way   = '0;
+    install_way = '0;
     for (int w = DC_WAYS - 1; w >= 0; w--) begin
       if (!cache_valid[install_set][w] && !reserved[w]) begin
         install_write = 1'b1;
@@ -355,14 +362,9 @@ module gl_vp_unit_tb;
   always_comb begin
     for (int r = 0; r < VICTIM_REQS; r++) begin
       logic [DC_WAYS-1:0] reserved;
-      reserved = '0;
-      for (int k = 0; k < MSHR_NUM; k++) begin
-        if (mshr_valid[k] && line_set_of(mshr_line[k], mshr_colour[k]) == victim_set[r]) begin
-          reserved[mshr_way[k]] = 1'b1;
-        end
-      end
+      reserved = reserved_ways(victim_set[r]);
       propose_valid[r] = (reserved != '1);
-      propose_way[r]   = '0;
+      propose_way[r] = '0;
       for (int w = DC_WAYS - 1; w >= 0; w--) begin
         if (!reserved[w] && cache_valid[victim_set[r]][w]) begin
           propose_way[r] = dc_way_t'(w);
@@ -674,15 +676,10 @@ module gl_vp_unit_tb;
 
   // An eviction never takes a way that another MSHR will fill
   always @(negedge clk) begin
-    if (rst_n && alloc_valid) begin
-      for (int k = 0; k < MSHR_NUM; k++) begin
-        if (mshr_valid[k] && line_set_of(
-                mshr_line[k], mshr_colour[k]
-            ) == alloc_set && mshr_way[k] == alloc_way) begin
-          fail($sformatf(
-               "eviction of set %h way %0d, which MSHR %0d will fill", alloc_set, alloc_way, k));
-        end
-      end
+    logic [DC_WAYS-1:0] reserved;
+    reserved = reserved_ways(alloc_set);
+    if (rst_n && alloc_valid && reserved[alloc_way]) begin
+      fail($sformatf("eviction of set %h way %0d, which an MSHR will fill", alloc_set, alloc_way));
     end
   end
 

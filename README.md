@@ -146,8 +146,8 @@ configurations ran past the limit (`doc/protocol_models.rst`).
   The value table learns a store or atomic only when it commits or writes the cache, so a load looked
   up while an older one to its doubleword is in flight is predicted from the old value. The model
   counts these (`make tb-tests`): they are all 247 wrong predictions of `vp_invariant_store`, all 94 of
-  `vp_amo_counter`, all 37 of `prog_atomics` and 188 of the 283 of `prog_forward_partial`, where gl_at
-  also reports 309 confident lookups with a wrong address. The use rule has no term that would catch
+  `vp_amo_counter`, all 37 of `prog_atomics` and 183 of the 281 of `prog_forward_partial`, where gl_at
+  also trains 313 confident lookups whose address was wrong. The use rule has no term that would catch
   them.
 - `ss_clear` sees seven store-load violations after the periodic clear where the test allows one. The
   pair is trained into a new set after the clear, and the stores of earlier iterations still in flight are

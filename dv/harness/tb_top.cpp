@@ -1,4 +1,5 @@
 // Verilator main of the gl_lsu testbench
+#include <algorithm>
 #include <array>
 #include <cinttypes>
 #include <cmath>
@@ -17,10 +18,12 @@
 #include "Vgl_lsu.h"
 #include "agent.h"
 #include "core_model.h"
+#include "counter_check.h"
 #include "holdoff_monitor.h"
 #include "io_device.h"
 #include "l2_model.h"
 #include "ref_model.h"
+#include "register_port.h"
 #include "release_agent.h"
 #include "rvwmo.h"
 #include "scoreboard.h"
@@ -120,6 +123,11 @@ struct Options {
   // Address-space switches at a quiet point after a marker load: SYMBOL:satp or SYMBOL:priv
   std::vector<std::pair<std::string, std::string>> switches;
 
+  // Registers: CTRL writes at cycles counted from the end of the power-on reset, and register
+  // traffic with a check sequence after every reset while the core waits
+  std::vector<std::pair<uint64_t, uint64_t>> ctrl_writes;
+  bool reg_traffic = false;
+
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
   uint64_t window_to = 0;
@@ -143,10 +151,12 @@ struct Options {
                "          --issue-shuffle P --alu-latency N --build-bits N\n"
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
+               "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
-               "          exposed, agent_values, pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
+               "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
+               "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model)\n");
   std::exit(2);
 }
@@ -185,7 +195,7 @@ Options parse(int argc, char **argv) {
     size_t equals = key.find('=');
     bool flag_only = key == "agent" || key == "beat-gap" || key == "clear-a" || key == "clear-d" ||
                      key == "agent-written" || key == "agent-write" || key == "verbose" ||
-                     key == "check-holdoff";
+                     key == "check-holdoff" || key == "reg-traffic";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -285,7 +295,12 @@ Options parse(int argc, char **argv) {
         if (colon == std::string::npos || (value.substr(colon + 1) != "satp" && value.substr(colon + 1) != "priv"))
           usage("--switch needs SYMBOL:satp or SYMBOL:priv");
         options.switches.push_back({value.substr(0, colon), value.substr(colon + 1)});
-      } else if (key == "ops") options.ops = unsigned(parse_number(value));
+      } else if (key == "ctrl-at") {
+        size_t colon = value.find(':');
+        if (colon == std::string::npos) usage("--ctrl-at needs CYCLE:VALUE");
+        options.ctrl_writes.push_back({parse_number(value.substr(0, colon)), parse_number(value.substr(colon + 1))});
+      } else if (key == "reg-traffic") options.reg_traffic = true;
+      else if (key == "ops") options.ops = unsigned(parse_number(value));
       else if (key == "lines") options.lines = unsigned(parse_number(value));
       else if (key == "target") {
         Target target;
@@ -314,6 +329,9 @@ Options parse(int argc, char **argv) {
     usage("--release-agent and --agent-symbols need a program");
   if ((options.agent_write || !options.litmus.empty()) && (options.elf.empty() || options.reset_at))
     usage("--agent-write and --agent-litmus need a trace run without --reset-at");
+  if (!options.ctrl_writes.empty() && (options.reg_traffic || options.reset_at))
+    usage("--ctrl-at goes without --reg-traffic and --reset-at, which write or reset CTRL themselves");
+  std::sort(options.ctrl_writes.begin(), options.ctrl_writes.end());
   if (options.early_loads < 0)
     options.early_loads = !options.elf.empty() || options.directed == "random" || options.directed == "alias" ? 0.5 : 0;
   for (double &rate : options.error_rates)
@@ -1146,22 +1164,6 @@ class ChainObserver {
   uint64_t count_ = 0;
 };
 
-// Register addresses that the end-of-run checks read
-enum RegAddr : uint16_t {
-  REG_CTRL = 0x000,
-  REG_ERR_STATUS = 0x008,
-  REG_ERR_ADDR = 0x010,
-  REG_ERR_INFO = 0x018,
-  REG_BUILD = 0x020,
-  REG_LOADS = 0x100,
-  REG_STORES = 0x108,
-  REG_HITS = 0x110,
-  REG_MISSES = 0x118,
-  REG_FILL_BYTES = 0x120,
-  REG_VIOLATIONS = 0x160,
-  REG_EXPOSED = 0x168
-};
-
 // Directed tests: each builds its op list and names the VA range it touches
 
 struct DirectedTest {
@@ -1929,9 +1931,6 @@ int main(int argc, char **argv) {
   uint64_t run_end = 0;
   uint64_t phase_start = 0;
   uint64_t flush_lines = 0;
-  uint64_t loads_at_reset = 0;
-  uint64_t stores_at_reset = 0;
-  uint64_t fill_bytes_at_reset = 0;
   uint64_t first_ready_cycle = 0;
   uint64_t window_begin = 0;
   uint64_t window_end = 0;
@@ -1941,12 +1940,146 @@ int main(int argc, char **argv) {
   std::string abort_reason;
   ChainObserver chain;
 
-  // Register port: a CTRL read offered across the end of every reset, then the end-of-run reads
-  std::deque<uint16_t> reads = {REG_CTRL};
-  bool probing = true;
-  bool read_taken = false;
-  uint16_t read_addr = 0;
+  // Register port. Every read is checked against what the register block must hold: CTRL as last
+  // written, BUILD, and counters that never fall unless written or reset
+  RegisterPort port(failures);
   std::map<uint16_t, uint64_t> values;
+  uint64_t ctrl = CTRL_RESET;
+  uint64_t ctrl_queued = CTRL_RESET;
+  uint64_t ctrl_before_reset = CTRL_RESET;
+  uint64_t floors[COUNTERS] = {};
+  uint64_t accepted_at_reset = 0;
+  bool holding = false;
+  uint64_t background = 0;
+  size_t next_ctrl_write = 0;
+
+  // Run-time enables: predictions stop, the prefetch counter stops, and violations are kept apart
+  // for the time with and without store sets, once a CTRL write has settled
+  constexpr uint64_t CTRL_SETTLE = 8;
+  constexpr uint64_t MDP_SETTLE = 256;
+  uint64_t pred_quiet_from = UINT64_MAX;
+  std::deque<uint64_t> prefetch_reads;
+  bool prefetch_frozen = false;
+  uint64_t prefetches_frozen = 0;
+  uint64_t mdp_changed = 0;
+  uint64_t violations_seen = 0;
+  uint64_t mdp_on_violations = 0;
+  uint64_t mdp_off_violations = 0;
+  uint64_t loads_seen = 0;
+  uint64_t mdp_off_loads = 0;
+
+  PortMonitor ports;
+  CommittedCounts at_reset;
+  auto committed_now = [&]() {
+    CommittedCounts now;
+    now.loads = driver->loads_committed();
+    now.stores = driver->stores_committed();
+    if (vp) {
+      now.used = vp->stats().used;
+      now.wrong = vp->stats().used - vp->stats().correct;
+    }
+    return now;
+  };
+
+  auto check_read = [&](uint16_t addr, uint64_t taken, uint64_t value) {
+    bool before_reset = taken < reset_begin;
+    if (addr == REG_CTRL) {
+      uint64_t expected = before_reset ? ctrl_before_reset : ctrl;
+      if (value != expected)
+        failures.fail(cycle, "registers", "CTRL reads " + hex(value) + ", expected " + hex(expected));
+    } else if (addr == REG_BUILD && options.build_bits >= 0 && value != uint64_t(options.build_bits)) {
+      failures.fail(cycle, "registers", "BUILD reads " + hex(value) + ", expected " + hex(uint64_t(options.build_bits)));
+    } else if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS) && !before_reset) {
+      unsigned counter = (addr - REG_COUNTERS) / 8;
+      if (value < floors[counter])
+        failures.fail(cycle, "registers", std::string(counter_name(counter)) + " counter fell from " +
+                                              std::to_string(floors[counter]) + " to " + std::to_string(value));
+      floors[counter] = value;
+    }
+    values[addr] = value;
+  };
+  auto read = [&](uint16_t addr, std::function<void(uint64_t)> then = nullptr) {
+    port.read(addr, [&check_read, addr, then](uint64_t taken, uint64_t value) {
+      check_read(addr, taken, value);
+      if (then) then(value);
+    });
+  };
+  auto expect = [&](uint16_t addr, uint64_t expected, const std::string &when) {
+    read(addr, [&failures, &cycle, addr, expected, when](uint64_t value) {
+      if (value != expected)
+        failures.fail(cycle, "registers", "register " + hex(addr) + " reads " + hex(value) + " " + when + ", expected " +
+                                              hex(expected));
+    });
+  };
+
+  auto set_ctrl = [&](uint64_t taken, uint64_t value) {
+    uint64_t old = ctrl;
+    ctrl = value;
+    if (value & CTRL_VP) pred_quiet_from = UINT64_MAX;
+    else if (pred_quiet_from == UINT64_MAX) pred_quiet_from = taken + CTRL_SETTLE;
+    if ((old & CTRL_VPF) && !(value & CTRL_VPF)) prefetch_reads.push_back(taken + CTRL_SETTLE);
+    if ((old ^ value) & CTRL_MDP) mdp_changed = taken;
+    std::printf("cycle %" PRIu64 ": CTRL %s -> %s\n", taken, hex(old).c_str(), hex(value).c_str());
+  };
+  auto write = [&](uint16_t addr, uint64_t value, std::function<void()> then = nullptr) {
+    if (addr == REG_CTRL) ctrl_queued = value;
+    port.write(addr, value, [&set_ctrl, &floors, addr, then](uint64_t taken, uint64_t data) {
+      if (addr == REG_CTRL) set_ctrl(taken, data);
+      if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS)) floors[(addr - REG_COUNTERS) / 8] = data;
+      if (then) then();
+    });
+  };
+  // The prefetch counter must not move from a settled disable until the enable
+  auto write_ctrl = [&](uint64_t value) {
+    if (!(ctrl_queued & CTRL_VPF) && (value & CTRL_VPF))
+      read(counter_addr(CNT_PF_ISSUED), [&](uint64_t issued) {
+        if (prefetch_frozen && issued != prefetches_frozen)
+          failures.fail(cycle, "registers", "prefetches issued went from " + std::to_string(prefetches_frozen) + " to " +
+                                                std::to_string(issued) + " while the prefetch engine was disabled");
+        prefetch_frozen = false;
+      });
+    write(REG_CTRL, value);
+  };
+
+  // With --reg-traffic the core waits after every reset until the port has been checked. After
+  // power-on the first access is a read of CTRL, after a mid-run reset it is a CTRL write that was
+  // offered throughout the reset
+  auto check_sequence = [&](bool power_on) {
+    holding = true;
+    if (power_on) {
+      read(REG_CTRL);
+    } else {
+      write(REG_CTRL, 0);
+      read(REG_CTRL);
+    }
+    std::string when = power_on ? "after power-on" : "after a reset";
+    for (uint16_t addr : {REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO}) expect(addr, 0, when);
+    read(REG_BUILD);
+    for (unsigned counter = 0; counter < COUNTERS; counter++) expect(counter_addr(counter), 0, when);
+    if (power_on) {
+      for (unsigned counter = 0; counter < COUNTERS; counter++) {
+        uint64_t pattern = 0x0123'4567'0000'00a5ull | (uint64_t{counter} << 8);
+        write(counter_addr(counter), pattern);
+        expect(counter_addr(counter), pattern, "after a write");
+        write(counter_addr(counter), 0);
+        expect(counter_addr(counter), 0, "after a write");
+      }
+    }
+    write(REG_CTRL, CTRL_RESET);
+    read(REG_CTRL, [&holding](uint64_t) { holding = false; });
+  };
+  // Background traffic in the run: reads of every register and writes of zero to ERR_STATUS, which
+  // clear nothing
+  auto next_background = [&]() {
+    static const uint16_t fixed[] = {REG_CTRL, REG_BUILD, REG_ERR_STATUS};
+    uint64_t step = background++ % (COUNTERS + 4);
+    if (step < 3) read(fixed[step]);
+    else if (step == 3) write(REG_ERR_STATUS, 0);
+    else read(counter_addr(unsigned(step - 4)));
+  };
+
+  if (options.reg_traffic) check_sequence(true);
+  else read(REG_CTRL);
 
   dut->i_clk = 1;
   dut->i_rst_n = 0;
@@ -1972,14 +2105,20 @@ int main(int argc, char **argv) {
       device.reset();
       io_starts = 0;
       scoreboard.restart();
-      loads_at_reset = driver->loads_committed();
-      stores_at_reset = driver->stores_committed();
-      fill_bytes_at_reset = l2.stats().fill_bytes;
+      at_reset = committed_now();
       driver->reset();
       if (vp) vp->reset();
-      reads = {REG_CTRL};
-      probing = true;
-      read_taken = false;
+      ports.restart();
+      port.clear();
+      ctrl_before_reset = ctrl;
+      ctrl = ctrl_queued = CTRL_RESET;
+      std::fill(std::begin(floors), std::end(floors), 0);
+      pred_quiet_from = UINT64_MAX;
+      prefetch_reads.clear();
+      prefetch_frozen = false;
+      mdp_changed = 0;
+      if (options.reg_traffic) check_sequence(false);
+      else read(REG_CTRL);
       first_ready_cycle = 0;
       std::printf("reset at cycle %" PRIu64 " for %u cycles\n", cycle, options.reset_cycles);
     }
@@ -1987,7 +2126,25 @@ int main(int argc, char **argv) {
       l2.set_reset(false);
       tlb.set_reset(false);
       last_reset_end = cycle;
+      accepted_at_reset = port.accepted();
       if (run_start == 0) run_start = cycle;
+    }
+    bool core_running = !in_reset && !holding;
+
+    // Register traffic of the run, scheduled CTRL writes and the reads that follow a disable
+    if (!in_reset && phase == Phase::run && !holding) {
+      if (options.reg_traffic && port.queued() == 0) next_background();
+      while (next_ctrl_write < options.ctrl_writes.size() &&
+             cycle >= run_start + options.ctrl_writes[next_ctrl_write].first)
+        write_ctrl(options.ctrl_writes[next_ctrl_write++].second);
+    }
+    while (!prefetch_reads.empty() && cycle >= prefetch_reads.front()) {
+      prefetch_reads.pop_front();
+      read(counter_addr(CNT_PF_ISSUED), [&](uint64_t issued) {
+        if (ctrl & CTRL_VPF) return;
+        prefetch_frozen = true;
+        prefetches_frozen = issued;
+      });
     }
 
     scoreboard.set_cycle(cycle);
@@ -1998,7 +2155,7 @@ int main(int argc, char **argv) {
     in.sum = privilege.sum;
     in.mxr = privilege.mxr;
     try {
-      if (!in_reset) driver->eval_inputs(now, in);
+      if (core_running) driver->eval_inputs(now, in);
     } catch (const std::exception &error) {
       failures.fail(cycle, "core", error.what());
       abort_reason = "core model stopped";
@@ -2023,13 +2180,13 @@ int main(int argc, char **argv) {
       in.st_data = rng();
     }
     apply_core(*dut, in);
-    apply_link(*dut, l2.outputs(), tlb.outputs());
-    bool reading = !reads.empty() && (probing || phase == Phase::registers) && !read_taken;
+    L2ToLsu from_l2 = l2.outputs();
+    apply_link(*dut, from_l2, tlb.outputs());
     dut->i_rst_n = !in_reset;
-    dut->i_reg_valid = reading;
-    dut->i_reg_write = 0;
-    dut->i_reg_addr = reading ? reads.front() : 0;
-    dut->i_reg_wdata = 0;
+    dut->i_reg_valid = port.valid();
+    dut->i_reg_write = port.write_valid();
+    dut->i_reg_addr = port.addr();
+    dut->i_reg_wdata = port.wdata();
     dut->i_clk = 0;
     dut->eval();
 
@@ -2044,36 +2201,19 @@ int main(int argc, char **argv) {
       else io_starts--;
     }
 
-    // Reset: every ready and valid is low from the second reset cycle on, and the CTRL read that
-    // is offered throughout is taken in the first cycle its ready is high
+    // Reset: every ready and valid is low from the second reset cycle on, and the register access
+    // that is offered throughout is taken in the first cycle its ready is high
     if (in_reset && cycle > reset_begin) {
       std::string loud = reset_violation(*dut);
       if (!loud.empty()) failures.fail(cycle, "reset", "high during reset: " + loud);
     }
+    // The outputs of the first power-on cycle come from the random initial state
+    port.sample(cycle, in_reset, in_reset && cycle == reset_begin && reset_begin > 0, dut->o_reg_ready,
+                dut->o_reg_rvalid, dut->o_reg_rdata);
     if (!in_reset) {
-      if (read_taken) {
-        read_taken = false;
-        if (!dut->o_reg_rvalid) {
-          failures.fail(cycle, "registers", "no read data in the cycle after the read of " + hex(read_addr));
-        } else {
-          values[read_addr] = dut->o_reg_rdata;
-          if (probing) {
-            probing = false;
-            if (dut->o_reg_rdata != 0x7)
-              failures.fail(cycle, "registers", "CTRL reads " + hex(dut->o_reg_rdata) + " after reset, expected 0x7");
-          }
-        }
-      } else if (dut->o_reg_rvalid) {
-        failures.fail(cycle, "registers", "o_reg_rvalid without a read in the cycle before");
-      }
-      if (reading && dut->o_reg_ready) {
-        read_taken = true;
-        read_addr = reads.front();
-        reads.pop_front();
-      } else if (probing && reading && cycle > reset_until + 64) {
+      if (port.accepted() == accepted_at_reset && port.valid() && cycle == reset_until + 64) {
         failures.fail(cycle, "reset", "o_reg_ready still low 64 cycles after reset");
-        probing = false;
-        reads.clear();
+        abort_reason = "register port";
       }
       if (first_ready_cycle == 0 && settled.disp_ld_ready) {
         first_ready_cycle = cycle;
@@ -2082,19 +2222,39 @@ int main(int argc, char **argv) {
     }
 
     // A store committed before a cycle in which the store path is empty is in the L1 under ownership
-    if (core_model && !in_reset) {
+    if (core_model && core_running) {
       checker.set_time(core_model->cycle());
       if (settled.store_path_empty) checker.store_path_empty();
     }
     try {
-      if (!in_reset) driver->sample_outputs(settled);
+      if (core_running) driver->sample_outputs(settled);
     } catch (const std::exception &error) {
       failures.fail(cycle, "core", error.what());
       abort_reason = "core model stopped";
     }
-    if (!in_reset) chain.clock(cycle, in, settled);
-    if (vp && !in_reset) vp->clock(cycle, in, settled);
-    if (!switches.empty() && !in_reset && vp->quiet() && settled.store_path_empty &&
+    if (core_running) chain.clock(cycle, in, settled);
+    if (vp && core_running) vp->clock(cycle, in, settled);
+    if (!in_reset) ports.clock(in, settled, link, from_l2);
+
+    // Run-time enables
+    if (!in_reset && cycle >= pred_quiet_from)
+      for (unsigned lane = 0; lane < DEC_LOADS; lane++)
+        if (settled.pred_valid[lane])
+          failures.fail(cycle, "ctrl", "o_pred_valid on lane " + std::to_string(lane) + " " +
+                                           std::to_string(cycle - pred_quiet_from + CTRL_SETTLE) +
+                                           " cycles after value prediction was disabled");
+    bool mdp_settled = mdp_changed == 0 || cycle >= mdp_changed + MDP_SETTLE;
+    if (mdp_settled && !(ctrl & CTRL_MDP)) mdp_off_loads += driver->loads_committed() - loads_seen;
+    loads_seen = driver->loads_committed();
+    if (driver->violations() > violations_seen) {
+      uint64_t found = driver->violations() - violations_seen;
+      violations_seen = driver->violations();
+      if (!options.ctrl_writes.empty())
+        std::printf("cycle %" PRIu64 ": violation with store sets %s\n", cycle, ctrl & CTRL_MDP ? "enabled" : "disabled");
+      if (mdp_settled) (ctrl & CTRL_MDP ? mdp_on_violations : mdp_off_violations) += found;
+    }
+
+    if (!switches.empty() && core_running && vp->quiet() && settled.store_path_empty &&
         vp->last_load_pc() == switches.front().pc) {
       std::printf("cycle %" PRIu64 ": %s switch after the load at %s\n", cycle, switches.front().satp ? "satp" : "privilege",
                   hex(switches.front().pc).c_str());
@@ -2150,8 +2310,8 @@ int main(int argc, char **argv) {
         if (l2.flush_done() && l2.idle()) {
           phase = Phase::registers;
           phase_start = cycle;
-          reads = {REG_ERR_STATUS, REG_ERR_ADDR,   REG_ERR_INFO,   REG_BUILD,     REG_LOADS,  REG_STORES,
-                   REG_HITS,       REG_MISSES,     REG_FILL_BYTES, REG_VIOLATIONS, REG_EXPOSED};
+          for (uint16_t addr : {REG_CTRL, REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD}) read(addr);
+          for (unsigned counter = 0; counter < COUNTERS; counter++) read(counter_addr(counter));
         } else if (cycle > phase_start + options.watchdog + 16 * flush_lines) {
           failures.fail(cycle, "end", "final snoops not answered: " + std::to_string(l2.l1_lines()) + " of " +
                                           std::to_string(flush_lines) + " lines still listed for the L1");
@@ -2159,7 +2319,7 @@ int main(int argc, char **argv) {
         }
         break;
       case Phase::registers:
-        if (reads.empty() && !read_taken) phase = Phase::done;
+        if (port.idle()) phase = Phase::done;
         else if (cycle > phase_start + 200) {
           failures.fail(cycle, "registers", "register reads not answered");
           abort_reason = "register timeout";
@@ -2180,6 +2340,7 @@ int main(int argc, char **argv) {
   dut->final();
 
   // End-of-run checks: memory, I/O order, then the error log and counters
+  std::string counter_line;
   std::vector<uint64_t> lost_lines;
   const ErrorEvent *logged = nullptr;
   for (const ErrorEvent &event : l2.errors()) {
@@ -2212,10 +2373,6 @@ int main(int argc, char **argv) {
       if (!gap.empty()) failures.fail(cycle, "core", gap);
     }
 #endif
-    if (options.build_bits >= 0 && values[REG_BUILD] != uint64_t(options.build_bits))
-      failures.fail(cycle, "registers", "BUILD reads " + hex(values[REG_BUILD]) + ", expected " +
-                                            hex(uint64_t(options.build_bits)));
-
     uint64_t status = values[REG_ERR_STATUS];
     if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
     if (logged) {
@@ -2235,23 +2392,22 @@ int main(int argc, char **argv) {
       failures.fail(cycle, "registers", std::string("o_err_irq is ") + (err_irq ? "high" : "low") + " with ERR_STATUS " +
                                             hex(status));
     // Counters restart at a reset
-    uint64_t loads_expected = driver->loads_committed() - loads_at_reset;
-    uint64_t stores_expected = driver->stores_committed() - stores_at_reset;
-    if (values[REG_LOADS] != loads_expected)
-      failures.fail(cycle, "registers", "load counter " + std::to_string(values[REG_LOADS]) + ", committed " +
-                                            std::to_string(loads_expected));
-    if (values[REG_STORES] != stores_expected)
-      failures.fail(cycle, "registers", "store counter " + std::to_string(values[REG_STORES]) + ", committed " +
-                                            std::to_string(stores_expected));
-    bool fill_errors = false;
-    for (const ErrorEvent &event : l2.errors())
-      if (event.rsp_op == RSP_GRANT_DATA && event.cycle >= last_reset_end) fill_errors = true;
-    uint64_t fill_bytes = l2.stats().fill_bytes - fill_bytes_at_reset;
-    if (!fill_errors && values[REG_FILL_BYTES] != fill_bytes)
-      failures.fail(cycle, "registers", "fill byte counter " + std::to_string(values[REG_FILL_BYTES]) +
-                                            ", the L2 sent " + std::to_string(fill_bytes));
+    uint64_t counters[COUNTERS];
+    for (unsigned counter = 0; counter < COUNTERS; counter++) counters[counter] = values[counter_addr(counter)];
+    CommittedCounts committed = committed_now();
+    committed.loads -= at_reset.loads;
+    committed.stores -= at_reset.stores;
+    committed.used -= at_reset.used;
+    committed.wrong -= at_reset.wrong;
+    counter_line = check_counters(counters, values[REG_BUILD], committed, ports.counts(), failures, cycle);
+    if (prefetch_frozen && !(ctrl & CTRL_VPF) && counters[CNT_PF_ISSUED] != prefetches_frozen)
+      failures.fail(cycle, "registers", "prefetches issued went from " + std::to_string(prefetches_frozen) + " to " +
+                                            std::to_string(counters[CNT_PF_ISSUED]) +
+                                            " while the prefetch engine was disabled");
   }
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
+  if (options.reg_traffic && options.reset_at && port.answered_in_reset() == 0)
+    failures.fail(cycle, "reset", "no register read was in flight when the mid-run reset came");
   if (!switches.empty()) failures.fail(cycle, "switch", "the run ended before the switch after " + hex(switches.front().pc));
 
   // Figures
@@ -2270,6 +2426,14 @@ int main(int argc, char **argv) {
     if (target.figure == "lpc_window" || target.figure == "spc_window") {
       known = window_end != 0;
       value = target.figure == "lpc_window" ? lpc_window : spc_window;
+    }
+    if (target.figure == "mdp_on_violations" || target.figure == "mdp_off_violations") {
+      known = core_model != nullptr;
+      value = double(target.figure == "mdp_on_violations" ? mdp_on_violations : mdp_off_violations);
+    }
+    if (target.figure == "mdp_off_violation_pct") {
+      known = core_model != nullptr && mdp_off_loads != 0;
+      value = known ? 100.0 * double(mdp_off_violations) / double(mdp_off_loads) : 0;
     }
     if (target.figure == "violations" || target.figure == "exposed" || target.figure == "agent_values") {
       known = core_model != nullptr;
@@ -2294,16 +2458,18 @@ int main(int argc, char **argv) {
   if (vp) std::printf("%s\n", vp->summary().c_str());
   if (options.check_holdoff) std::printf("%s\n", holdoff.summary().c_str());
   if (device.pops()) std::printf("device FIFO reads %" PRIu64 "\n", device.pops());
-  if (core_model)
-    std::printf("%s; registers: violations %" PRIu64 " exposed-load flushes %" PRIu64 "\n", checker.summary().c_str(),
-                values[REG_VIOLATIONS], values[REG_EXPOSED]);
+  if (core_model) std::printf("%s\n", checker.summary().c_str());
+  if (!options.ctrl_writes.empty())
+    std::printf("violations with store sets enabled %" PRIu64 ", disabled %" PRIu64 " in %" PRIu64 " committed loads\n",
+                mdp_on_violations, mdp_off_violations, mdp_off_loads);
   std::printf("tlb: %" PRIu64 " walks, %" PRIu64 " page faults, %" PRIu64 " out of order; scoreboard: %" PRIu64
-              " loads checked, %" PRIu64 " lines compared, %" PRIu64 " store-path checks; registers: loads %" PRIu64
-              " stores %" PRIu64 " hits %" PRIu64
-              " misses %" PRIu64 " fill bytes %" PRIu64 " build %" PRIu64 "\n",
+              " loads checked, %" PRIu64 " lines compared, %" PRIu64 " store-path checks\n",
               tlb.stats().walks, tlb.stats().page_faults, tlb.stats().out_of_order, scoreboard.stats().loads_checked,
-              scoreboard.stats().lines_compared, scoreboard.stats().store_path_checks, values[REG_LOADS], values[REG_STORES], values[REG_HITS],
-              values[REG_MISSES], values[REG_FILL_BYTES], values[REG_BUILD]);
+              scoreboard.stats().lines_compared, scoreboard.stats().store_path_checks);
+  if (!counter_line.empty()) std::printf("%s\n", counter_line.c_str());
+  if (options.reg_traffic)
+    std::printf("register port: %" PRIu64 " accesses, %" PRIu64 " reads answered in the first cycle of a reset\n",
+                port.accepted(), port.answered_in_reset());
   char text[400];
   std::string windows;
   if (lpc_window > 0) {

@@ -523,6 +523,7 @@ bool VpModel::figure(const std::string &name, double &value) const {
   if (name == "vp_coverage" && s.loads) value = 100.0 * double(s.used) / double(s.loads);
   else if (name == "vp_accuracy" && s.used) value = 100.0 * double(s.correct) / double(s.used);
   else if (name == "pred_latency" && s.predictions) value = double(s.latency_sum) / double(s.predictions);
+  else if (name == "vp_used") value = double(s.used);
   else if (name == "vp_store_races") value = double(s.store_races);
   else if (name == "vp_used_faulted") value = double(s.used_faulted);
   else if (name == "vp_used_crossing") value = double(s.used_crossing);

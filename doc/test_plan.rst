@@ -17,7 +17,7 @@ of writeback or cancel in t+3, completions only for instructions in the ROB, rea
 reset, the link credits and message order in the L2 model, and the RTL assertions. At the end of a run the
 L2 snoops every line it granted to the L1 (newest first in each L1 set, stopping in a set once four lines
 were found there) and compares the whole memory with the reference model. It then reads the error log and
-the load, store and fill-byte counters.
+every counter through the register port and checks them as described under `Counters and registers`_.
 
 Tests and results
 -----------------
@@ -52,9 +52,9 @@ that cycle, and the core flushes from it, inclusive, one to four cycles later an
 new request is counted once: as a violation when an older store that overlaps the load sent its address in
 the cycle before the load issued or later, and as an exposed-load flush otherwise. The result line of a
 trace run prints both counts (``violations=``, ``exposed=``), and ``--target violations>=1`` or
-``--target exposed>=1`` fails a run in which they do not happen. gl_ldq reports both events to the
-register block, whose two counters are read and printed at the end of the run but not compared with the
-core model's counts.
+``--target exposed>=1`` fails a run in which they do not happen. The register block's two counters of
+these events are checked against the flush requests seen at the port (`Counters and registers`_). The
+core model's split between the two is a guess from the port timing, so only their sum is compared.
 
 The page-fault handler of the core model maps the page and then executes SFENCE.VMA for the faulting
 address, once the store path is empty, before it executes the instruction again. The LSU may keep the fault
@@ -137,6 +137,157 @@ A value-table entry left over from the old pages would return the value from bef
 the stores update only entries of the new physical addresses, and the model reports it as older than the
 committed image. The core model itself keeps satp and the privilege constant, so the testbench overrides
 both inputs from the switch on.
+
+Counters and registers
+----------------------
+
+The testbench reaches the register block only through the register access port, one access at a time,
+as software would. Every read is checked as it returns: CTRL must hold the value last written (0x7 after
+reset), BUILD the value that ``--build-bits`` names, and a counter must not be lower than the last read or
+write of it since the last reset.
+
+At the end of every run, after the final snoops, the testbench reads every register and checks each of
+the fifteen counters against a count of its own since the end of the last reset. A counter whose event
+shows at a port, or follows from what the core committed, is compared exactly. The other counters count
+events inside the LSU, such as a tag compare, a bank arbitration, a value-table read or the last pass of a
+prefetch, and the ports only bound them. The violation and exposed-load counters are bounded as well,
+because they also count checks whose flush request merged into one already raised, so the requests seen
+at the port are a lower bound of their sum. A counter that breaks its rule fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Counter
+     - Rule
+     - Kind
+   * - Committed loads, committed stores
+     - The loads and stores that the core model or the directed driver committed.
+     - Exact
+   * - Fill bytes
+     - 32 for every GrantData beat without error. A beat with an error may count or not.
+     - Exact without errors
+   * - Prefetches issued, dropped, filled
+     - Issued equals filled plus dropped, since no prefetch is in flight at the end of a run.
+     - Exact sum
+   * - Misses that allocated an MSHR
+     - From the ReadShared requests on the link to twice that, because a new MSHR sends one ReadShared for a
+       load or prefetch, and the two pipes can share one allocation.
+     - Bounded
+   * - Load-pipe cache hits, bank conflicts
+     - Hits, misses and bank conflicts together at most two per cycle. In a run that dispatches no store,
+       hits at least the load-pipe writebacks (a writeback two cycles after a wakeup on the same pipe),
+       because nothing can forward.
+     - Bounded
+   * - Predictions made
+     - From the count of ``o_pred_valid`` to the value-table hits.
+     - Bounded
+   * - Value-table hits
+     - From the predictions made to the decode lookups.
+     - Bounded
+   * - Predictions used
+     - From the committed plain loads that carried a used prediction (predictor model) to the dispatches
+       with ``i_disp_ld_pred_used``.
+     - Bounded
+   * - Wrong used predictions
+     - From the committed loads whose used prediction differed from the value written back (predictor
+       model) to the completions with ``o_ld_cmpl_flush_younger``, and at most the predictions used.
+     - Bounded
+   * - Store-load violations
+     - At most one per store address taken on the store-address port.
+     - Bounded
+   * - Exposed-load flushes
+     - At most one per ReadShared, ReadUnique or SnpInvalid, the messages behind every eviction and snoop
+       invalidation.
+     - Bounded
+   * - Violations and exposed-load flushes together
+     - At least the distinct flush requests. A request counts once per load it names, and again for the
+       same ROB id only after a flush squashed that load.
+     - Bounded
+
+In a build without the value predictor the predictor and prefetch counters must read zero, and in a build
+without the prefetch engine the three prefetch counters. Directed runs make no decode lookups, so there
+the rules above hold the value-table hits and the prediction counters at zero.
+
+Run-time enables
+~~~~~~~~~~~~~~~~
+
+``--ctrl-at CYCLE:VALUE`` writes CTRL through the port at a cycle counted from the end of the power-on
+reset, in mid-traffic, with every other check of the run in place. The specification does not say how
+soon a write takes effect, so we allow 8 cycles (the write, the three prediction stages and a margin) and
+check the following:
+
+* From 8 cycles after a write that clears bit 0 until bit 0 is set again, ``o_pred_valid`` stays low.
+* 8 cycles after a write that clears bit 1 the testbench reads the prefetches-issued counter, and again
+  right before the write that sets the bit (or at the end of the run). The two reads must be equal.
+* Each violation the core model counts is credited to store sets enabled or disabled by the CTRL value at
+  the time. Violations in the 256 cycles after a change of bit 2 are left out, because a load dispatched
+  before the change keeps its old store-set answer until its store's address arrives, which in
+  ``ss_clear`` takes twelve 13-cycle ALU operations. The figures ``mdp_on_violations`` and
+  ``mdp_off_violations`` take a ``--target``, and so does ``mdp_off_violation_pct``, the disabled
+  violations per hundred loads committed while store sets were disabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it runs
+   * - ``ctrl_vp_off``
+     - ``stride_sum_d8`` with the writing agent and value prediction disabled from the start. No
+       prediction may be used.
+   * - ``ctrl_vpf_off``
+     - ``vp_invariant_store`` with the prefetch engine disabled from the start. Demand loads must fill the
+       value table instead, so at least one prediction is used, and no prefetch is issued.
+   * - ``ctrl_mdp_off``
+     - ``ss_once`` with store sets disabled from the start. Loads never wait, so at least 150 of the 200
+       iterations violate, as in ``ss_once_mdp0``.
+   * - ``ctrl_vp_toggle``, ``ctrl_vpf_toggle``
+     - ``stride_sum_d8`` with the writing agent and branch flushes, the feature switched off and on again
+       three times.
+   * - ``ctrl_mdp_toggle``
+     - ``ss_clear`` on the default harness (no clear in the run), store sets switched off and on twice.
+       With store sets enabled at most the first violation may happen, because the tables keep training
+       while the bit is clear. With them disabled at least 75 of every 100 iterations must violate, the
+       share that ``ss_once_mdp0`` requires.
+   * - ``ctrl_all_toggle``
+     - ``prefix_sum`` with the writing agent, shuffled issue and late responses, with the three bits
+       changed together and one at a time.
+
+Register access and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``--reg-traffic`` the core waits after every reset until a check sequence has run on the port. After
+power-on the sequence reads CTRL, the error registers, BUILD and every counter (all zero), then writes each
+counter with a 64-bit pattern and reads it back, and writes and reads it back as zero. After a mid-run
+reset the first access is a CTRL write of zero that was offered in every cycle of the reset. It must be
+taken only once the reset has ended, and the read after it must return zero. The error registers and the
+counters must read zero again, and CTRL is written back to 0x7 before the core starts. Outside the
+sequences the port reads every register in turn and writes zero to ERR_STATUS, which clears nothing, so
+accesses are pending when the mid-run reset comes. ``--ctrl-at`` goes without ``--reg-traffic`` and
+``--reset-at``.
+
+A reset takes effect at the first rising edge at which ``i_rst_n`` is low, because every input is sampled
+there. A read taken in the cycle before that edge therefore still returns its data in the first reset
+cycle. From the second reset cycle on the port must show ``o_reg_ready`` and ``o_reg_rvalid`` low, like
+every ready and valid output, and a read that a high ready in the first cycle let in would show as read data
+in the second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it runs
+   * - ``reg_reset_directed``
+     - The ``random`` directed list with the snoop agent and a reset at cycle 1,500.
+   * - ``reg_reset_short``
+     - The same with branch flushes and a reset of two cycles.
+   * - ``reg_reset_trace``
+     - ``mixed_sizes`` with a reset at cycle 3,000.
+   * - ``reg_reset_predictor``
+     - ``stride_scale_w24`` with predictions and prefetches in flight, branch flushes and backpressure,
+       and a reset at cycle 9,000.
 
 Atomics, I/O accesses and the ROB head
 --------------------------------------
@@ -552,7 +703,12 @@ Reset
    * - 4 response and 2 snoop credits returned after reset
      - ``reset_mid_traffic``
    * - Counters restart at reset
-     - ``dir_random_reset``, ``prog_mixed_sizes_reset``
+     - ``dir_random_reset``, ``prog_mixed_sizes_reset``, and the ``reg_reset_`` tests, which read every
+       counter as zero after each reset
+   * - No register access taken in reset, an access pending at a mid-run reset, a read answered in the
+       first reset cycle, and a write in the first cycle after reset
+     - ``reg_reset_directed``, ``reg_reset_short``, ``reg_reset_trace``, ``reg_reset_predictor``. Each
+       fails unless a read was answered in the first cycle of its mid-run reset.
 
 Ordering
 ~~~~~~~~

@@ -267,11 +267,13 @@ sequences the port reads every register in turn and writes zero to ERR_STATUS, w
 accesses are pending when the mid-run reset comes. ``--ctrl-at`` goes without ``--reg-traffic`` and
 ``--reset-at``.
 
-A reset takes effect at the first rising edge at which ``i_rst_n`` is low, because every input is sampled
-there. A read taken in the cycle before that edge therefore still returns its data in the first reset
-cycle. From the second reset cycle on the port must show ``o_reg_ready`` and ``o_reg_rvalid`` low, like
-every ready and valid output, and a read that a high ready in the first cycle let in would show as read data
-in the second.
+``interface.rst`` asks for every ready output to be low while ``i_rst_n`` is low, and also says that
+inputs are sampled at the rising edge and outputs change only after it. We take the two together to mean
+that a reset takes effect at the first rising edge at which ``i_rst_n`` is low. A read taken in the cycle
+before that edge therefore still returns its data in the first reset cycle, and the testbench checks that
+data. From the second reset cycle on ``o_reg_ready`` and ``o_reg_rvalid`` must be low, like every ready and
+valid output, so a read that a high ready let in during the first reset cycle would show as read data in
+the second and fail the run.
 
 .. list-table::
    :header-rows: 1

@@ -451,24 +451,8 @@ does clearing the prefetch enable in CTRL: every entry goes idle, the slots stil
 and an MSHR already allocated completes as a plain line fill. The top level detects the change as a
 difference between ``i_satp`` or ``i_priv`` and their values in the previous cycle, or ``i_sfence_valid``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Counter
-     - Counts
-   * - Prefetches issued
-     - Entries entering a load pipe for the first time. A second pass is not counted.
-   * - Prefetches dropped
-     - Issued entries that end without a fill, including those cancelled. Candidates turned away before
-       issue are not counted.
-   * - Prefetches filled
-     - Entries that end by writing the VT, or, without a VT, that end with their line in the L1D.
-   * - Value-table hits
-     - Lookups that hit, up to two per cycle.
-
-Every issued prefetch ends as exactly one of filled or dropped, so issued minus filled minus dropped is
-the number in flight.
+The engine's issued, dropped and filled events and the value table's hits are counted in the PF_ISSUED,
+PF_DROPPED, PF_FILLED and VT_HITS registers, whose events are defined in ``registers.rst``.
 
 At the end of a simulation ``gl_vpf`` prints two report lines: the candidates, how many were covered,
 taken, issued and sent again from LS3, and then the LS3 outcomes (dropped on translation or on the store

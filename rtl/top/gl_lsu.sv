@@ -1190,12 +1190,12 @@ module gl_lsu
     end
     events[EVT_LOADS] = EVENT_COUNT_WIDTH'(i_commit_ld_valid[0]) +
         EVENT_COUNT_WIDTH'(i_commit_ld_valid[1]);
-    events[EVT_STORES] = EVENT_COUNT_WIDTH'(i_commit_st_valid);
+    events[EVT_STORES] = EVENT_COUNT_WIDTH'(i_commit_st_valid && o_commit_st_ready);
+    events[EVT_MISSES] = EVENT_COUNT_WIDTH'(o_l2_req_valid && ((l2_req.op == L2_REQ_READ_SHARED) ||
+        (l2_req.op == L2_REQ_READ_UNIQUE) || (l2_req.op == L2_REQ_UPGRADE)));
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       events[EVT_HITS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && dc_ls3[pipe].granted &&
                                              dc_ls3[pipe].hit);
-      events[EVT_MISSES] += EVENT_COUNT_WIDTH'(miss_rsp_valid[pipe] &&
-                                               (miss_rsp[pipe].result == MISS_ALLOC));
       events[EVT_BANK_CONFLICTS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && !dc_ls3[pipe].granted);
     end
     for (int lane = 0; lane < DEC_LOADS; lane++) begin

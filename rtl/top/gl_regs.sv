@@ -39,12 +39,17 @@ module gl_regs
   logic rvalid_r;
   xlen_t rdata_r;
   xlen_t rdata_nxt;
+  logic take;
   logic write;
+  logic err_clear;
   logic [REG_ADDR_WIDTH-4:0] word;
   logic [REG_ADDR_WIDTH-4:0] counter_word;
 
+  // Nothing here outlives the reset itself, so the port is ready from the first cycle after it
   assign o_reg_ready = i_rst_n;
-  assign write = i_reg_valid && i_reg_write;
+  assign take = i_reg_valid && o_reg_ready;
+  assign write = take && i_reg_write;
+  assign err_clear = write && (i_reg_addr == REG_ERR_STATUS) && i_reg_wdata[0];
   assign word = i_reg_addr[REG_ADDR_WIDTH-1:3];
   assign counter_word = word - REG_COUNTER_BASE[REG_ADDR_WIDTH-1:3];
 
@@ -61,17 +66,15 @@ module gl_regs
         ctrl_r <= i_reg_wdata[2:0];
       end
 
-      if (write && (i_reg_addr == REG_ERR_STATUS)) begin
-        if (i_reg_wdata[0]) begin
-          err_valid_r <= 1'b0;
-        end
-        if (i_reg_wdata[1]) begin
-          err_protocol_r <= 1'b0;
-        end
+      if (err_clear) begin
+        err_valid_r <= 1'b0;
+      end
+      if (write && (i_reg_addr == REG_ERR_STATUS) && i_reg_wdata[1]) begin
+        err_protocol_r <= 1'b0;
       end
 
-      // The first error is kept until software clears it
-      if (i_err_valid && !err_valid_r) begin
+      // The first error is kept until software clears it; one in the clearing cycle is kept
+      if (i_err_valid && (!err_valid_r || err_clear)) begin
         err_valid_r  <= 1'b1;
         err_addr_r   <= i_err_addr;
         err_source_r <= i_err_source;
@@ -118,7 +121,7 @@ module gl_regs
       rvalid_r <= 1'b0;
       rdata_r  <= '0;
     end else begin
-      rvalid_r <= i_reg_valid && !i_reg_write;
+      rvalid_r <= take && !i_reg_write;
       rdata_r  <= rdata_nxt;
     end
   end
@@ -133,6 +136,21 @@ module gl_regs
 `ifndef SYNTHESIS
   a_aligned_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_valid |-> i_reg_addr[2:0] == 3'd0);
+
+  // No transfer is taken in reset, and every read taken outside it is answered in the next cycle
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_reg_ready);
+  a_ready_out_of_reset :
+  assert property (@(posedge i_clk) i_rst_n |-> o_reg_ready);
+  a_read_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_reg_valid && o_reg_ready && !i_reg_write |=> o_reg_rvalid);
+  a_rvalid_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_rvalid |-> $past(
+      i_rst_n && i_reg_valid && o_reg_ready && !i_reg_write
+  ));
+  a_no_rvalid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_reg_rvalid);
 `endif
 
 endmodule

@@ -6,24 +6,21 @@ TESTS_DIR := $(abspath $(HARNESS_DIR)/../tests)
 
 BUILD_DIR ?= build
 VERILATOR ?= verilator
-TB_FILELIST ?= rtl/gl_lsu.f
-TB_BUILD := $(abspath $(BUILD_DIR))/tb
-TB_BIN := $(TB_BUILD)/tb_top
-# A second harness on the build without the store-set predictor; a test picks it with --tb mdp0
-TB_MDP0_FILELIST ?= rtl/builds/gl_lsu_vp1_vpf1_mdp0.f
-TB_MDP0_BUILD := $(abspath $(BUILD_DIR))/tb_mdp0
-TB_MDP0_BIN := $(TB_MDP0_BUILD)/tb_top
-# A third on the build with value prediction but without the prefetch engine (--tb vpf0)
-TB_VPF0_FILELIST ?= rtl/builds/gl_lsu_vp1_vpf0_mdp1.f
-TB_VPF0_BUILD := $(abspath $(BUILD_DIR))/tb_vpf0
-TB_VPF0_BIN := $(TB_VPF0_BUILD)/tb_top
-
-# A third on the default build with a short store-set clear period, so that a test can run past
-# the clear in seconds (--tb clear); the product keeps 2^20
-TB_CLEAR_FILELIST ?= rtl/gl_lsu.f
+# One harness per build of rtl/builds, plus the default build with a short store-set clear period so
+# that a test can run past the clear in seconds (the product keeps 2^20). A test picks one with --tb NAME
+# and runs on the default build without it. Each harness builds only when a selected test names it
 TB_CLEAR_PERIOD ?= 16384
-TB_CLEAR_BUILD := $(abspath $(BUILD_DIR))/tb_clear
-TB_CLEAR_BIN := $(TB_CLEAR_BUILD)/tb_top
+TB_BUILDS := vp0_vpf0_mdp0 vp0_vpf0_mdp1 vp0_vpf1_mdp0 vp0_vpf1_mdp1 vp1_vpf0_mdp0
+TB_VARIANTS := default mdp0 vpf0 clear $(TB_BUILDS)
+TB_FILELIST_default := rtl/gl_lsu.f
+TB_FILELIST_mdp0 := rtl/builds/gl_lsu_vp1_vpf1_mdp0.f
+TB_FILELIST_vpf0 := rtl/builds/gl_lsu_vp1_vpf0_mdp1.f
+TB_FILELIST_clear := rtl/gl_lsu.f
+$(foreach build,$(TB_BUILDS),$(eval TB_FILELIST_$(build) := rtl/builds/gl_lsu_$(build).f))
+TB_PARAMS_clear := -GMDP_CLEAR_PERIOD=$(TB_CLEAR_PERIOD)
+tb_dir = $(abspath $(BUILD_DIR))/$(if $(filter default,$(1)),tb,tb_$(1))
+tb_bin = $(call tb_dir,$(1))/tb_top
+TB_BIN := $(call tb_bin,default)
 TB_LIST ?= $(TESTS_DIR)/tests.list
 TB_RESULTS := $(abspath $(BUILD_DIR))/tests
 KNOWN_FAILURES ?= $(TESTS_DIR)/known_failures.txt
@@ -55,41 +52,46 @@ TB_VERILATOR_FLAGS := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
   -CFLAGS "-std=c++17 -DGL_HAVE_CORE_MODEL" -MAKEFLAGS "$(TB_OPT)" \
   -o tb_top
 
-.PHONY: harness tb-tests test-summary
+# Harnesses that the selected tests name, and the default one whenever a test runs without --tb
+TB_USED := $(sort $(shell awk -v only=" $(TB_TESTS) " ' \
+  /^\#/ || NF < 3 { next } \
+  only != "  " && index(only, " " $$1 " ") == 0 { next } \
+  { tb = "default"; for (i = 4; i < NF; i++) if ($$i == "--tb") tb = $$(i + 1); print tb }' $(TB_LIST) 2>/dev/null))
 
-harness: $(TB_BIN) $(TB_MDP0_BIN) $(TB_VPF0_BIN) $(TB_CLEAR_BIN)
+.PHONY: harness harnesses tb-harnesses tb-tests test-summary
 
-$(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
-	@mkdir -p $(TB_BUILD)
-	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_BUILD) -f $(TB_FILELIST) \
-	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+harness: $(TB_BIN)
 
-$(TB_MDP0_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
-	@mkdir -p $(TB_MDP0_BUILD)
-	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_MDP0_BUILD) -f $(TB_MDP0_FILELIST) \
-	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+# Harnesses build one at a time, each with TB_JOBS compile jobs: nine Verilator builds side by side,
+# each running its own TB_JOBS compilers, would outgrow the memory of a CI machine
+harnesses:
+	@$(MAKE) --no-print-directory -j1 -f $(firstword $(MAKEFILE_LIST)) \
+	  $(foreach variant,$(TB_VARIANTS),$(call tb_bin,$(variant)))
 
-$(TB_VPF0_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
-	@mkdir -p $(TB_VPF0_BUILD)
-	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_VPF0_BUILD) -f $(TB_VPF0_FILELIST) \
-	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+tb-harnesses:
+	@$(MAKE) --no-print-directory -j1 -f $(firstword $(MAKEFILE_LIST)) \
+	  $(foreach variant,$(filter $(TB_VARIANTS),$(TB_USED)),$(call tb_bin,$(variant)))
 
-
-$(TB_CLEAR_BIN): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
-	@mkdir -p $(TB_CLEAR_BUILD)
-	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) -GMDP_CLEAR_PERIOD=$(TB_CLEAR_PERIOD) \
-	  -Mdir $(TB_CLEAR_BUILD) -f $(TB_CLEAR_FILELIST) -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+define TB_RULE
+$(call tb_bin,$(1)): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
+	@mkdir -p $(call tb_dir,$(1))
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) $(TB_PARAMS_$(1)) -Mdir $(call tb_dir,$(1)) \
+	  -f $(TB_FILELIST_$(1)) -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+endef
+$(foreach variant,$(TB_VARIANTS),$(eval $(call TB_RULE,$(variant))))
 
 # One line per test in tests.list: name, program (- for a directed test), seed, options. The runner
-# prints XFAIL for a failing test listed in known_failures.txt and fails on any other failure
-tb-tests: $(TB_BIN) $(TB_MDP0_BIN) $(TB_VPF0_BIN) $(TB_CLEAR_BIN) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
+# prints XFAIL for a failing test listed in known_failures.txt, fails on any other failure, and fails
+# before running anything when a test names a harness that was not built
+tb-tests: tb-harnesses $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
 	@awk -v bin=$(TB_BIN) -v dir=$(abspath $(BUILD_DIR)) -v only=" $(TB_TESTS) " ' \
 	  /^#/ || NF < 3 { next } \
 	  only != "  " && index(only, " " $$1 " ") == 0 { next } \
 	  { files = $$2 == "-" ? "" : " --elf " dir "/" $$2 ".elf --log " dir "/" $$2 ".log"; \
 	    harness = bin; options = ""; \
 	    for (i = 4; i <= NF; i++) \
-	      if ($$i == "--tb") harness = dir "/tb_" $$(++i) "/tb_top"; else options = options " " $$i; \
+	      if ($$i == "--tb") { i++; if ($$i != "default") harness = dir "/tb_" $$i "/tb_top" } \
+	      else options = options " " $$i; \
 	    print $$1, harness " --name " $$1 " --seed " $$3 files options \
 	      " +verilator+rand+reset+2 +verilator+seed+" $$3 }' $(TB_LIST) | \
 	  sh $(RUN_TESTS) tb-tests $(TB_RESULTS) $(KNOWN_FAILURES) $(TB_JOBS) $(TB_TIMEOUT)

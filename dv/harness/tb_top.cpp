@@ -1158,6 +1158,7 @@ enum RegAddr : uint16_t {
   REG_HITS = 0x110,
   REG_MISSES = 0x118,
   REG_FILL_BYTES = 0x120,
+  REG_PF_FILLED = 0x158,
   REG_VIOLATIONS = 0x160,
   REG_EXPOSED = 0x168
 };
@@ -2151,7 +2152,8 @@ int main(int argc, char **argv) {
           phase = Phase::registers;
           phase_start = cycle;
           reads = {REG_ERR_STATUS, REG_ERR_ADDR,   REG_ERR_INFO,   REG_BUILD,     REG_LOADS,  REG_STORES,
-                   REG_HITS,       REG_MISSES,     REG_FILL_BYTES, REG_VIOLATIONS, REG_EXPOSED};
+                   REG_HITS,       REG_MISSES,     REG_FILL_BYTES, REG_VIOLATIONS, REG_EXPOSED,
+                   REG_PF_FILLED};
         } else if (cycle > phase_start + options.watchdog + 16 * flush_lines) {
           failures.fail(cycle, "end", "final snoops not answered: " + std::to_string(l2.l1_lines()) + " of " +
                                           std::to_string(flush_lines) + " lines still listed for the L1");
@@ -2270,6 +2272,10 @@ int main(int argc, char **argv) {
     if (target.figure == "lpc_window" || target.figure == "spc_window") {
       known = window_end != 0;
       value = target.figure == "lpc_window" ? lpc_window : spc_window;
+    }
+    if (target.figure == "pf_filled") {
+      known = phase == Phase::done;
+      value = double(values[REG_PF_FILLED]);
     }
     if (target.figure == "violations" || target.figure == "exposed" || target.figure == "agent_values") {
       known = core_model != nullptr;

@@ -2,8 +2,8 @@
 # Runs one bench's tests in parallel and sorts the results against the known-failures list
 #
 # usage: run_tests.sh BENCH RESULTS_DIR KNOWN_FAILURES JOBS TIMEOUT_SECONDS < LIST
-# LIST has one test a line: its name, then the command that runs it. Exit status 1 when a test
-# that is not listed as a known failure fails, 2 on a usage error.
+# LIST has one test a line: its name, then the command that runs it. Exit status 1 when the program of
+# a test is missing or a test that is not listed as a known failure fails, 2 on a usage error.
 set -u
 
 if [ $# -lt 5 ] || { [ $# -ne 5 ] && [ "${RUN_TESTS_ONE:-}" != 1 ]; }; then
@@ -67,6 +67,21 @@ if [ ! -s "$list" ]; then
   exit 2
 fi
 rm -f "$results"/*.status
+
+# Every test's program must be there before anything runs, so a harness that was not built fails the
+# run instead of showing up as one failing test among many
+missing=0
+while read -r name command; do
+  program=${command%% *}
+  if [ ! -x "$program" ]; then
+    echo "$bench: $program, which $name runs, is missing" >&2
+    missing=$((missing + 1))
+  fi
+done < "$list"
+if [ "$missing" -ne 0 ]; then
+  echo "$bench: $missing tests name a program that is missing, nothing was run" >&2
+  exit 1
+fi
 
 started=$(date +%s)
 while read -r name command; do

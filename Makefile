@@ -20,10 +20,16 @@ lint:
 	  if echo "$$out" | grep -q "warning:"; then echo "$$out"; exit 1; fi; \
 	done; echo "lint: $(words $(BUILDS)) builds clean"
 
-elab:
-	@mkdir -p $(BUILD_DIR)
-	$(YOSYS) -q -l $(BUILD_DIR)/elab.log syn/elab.ys
-	@echo "elab: clean"
+# Yosys on every build, one job each: the checks of syn/elab.ys, and each predictor unit present with
+# its flops exactly when the build's options call for it
+ELAB_TARGETS := $(patsubst rtl/builds/gl_lsu_%.f,elab-%,$(BUILDS))
+.PHONY: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
+	@echo "elab: $(words $(BUILDS)) builds clean"
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@YOSYS=$(YOSYS) syn/elab.sh rtl/builds/gl_lsu_$*.f $(BUILD_DIR)/elab/$*.log
 
 include dv/tests/programs.mk
 include dv/harness/harness.mk

@@ -1,5 +1,5 @@
-# Elaboration check: no latch, no combinational loop, no undriven or multiply driven net
-read_slang -D SYNTHESIS -f rtl/gl_lsu.f --top gl_lsu
+# Elaboration checks of one build, after read_slang: no latch, no combinational loop, no undriven or
+# multiply driven net
 hierarchy -check -top gl_lsu
 proc
 opt_clean

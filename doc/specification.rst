@@ -263,10 +263,12 @@ Build options
 
 Three options select the predictors at build time. They are the defines ``GL_VP_EN``, ``GL_VPF_EN`` and
 ``GL_MDP_EN``, which ``gl_pkg`` turns into VP_EN, VPF_EN and MDP_EN. Each defaults to 1, and every one of
-the eight combinations is linted (file lists in ``rtl/builds``). Tests run on the default build and on
-``gl_lsu_vp1_vpf1_mdp0`` and ``gl_lsu_vp1_vpf0_mdp1`` (``test_plan.rst``), and the other five builds run
-no test. A feature left out is not built at all, and its outputs and counters are tied to zero. The
-run-time enables in CTRL only switch a built feature off.
+the eight combinations is linted and elaborated (file lists in ``rtl/builds``). The default build runs
+every test, and each of the other seven runs a smoke set on a harness of its own (``test_plan.rst``). A
+feature left out is not built at all, and its outputs and counters are tied to zero. ``make elab`` fails
+when a build holds an instance of a unit that its options leave out, or any wire or flop under that
+instance's name, and when a unit that the options call for is missing or has no flops. The run-time
+enables in CTRL only switch a built feature off (``registers.rst``).
 
 .. list-table::
    :header-rows: 1

@@ -24,8 +24,11 @@ Tests and results
 
 ``dv/tests/tests.list`` names the top-level tests with their program, seed and options, and
 ``dv/unit/dc/unit.mk``, ``dv/unit/mdp/unit.mk`` and ``dv/unit/vp/unit.mk`` name the unit tests. A test
-whose options include ``--tb mdp0`` or ``--tb vpf0`` runs on a harness built from
-``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f`` or ``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``. Tests of all benches run
+whose options include ``--tb NAME`` runs on a harness of its own build: ``mdp0`` is
+``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f``, ``vpf0`` is ``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``, ``clear`` is the
+default build with a short store-set clear period, and the other five builds go by their file names (for
+example ``--tb vp0_vpf1_mdp0``). Only the harnesses that the selected tests name are built, and the
+runner fails before it starts when a test names a harness that is missing. Tests of all benches run
 in parallel. A test passes when it exits with status 0 and prints its ``PASS`` line. A test that fails
 and is listed in ``dv/tests/known_failures.txt`` is reported as XFAIL and does not fail ``make test``. A
 listed test that passes is reported as XPASS, so that the list gets updated. A crash, a time-out or a
@@ -340,9 +343,9 @@ Ordering tests
        and once after. The cycle limit of 32,000 keeps a second clear out of the run. It fails today with
        seven violations after the clear (``dv/tests/known_failures.txt``).
 
-The tests that end in ``_mdp0`` run on a second harness built from
+The tests that end in ``_mdp0`` run on the harness built from
 ``rtl/builds/gl_lsu_vp1_vpf1_mdp0.f`` (``--tb mdp0`` in ``tests.list``) and check that BUILD reads 3.
-``ss_clear`` runs on a third harness, the default build with ``-GMDP_CLEAR_PERIOD=16384``
+``ss_clear`` runs on a harness of its own, the default build with ``-GMDP_CLEAR_PERIOD=16384``
 (``TB_CLEAR_PERIOD`` in ``dv/harness/harness.mk``), because the product period of 2\ :sup:`20` cycles
 takes minutes in the harness. No test runs that period.
 
@@ -692,8 +695,35 @@ Atomics and I/O
 Build options
 ~~~~~~~~~~~~~
 
-All eight combinations of ``VP_EN``, ``VPF_EN`` and ``MDP_EN`` are linted by ``make lint``. The default
-build runs every test. The build without ``MDP_EN`` runs the ``_mdp0`` tests on a harness of its own, and
-the build with value prediction but without the prefetch engine (``gl_lsu_vp1_vpf0_mdp1``) runs the three
-``vp_vpf0_`` tests, because only there do demand loads fill the value table. They check that BUILD reads 5.
-The other five builds run no test.
+All eight combinations of ``VP_EN``, ``VPF_EN`` and ``MDP_EN`` are linted by ``make lint``, and ``make
+elab`` checks that each holds gl_at, gl_vt, gl_vpf and gl_mdp exactly when its options call for them. The
+default build runs every test. Every other build runs a smoke set on a harness of its own, and each of
+its tests checks that BUILD reads the build's options:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Expectation from the specification
+   * - ``kernel_tight_loop_*`` (builds without VP_EN or VPF_EN), ``kernel_stride_sum_b64_*`` (VPF_EN
+       without VP_EN), ``kernel_invariant_store_vp1_vpf0_mdp0``, ``vp_tight_loop_mdp0`` and the
+       ``vp_vpf0_`` kernels
+     - Without VP_EN no committed load carries a used prediction (``vp_coverage<=0``). With VPF_EN and
+       without VP_EN, prefetched lines end as fills (``pf_filled>=1``, from PF_FILLED). With VP_EN,
+       predictions are used and at least 99.5% of them are right, and the tight loop keeps its 40%
+       coverage without store sets.
+   * - ``ss_once_*`` and ``ss_once_mdp0``
+     - With MDP_EN one violation trains the pair and no other follows. Without it loads never wait, so
+       most iterations violate (at least 150), and each violation still flushes.
+   * - ``lit_mp_*`` and ``lit_mp_mdp0``
+     - The message-passing litmus test against the second hart, with exposed-load flushes.
+   * - ``prog_amo_ops_*``
+     - AMOs at the ROB head, checked against the reference model.
+   * - ``dir_random_reset_*``
+     - Directed random loads and stores with flushes, backpressure, the second hart and a reset in the
+       middle of the run.
+
+The build with value prediction but without the prefetch engine also runs the three ``vp_vpf0_`` tests,
+because only there do demand loads fill the value table, and the build without ``MDP_EN`` runs the
+``_mdp0`` store-set tests.

@@ -81,7 +81,7 @@ and eqy for `make mutants`.
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the eight builds |
-| `make elab` | Yosys reads the design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys reads each of the eight builds and fails on a latch, combinational loop, undriven or multiply driven net, or when a build holds a predictor unit that its options leave out or lacks one they call for |
 | `make test` | Programs built and traced, the cache-cluster, store-set and predictor unit benches, the predictor model's self-check and the top-level test list |
 | `make synth` | ASAP7 synthesis and timing before placement, with the area of each unit (outside CI) |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
@@ -96,9 +96,9 @@ carries out the LSU's flush requests. A second hart in the L2 model writes and r
 programs use, and an RVWMO checker decides every committed load of a trace run from the L2's order of
 writes. A reference model of the predictor, trained from the commit stream, checks every prediction's
 timing, confidence, address and value against the committed memory image (`doc/test_plan.rst`). Besides
-the default build, the harness is built without the store-set predictor (tests ending in `_mdp0`),
-without the prefetch engine (`vp_vpf0_*`) and with a store-set clear period of 16,384 cycles instead of
-2^20 (`ss_clear`).
+the default build, the harness is built for each of the other seven builds, which run a smoke set each
+(`--tb` in `dv/tests/tests.list`), and for the default build with a store-set clear period of 16,384
+cycles instead of 2^20 (`ss_clear`).
 
 ## Results
 

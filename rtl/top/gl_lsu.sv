@@ -1050,26 +1050,32 @@ module gl_lsu
   assign o_l2_dat_beat = l2_dat.beat;
   assign o_l2_dat_data = l2_dat.data;
 
-  // Context changes: a satp write, SFENCE.VMA or a privilege change
-  logic context_active_r;
-  xlen_t context_satp_r;
-  logic [1:0] context_priv_r;
+  // Context changes: a satp write, SFENCE.VMA or a privilege change. Only the value table and the
+  // prefetch engine listen, so a build without both keeps no copy of satp
   logic context_change;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      context_active_r <= 1'b0;
-      context_satp_r   <= '0;
-      context_priv_r   <= PRIV_M;
-    end else begin
-      context_active_r <= 1'b1;
-      context_satp_r   <= i_satp;
-      context_priv_r   <= i_priv;
-    end
-  end
+  if (AT_EN) begin : g_context
+    logic context_active_r;
+    xlen_t context_satp_r;
+    logic [1:0] context_priv_r;
 
-  assign context_change = context_active_r &&
-      (i_sfence_valid || (i_satp != context_satp_r) || (i_priv != context_priv_r));
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        context_active_r <= 1'b0;
+        context_satp_r   <= '0;
+        context_priv_r   <= PRIV_M;
+      end else begin
+        context_active_r <= 1'b1;
+        context_satp_r   <= i_satp;
+        context_priv_r   <= i_priv;
+      end
+    end
+
+    assign context_change = context_active_r &&
+        (i_sfence_valid || (i_satp != context_satp_r) || (i_priv != context_priv_r));
+  end else begin : g_no_context
+    assign context_change = 1'b0;
+  end
 
   // Prefetch misses take their pipe's request slot at the allocator
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_ls3_miss

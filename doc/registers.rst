@@ -127,7 +127,7 @@ is off, so switching it on again needs nothing else.
        prefetch candidates still come from confident lookups.
      - Predictions are given again from the current table contents.
    * - VPF
-     - Every prefetch in the engine is cancelled in the cycle after the write, exactly as on a satp
+     - Every prefetch in the engine is cancelled in the cycle after the write, as on a satp
        change (``spec_predictor.rst``). Slots still in a load pipe are ignored, an MSHR that one has
        already allocated completes as a plain line fill, and every cancelled prefetch that was issued
        counts as dropped. While the bit is clear, no candidate is taken, and in a build with VP_EN demand
@@ -152,7 +152,7 @@ recorded.
 
 ERR_STATUS.PROTOCOL is set by any message that no state of gl_mshr or gl_l2if expects, and stays set
 until it is cleared. Writing 1 to a bit of ERR_STATUS clears it, writing 0 leaves it. If a bit is set
-and cleared in the same cycle, it ends set. ``o_err_irq`` is high exactly while either bit is set.
+and cleared in the same cycle, it ends set. ``o_err_irq`` is high while either bit is set.
 
 Event counters
 --------------

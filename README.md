@@ -118,8 +118,8 @@ Figures measured by `make test` on the default build. Each is compared with the 
 `make test` ran 217 tests: 200 passed, none failed unexpectedly, and 17 are expected failures listed in
 `dv/tests/known_failures.txt` (14 top-level tests and 3 runs of the predictor unit bench). Its 121 trace runs
 counted 3,655 store-load violations and 7,062 exposed-load flushes, and the RVWMO checker accepted every
-committed load. `make lint` is clean on all eight builds and `make elab` finds no latch, loop or driver
-fault.
+committed load. `make lint` is clean on all eight builds, and `make elab` finds no latch, loop or driver
+fault in any of them and finds in each exactly the predictor units that its options call for.
 
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold), run on the tree
 with the LS4 stage but without the predictor, atomics or store sets, gave 99,057 um2 in all, of which

@@ -64,13 +64,13 @@ harness: $(TB_BIN)
 
 # Harnesses build one at a time, each with TB_JOBS compile jobs: nine Verilator builds side by side,
 # each running its own TB_JOBS compilers, would outgrow the memory of a CI machine
+tb_build_serial = $(if $(1),$(MAKE) --no-print-directory -j1 -f $(firstword $(MAKEFILE_LIST)) $(1),:)
+
 harnesses:
-	@$(MAKE) --no-print-directory -j1 -f $(firstword $(MAKEFILE_LIST)) \
-	  $(foreach variant,$(TB_VARIANTS),$(call tb_bin,$(variant)))
+	@$(call tb_build_serial,$(foreach variant,$(TB_VARIANTS),$(call tb_bin,$(variant))))
 
 tb-harnesses:
-	@$(MAKE) --no-print-directory -j1 -f $(firstword $(MAKEFILE_LIST)) \
-	  $(foreach variant,$(filter $(TB_VARIANTS),$(TB_USED)),$(call tb_bin,$(variant)))
+	@$(call tb_build_serial,$(foreach variant,$(filter $(TB_VARIANTS),$(TB_USED)),$(call tb_bin,$(variant))))
 
 define TB_RULE
 $(call tb_bin,$(1)): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))

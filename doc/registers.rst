@@ -135,8 +135,9 @@ is off, so switching it on again needs nothing else.
      - Candidates are taken again, and demand fills stop.
    * - MDP
      - gl_mdp names no store for a newly dispatched load and blocks no prediction. A load that already
-       waits for a store's address keeps waiting until that address is written or the load is squashed,
-       which is never later than with the bit set. The SSIT and LFST still train and clear.
+       waits keeps waiting, as it would with the bit set, until the store it names is set-resolved
+       (``spec_ordering.rst``) or the load is squashed. That needs only the addresses of older stores,
+       so the wait ends. The SSIT, the LFST and the store chains still train and clear.
      - Loads dispatched from the cycle after the write can wait again.
 
 Error log

@@ -9,6 +9,8 @@ const
   MSHRS: 2;
   NC_ACCESS: false;
   FAULTS: true;
+  PREFETCH: true;
+  STORES: true;
 
 type
   Line: scalarset(LINES);
@@ -450,7 +452,7 @@ end;
 -- store commit into the one-line store buffer, coalescing on its line
 ruleset l: Line; c: Colour do
   rule "store commit"
-    !sb.valid | (sb.line = l & sb.colour = c)
+    STORES & (!sb.valid | (sb.line = l & sb.colour = c))
   ==>
   begin
     if !sb.valid then
@@ -575,7 +577,7 @@ end;
 
 ruleset l: Line; c: Colour do
   rule "prefetch hit"
-    pf.phase = PF_IDLE & !sb_covers(l) & exists f: Frame do frame_hit(f, l, c) endexists
+    PREFETCH & pf.phase = PF_IDLE & !sb_covers(l) & exists f: Frame do frame_hit(f, l, c) endexists
   ==>
   begin
     prefetch_read(l, c);
@@ -583,7 +585,7 @@ ruleset l: Line; c: Colour do
 
   ruleset m: MshrId do
     rule "prefetch merge"
-      pf.phase = PF_IDLE & !sb_covers(l)
+      PREFETCH & pf.phase = PF_IDLE & !sb_covers(l)
       & !(exists g: Frame do frame_hit(g, l, c) endexists)
       & mshr[m].busy & mshr[m].line = l & mshr[m].colour = c & !mshr[m].prefetch
     ==>
@@ -597,7 +599,7 @@ ruleset l: Line; c: Colour do
 
   ruleset m: MshrId; f: Frame do
     rule "prefetch miss"
-      pf.phase = PF_IDLE & !sb_covers(l)
+      PREFETCH & pf.phase = PF_IDLE & !sb_covers(l)
       & !(exists g: Frame do frame_hit(g, l, c) endexists)
       & !mshr[m].busy & miss_can_allocate(l) & victim_ok(f, l)
     ==>

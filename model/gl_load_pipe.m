@@ -10,6 +10,7 @@ const
   AGE_LIMIT: 2;
   HOLD: 2;
   STORES: true;
+  SNOOPS: true;
   POLL: false;
   LR: false;
   LR_SPIN: false;
@@ -290,6 +291,8 @@ begin
   st.mem_stale[l][d] := true;
 end;
 
+-- The data of an invalid way is dropped, because no load can hit it before
+-- a fill writes the way again. Keeping it only multiplies the states.
 procedure evict(o: Machine; w: Way);
 var l: Line;
 begin
@@ -303,6 +306,7 @@ begin
       for d: Dw do st.mem_stale[l][d] := o.data[w][d].stale; endfor;
     endif;
     st.state[w] := ST_I;
+    undefine st.data[w];
     if o.reserved & o.reserved_line = l then
       st.reserved := false;
       undefine st.reserved_line;
@@ -421,6 +425,7 @@ begin
         for e: Dw do st.mem_stale[l][e] := o.data[w][e].stale; endfor;
       endif;
       st.state[w] := ST_I;
+      undefine st.data[w];
     endif;
     if o.reserved & o.reserved_line = l then
       st.reserved := false;
@@ -849,7 +854,7 @@ end;
 -- no snoop for a line between its first beat and its GrantAck
 ruleset l: Line do
   rule "snoop arrives"
-    !st.snoop.valid
+    SNOOPS & !st.snoop.valid
     & !(exists m: MshrId do st.mshr[m].phase != MP_FREE & st.mshr[m].line = l
                           & (st.mshr[m].beats > 0 | st.mshr[m].phase = MP_DONE) endexists)
   ==>

@@ -47,14 +47,23 @@ faults="store discarded after an ownership error,fill with error"
 no_stores="miss waits for a write-back,miss replays as its write-back completes,drain asks for ownership again,aged drain takes a bank from loads,upgrade answered with data"
 no_loads="merge refused after the first beat,proposed victim refused in LS4,miss replays as its write-back completes,miss replays as a resource frees,load replays after a fill race,miss merges into last cycle's allocation,miss merges into the other pipe's allocation,miss waits for a write-back,miss waits for an MSHR or a victim"
 no_lr="LR does not restart the hold-off"
+no_snoops="drain asks for ownership again,upgrade answered with data"
+no_prefetch="committed store updates a value entry,amo updates a value entry,prefetch return dropped"
+no_drain="committed store updates a value entry,snoop takes the copy of an upgrade,upgrade answered with data"
 config protocol_lines gl_l1l2_protocol.m "" ""
 config protocol_credits2 gl_l1l2_protocol.m "CREDITS=2" ""
-config protocol_alias gl_l1l2_protocol.m "LINES=2 COLOURS=2 FAULTS=false" "$faults"
-config protocol_uncached gl_l1l2_protocol.m "NC_ACCESS=true FAULTS=false" "$faults"
+config protocol_alias gl_l1l2_protocol.m "LINES=2 COLOURS=2 FAULTS=false PREFETCH=false" \
+  "$faults,$no_prefetch"
+config protocol_alias_prefetch gl_l1l2_protocol.m "LINES=2 COLOURS=2 FAULTS=false STORES=false" \
+  "$faults,$no_drain"
+config protocol_uncached gl_l1l2_protocol.m "NC_ACCESS=true FAULTS=false PREFETCH=false" \
+  "$faults,$no_prefetch"
 config pipe_loads gl_load_pipe.m "STORES=false" \
   "$no_stores,miss waits for an MSHR or a victim,miss replays as a resource frees,$no_lr"
-config pipe_drain gl_load_pipe.m "LOADS=1" \
-  "miss merges into the other pipe's allocation,$no_lr"
+config pipe_drain gl_load_pipe.m "LOADS=1 SNOOPS=false" \
+  "miss merges into the other pipe's allocation,$no_snoops,$no_lr"
+config pipe_snoop gl_load_pipe.m "LOADS=1 LINES=2" \
+  "miss merges into the other pipe's allocation,miss replays as a resource frees,$no_lr"
 config pipe_poll gl_load_pipe.m "POLL=true LOADS=1 LINES=2" \
   "$no_loads,upgrade answered with data,$no_lr"
 config pipe_lr gl_load_pipe.m "LR=true LR_SPIN=true LOADS=1 LINES=2 STORES=false" \
@@ -135,7 +144,7 @@ counterexample merge_refused_after_first_beat pipe_loads \
   "        if o.mshr[x.mshr].phase = MP_WAIT & o.mshr[x.mshr].beats = 0 then" \
   "        if o.mshr[x.mshr].phase != MP_FREE then" \
   'invariant "a load waits on a busy MSHR" failed'
-counterexample drain_write_yields_to_snoop pipe_drain \
+counterexample drain_write_yields_to_snoop pipe_snoop \
   $'\n         & !(snooped & snoop_line = l) then' \
   " then" \
   'load returns stale data'

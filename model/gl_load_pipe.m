@@ -291,8 +291,8 @@ begin
   st.mem_stale[l][d] := true;
 end;
 
--- The data of an invalid way is dropped, because no load can hit it before
--- a fill writes the way again. Keeping it only multiplies the states.
+-- The victim's data is dropped, because no load can hit the way before its
+-- fill writes it again. Keeping it only multiplies the states.
 procedure evict(o: Machine; w: Way);
 var l: Line;
 begin
@@ -425,7 +425,6 @@ begin
         for e: Dw do st.mem_stale[l][e] := o.data[w][e].stale; endfor;
       endif;
       st.state[w] := ST_I;
-      undefine st.data[w];
     endif;
     if o.reserved & o.reserved_line = l then
       st.reserved := false;

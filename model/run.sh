@@ -51,7 +51,9 @@ no_snoops="drain asks for ownership again,upgrade answered with data"
 no_prefetch="committed store updates a value entry,amo updates a value entry,prefetch return dropped"
 no_drain="committed store updates a value entry,snoop takes the copy of an upgrade,upgrade answered with data"
 config protocol_lines gl_l1l2_protocol.m "" ""
-config protocol_credits2 gl_l1l2_protocol.m "CREDITS=2" ""
+config protocol_credits2 gl_l1l2_protocol.m "CREDITS=2 PREFETCH=false" "$no_prefetch"
+config protocol_credits2_prefetch gl_l1l2_protocol.m "CREDITS=2 STORES=false" \
+  "$no_drain,store discarded after an ownership error"
 config protocol_alias gl_l1l2_protocol.m "LINES=2 COLOURS=2 FAULTS=false PREFETCH=false" \
   "$faults,$no_prefetch"
 config protocol_alias_prefetch gl_l1l2_protocol.m "LINES=2 COLOURS=2 FAULTS=false STORES=false" \

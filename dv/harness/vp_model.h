@@ -35,6 +35,9 @@ struct VpStats {
 
   // corner cases seen at the ports
   uint64_t store_races = 0;
+  // used and wrong, with an older store or atomic to the predicted doubleword still in flight
+  // when the load was looked up
+  uint64_t wrong_store_in_flight = 0;
   uint64_t used_faulted = 0;
   uint64_t used_crossing = 0;
   uint64_t flush_splits = 0;
@@ -101,6 +104,7 @@ class VpModel {
     uint64_t newest = 0;
     std::vector<Candidate> candidates;
     bool answered = false;
+    bool store_in_flight = false;
   };
 
   struct Load {
@@ -118,6 +122,7 @@ class VpModel {
     uint64_t va = 0;
     bool wb_seen = false;
     uint64_t wb_value = 0;
+    bool store_in_flight = false;
   };
 
   struct Store {

@@ -73,20 +73,36 @@ Each configuration changes only constants at the top of the model.
      - Uncached accesses
    * - protocol_credits2
      - As protocol_lines with 2 credits per channel
-     - Uncached accesses
+     - Uncached accesses, the value prefetch and VT entry
+   * - protocol_credits2_prefetch
+     - As protocol_credits2 with the value prefetch and VT entry, without committed stores
+     - Uncached accesses, the store buffer and its drain
    * - protocol_alias
      - 1 credit, 2 lines, 2 colours
-     - Uncached accesses, error responses
+     - Uncached accesses, error responses, the value prefetch and VT entry
+   * - protocol_alias_prefetch
+     - As protocol_alias with the value prefetch and VT entry, without committed stores
+     - Uncached accesses, error responses, the store buffer and its drain
    * - protocol_uncached
      - As protocol_lines with one ReadNC or WriteNC at a time
-     - Error responses
+     - Error responses, the value prefetch and VT entry
 
 Two lines with two colours and errors together ran past five minutes, and so did uncached accesses with
-errors, so each of those configurations leaves one of them out. The model also leaves out the ways and
-sets of the real cache, more than one store-buffer line, write-back entry, prefetch or VT entry, the byte
-masks of stores (a store writes its whole line), LR/SC reservations, the ownership request of an AMO (an
-AMO only runs on a line already held in E or M), the error flag of WriteBackAck and NC responses beyond
-their delivery, and reset.
+errors, so both configurations leave errors out. The value prefetch multiplies the states more than any
+other part. With it, protocol_credits2 ran past five minutes on the loaded machine, and so did
+protocol_alias and protocol_uncached even without errors. So ``PREFETCH`` is off in all three.
+protocol_credits2_prefetch and protocol_alias_prefetch put the prefetch back with ``STORES`` off, where
+the AMO and the second hart are the only writers. Each pair leaves out a committed store racing a
+prefetch, at two credits or under two colours. protocol_lines checks that race with one credit and one
+colour. A colour cannot change it, because a committed store poisons the prefetch and updates the VT
+entry by line alone, and the race itself sends no message. An uncached access touches no line and meets
+the cache traffic only on the request and response channels, where the loads' ReadShared requests do what
+the prefetch's would.
+
+The model also leaves out the ways and sets of the real cache, more than one store-buffer line, write-back
+entry, prefetch or VT entry, the byte masks of stores (a store writes its whole line), LR/SC
+reservations, the ownership request of an AMO (an AMO only runs on a line already held in E or M), the
+error flag of WriteBackAck and NC responses beyond their delivery, and reset.
 
 The properties are:
 
@@ -162,7 +178,10 @@ line that has waited ``AGE_LIMIT`` cycles (2) takes its banks ahead of loads.
      - Stores
    * - pipe_drain
      - 3 lines, 1 load, stores
-     - A second load
+     - A second load, snoops
+   * - pipe_snoop
+     - 2 lines, 1 load, stores, snoops
+     - A second load, a third line
    * - pipe_poll
      - 2 lines, stores, both pipes polling every cycle on the banks the drain needs
      - Tracked loads
@@ -170,14 +189,21 @@ line that has waited ``AGE_LIMIT`` cycles (2) takes its banks ahead of loads.
      - 2 lines, 1 load, an LR spin loop on one line
      - Stores
 
-Two loads with stores did not finish in five minutes, even at two lines. The model leaves out colours, more sets
+Two loads with stores did not finish in five minutes, even at two lines. One load with stores and snoops
+at three lines ran past five minutes on the loaded machine as well. A snoop can take any line at any
+point of a miss or a drain, so the snoops multiply the states most. That configuration is therefore split
+in two. pipe_drain keeps three lines and has no snoops (``SNOOPS`` off), and pipe_snoop keeps the snoops
+at two lines. The races of the drain with the allocator (the pin, the LS4 victim check, the write-back
+wake) are checked in pipe_drain, and a snoop that takes the line of a drain write or the S copy of an
+Upgrade in pipe_snoop. What the pair leaves out is a snoop in a set that holds three different lines at
+once in its two ways and the write-back entry. The model leaves out colours, more sets
 and ways, tree-PLRU (the lowest allowed way is the victim), value prefetches, the STQ, partial doublewords
 (read-modify-write), the victim and snoop read engine and its bank use, SC, error responses, MSHR merge
 limits and reset. For LS4 it also leaves out flushes (a squashed load's dropped outcome), the fill-beat
 notice and loads served from the fill beat, the ownership request's own victim proposal, the write-back
 buffer entries whose tag is not yet known, and the 16-cycle rule for freshly filled ways. Polling loads
-in pipe_poll only take banks and are not checked. The store, the pin, the ownership request and the
-pipe_drain configuration stay as they were, so pipe_drain still has one load, and the rules that need two
+in pipe_poll only take banks and are not checked. The store, the pin and the ownership request
+stay as they were before LS4, so pipe_drain and pipe_snoop have one load each, and the rules that need two
 loads in LS4 (the other pipe's allocation, a victim taken by the previous cycle's allocation) are checked
 only in pipe_loads, without stores.
 
@@ -208,13 +234,19 @@ hold against that adversary.
 Results
 -------
 
-The last full run before the LS4 stage took 613 s with every configuration inside its five minutes,
-pipe_drain at 5,758,370 states in 120 to 221 s. The table gives the run after LS4 was added to the
-load-pipe model, with ``make model`` on two threads while the machine ran at a load of about 18 on eight
-cores. Under that load two protocol configurations, which LS4 does not change, and pipe_drain ran past
-the five-minute limit. pipe_drain was then run to its end with the limit raised to an hour, outside
-``make model``, and passed. It has to be measured again on an idle machine before the limit can be called
-met, and cut down if it still runs past five minutes.
+The table gives the last ``make model`` run, with two threads per configuration. The machine ran other
+builds and simulations all the while, at a load average of 11 to 20 on eight cores (``uptime``, read every
+30 s during the run), and ``model/run.sh --counterexamples`` ran beside it. Every configuration passed
+inside its five minutes, the longest taking 139 s, and the whole run took 908 s. protocol_lines and
+pipe_loads were not cut and are the two closest to half the limit.
+
+Before the cuts, ``make model`` at a load of about 20 ran protocol_alias, protocol_uncached and
+pipe_drain past five minutes, and protocol_credits2 passed in one run and ran past five minutes in the
+next. Besides the splits given with each model, the load-pipe model drops the data of a way when it is
+evicted, because no load can hit the way before its fill writes it again. That shrinks pipe_drain, whose
+dirty victims leave many versions of that data behind, while pipe_loads, which has no dirty lines, grows
+by a few per cent (1,055,430 states in the ``make model`` run before the cuts). The model keeps the data of a snooped way, so that a drain write that misses a snoop
+still shows up as a stale load.
 
 .. list-table::
    :header-rows: 1
@@ -226,35 +258,47 @@ met, and cut down if it still runs past five minutes.
      - Result
    * - protocol_lines
      - 873,385
-     - 116
+     - 139
      - pass
    * - protocol_credits2
-     - not finished
-     - 300
-     - over the limit
+     - 222,057
+     - 17
+     - pass
+   * - protocol_credits2_prefetch
+     - 302,431
+     - 21
+     - pass
    * - protocol_alias
-     - not finished
-     - 301
-     - over the limit
+     - 357,481
+     - 28
+     - pass
+   * - protocol_alias_prefetch
+     - 481,012
+     - 34
+     - pass
    * - protocol_uncached
-     - 3,548,159
-     - 292
+     - 455,306
+     - 18
      - pass
    * - pipe_loads
-     - 1,055,430
-     - 105
+     - 1,102,374
+     - 113
      - pass
    * - pipe_drain
-     - 6,280,284
-     - 915 (limit raised)
-     - pass, over the limit
+     - 431,449
+     - 29
+     - pass
+   * - pipe_snoop
+     - 762,070
+     - 40
+     - pass
    * - pipe_poll
      - 4,087
      - 0
      - pass
    * - pipe_lr
      - 17,263
-     - 1
+     - 2
      - pass
 
 A pass means no invariant, assertion, unexpected message, stuck state or liveness property failed, and
@@ -356,16 +400,105 @@ Counterexamples and directed tests
 
 Each row is a counterexample and the directed test that covers it. "Writing" marks a counterexample the
 model reported while we wrote it, before its rule was in. The others are what the model reports when the
-rule is taken out. ``model/run.sh --counterexamples`` takes each rule out of a copy of its model (the name
-in the second column), drops the copy's cover points so that nothing hides the failure, and checks that
+rule is taken out. ``model/run.sh --counterexamples`` takes each rule out of a copy of its model (the run
+name given with each test), drops the copy's cover points so that nothing hides the failure, and checks that
 the copy fails with the message listed for it in ``run.sh``. Before LS4 all 19 such rows failed as
 expected, in 633 s in all. Since LS4, taking out rule 20's fill race alone leaves no counterexample
 (1,057,278 states explored), because the load that it lets through reaches LS4 after its MSHR took its
 beats and is refused there, so ``fill_race_replay`` is no longer run. The RTL keeps both rules. After the
-change only ``last_allocation_compare``, ``drain_pin_from_lookup_cycle``, ``victim_recheck_in_ls4``,
-``merge_refused_after_first_beat`` and ``park_sees_same_cycle_wake`` were run again, with the time limit
-raised, and each failed with its listed message (drain_pin_from_lookup_cycle after 4,170,545 states in
-335 s on the loaded machine). The other rows were not run again.
+cuts all 20 rows were run again, in batches chosen with ``ONLY`` and beside other runs on the loaded
+machine, and each failed with its listed message inside the five-minute limit. The table gives the
+configuration each row runs in. drain_write_yields_to_snoop now runs in pipe_snoop, because pipe_drain
+has no snoops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 20 15
+
+   * - Run name
+     - Configuration
+     - States
+     - Time (s)
+   * - grant_ack_first
+     - protocol_lines
+     - 950,224
+     - 166
+   * - miss_waits_for_write_back
+     - protocol_lines
+     - 48,330
+     - 4
+   * - write_back_kept_only_for_owner
+     - protocol_lines
+     - 463,773
+     - 30
+   * - write_back_kept_while_snooped
+     - protocol_lines
+     - 392,223
+     - 21
+   * - upgrade_answered_by_directory
+     - protocol_lines
+     - 572,030
+     - 25
+   * - no_snoop_before_grant_ack
+     - protocol_lines
+     - 19,959
+     - 1
+   * - ownership_error_clears_value_entry
+     - protocol_lines
+     - 873,385
+     - 61
+   * - ownership_error_frees_store_buffer
+     - protocol_lines
+     - 907,056
+     - 118
+   * - prefetch_checks_store_buffer
+     - protocol_lines
+     - 77,373
+     - 3
+   * - prefetch_dropped_after_snoop
+     - protocol_lines
+     - 31,022
+     - 1
+   * - prefetch_dropped_after_store
+     - protocol_lines
+     - 44,638
+     - 2
+   * - alias_dirty_victim_held
+     - protocol_alias
+     - 29,404
+     - 2
+   * - last_allocation_compare
+     - pipe_loads
+     - 684,500
+     - 98
+   * - drain_pin_from_lookup_cycle
+     - pipe_drain
+     - 428,951
+     - 60
+   * - victim_recheck_in_ls4
+     - pipe_drain
+     - 433,105
+     - 50
+   * - merge_refused_after_first_beat
+     - pipe_loads
+     - 623,910
+     - 74
+   * - drain_write_yields_to_snoop
+     - pipe_snoop
+     - 223,418
+     - 10
+   * - park_sees_same_cycle_wake
+     - pipe_drain
+     - 238,075
+     - 20
+   * - drain_age_priority
+     - pipe_poll
+     - 220
+     - 0
+   * - lr_holdoff_yields_to_snoop
+     - pipe_lr
+     - 18,457
+     - 6
 
 .. list-table::
    :header-rows: 1

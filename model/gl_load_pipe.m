@@ -292,7 +292,7 @@ begin
 end;
 
 -- The victim's data is dropped, because no load can hit the way before its
--- fill writes it again. Keeping it only multiplies the states.
+-- fill writes it again.
 procedure evict(o: Machine; w: Way);
 var l: Line;
 begin

@@ -408,7 +408,8 @@ expected, in 633 s in all. Since LS4, taking out rule 20's fill race alone leave
 beats and is refused there, so ``fill_race_replay`` is no longer run. The RTL keeps both rules. After the
 cuts all 20 rows were run again, in batches chosen with ``ONLY`` and beside other runs on the loaded
 machine, and each failed with its listed message inside the five-minute limit. The table gives the
-configuration each row runs in. drain_write_yields_to_snoop now runs in pipe_snoop, because pipe_drain
+configuration each row runs in. The state count of a failing copy varies a little between runs, because
+the two threads reach its errors in a different order. drain_write_yields_to_snoop now runs in pipe_snoop, because pipe_drain
 has no snoops.
 
 .. list-table::
@@ -465,7 +466,7 @@ has no snoops.
      - 2
    * - alias_dirty_victim_held
      - protocol_alias
-     - 29,404
+     - 25,968
      - 2
    * - last_allocation_compare
      - pipe_loads
@@ -474,11 +475,11 @@ has no snoops.
    * - drain_pin_from_lookup_cycle
      - pipe_drain
      - 428,951
-     - 60
+     - 38
    * - victim_recheck_in_ls4
      - pipe_drain
      - 433,105
-     - 50
+     - 43
    * - merge_refused_after_first_beat
      - pipe_loads
      - 623,910
@@ -489,8 +490,8 @@ has no snoops.
      - 10
    * - park_sees_same_cycle_wake
      - pipe_drain
-     - 238,075
-     - 20
+     - 215,497
+     - 10
    * - drain_age_priority
      - pipe_poll
      - 220

@@ -409,8 +409,8 @@ beats and is refused there, so ``fill_race_replay`` is no longer run. The RTL ke
 cuts all 20 rows were run again, in batches chosen with ``ONLY`` and beside other runs on the loaded
 machine, and each failed with its listed message inside the five-minute limit. The table gives the
 configuration each row runs in. The state count of a failing copy varies a little between runs, because
-the two threads reach its errors in a different order. drain_write_yields_to_snoop now runs in pipe_snoop, because pipe_drain
-has no snoops.
+the two threads reach its errors in a different order. drain_write_yields_to_snoop now runs in
+pipe_snoop, because pipe_drain has no snoops.
 
 .. list-table::
    :header-rows: 1

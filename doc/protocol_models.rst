@@ -245,8 +245,8 @@ pipe_drain past five minutes, and protocol_credits2 passed in one run and ran pa
 next. Besides the splits given with each model, the load-pipe model drops the data of a way when it is
 evicted, because no load can hit the way before its fill writes it again. That shrinks pipe_drain, whose
 dirty victims leave many versions of that data behind, while pipe_loads, which has no dirty lines, grows
-by a few per cent (1,055,430 states in the ``make model`` run before the cuts). The model keeps the data of a snooped way, so that a drain write that misses a snoop
-still shows up as a stale load.
+by a few per cent (1,055,430 states in the ``make model`` run before the cuts). The model keeps the data
+of a snooped way, so that a drain write that misses a snoop still shows up as a stale load.
 
 .. list-table::
    :header-rows: 1

@@ -151,13 +151,17 @@ as software would. Every read is checked as it returns: CTRL must hold the value
 reset), BUILD the value that ``--build-bits`` names, and a counter must not be lower than the last read or
 write of it since the last reset.
 
-At the end of every run, after the final snoops, the testbench reads every register and checks each of
-the fifteen counters against a count of its own since the end of the last reset. A counter whose event
-shows at a port, or follows from what the core committed, is compared exactly. The other counters count
-events inside the LSU, such as a tag compare, a bank arbitration, a value-table read or the last pass of a
-prefetch, and the ports only bound them. The violation and exposed-load counters are bounded as well,
-because they also count checks whose flush request merged into one already raised, so the requests seen
-at the port are a lower bound of their sum. A counter that breaks its rule fails the run.
+At the end of every run, after the final snoops, the testbench reads every register and compares each
+of the fifteen counters with a count of its own since the end of the last reset. ``registers.rst`` defines
+each counter either by a port event or by an internal event. A port event is counted by a monitor on the
+ports and must match exactly. Where the core model, the directed driver or the predictor model keeps its
+own count of the same thing, the counter must match that as well, or must not be below it where the
+model sees only committed instructions. An internal event cannot be seen from outside, so the ports only
+bound it. A counter that breaks its rule fails the run.
+
+The build comes from ``--build-bits``, and a run without it is on the full build, so the zero counters
+of a build without a feature are never taken from BUILD. Counters are written only in the power-on
+sequence of ``--reg-traffic``, before the core starts, so no event is lost to a write.
 
 .. list-table::
    :header-rows: 1
@@ -166,53 +170,67 @@ at the port are a lower bound of their sum. A counter that breaks its rule fails
    * - Counter
      - Rule
      - Kind
-   * - Committed loads, committed stores
-     - The loads and stores that the core model or the directed driver committed.
+   * - LOADS
+     - The high bits of ``i_commit_ld_valid``, and the loads that the core model or directed driver
+       committed.
      - Exact
-   * - Fill bytes
-     - 32 for every GrantData beat without error. A beat with an error may count or not.
-     - Exact without errors
-   * - Prefetches issued, dropped, filled
-     - Issued equals filled plus dropped, since no prefetch is in flight at the end of a run.
-     - Exact sum
-   * - Misses that allocated an MSHR
-     - From the ReadShared requests on the link to twice that, because a new MSHR sends one ReadShared for a
-       load or prefetch, and the two pipes can share one allocation.
+   * - STORES
+     - The cycles with ``i_commit_st_valid`` and ``o_commit_st_ready`` high, and the stores that the core
+       model or directed driver committed.
+     - Exact
+   * - MISSES
+     - The ReadShared, ReadUnique and Upgrade requests on the link.
+     - Exact
+   * - FILL_BYTES
+     - 32 for every GrantData beat to an MSHR id whose ReadShared, ReadUnique or Upgrade is still
+       unanswered, except a beat with the error flag and the second beat after a first beat with it.
+     - Exact
+   * - PRED_MADE
+     - The high bits of ``o_pred_valid``. With the VP bit of CTRL clear this stays at the predictions
+       that were already registered, while the value table goes on looking up.
+     - Exact
+   * - PRED_USED
+     - The loads dispatched with ``i_disp_ld_pred_used`` (ready high, no flush), at least the committed
+       plain loads that carried a used prediction in the predictor model.
+     - Exact
+   * - PRED_WRONG
+     - The high bits of ``o_ld_cmpl_flush_younger``, at least the predictor model's committed used
+       predictions that differed from the value written back, and at most PRED_USED.
+     - Exact
+   * - VT_HITS
+     - From the count of ``o_pred_valid`` to the decode lookups. Every prediction comes from a value-table
+       hit, but a hit gives no prediction when CTRL clears VP, the access crosses a doubleword, a store
+       set names a store or the entry is held, and none of that shows at a port.
      - Bounded
-   * - Load-pipe cache hits, bank conflicts
-     - Hits, misses and bank conflicts together at most two per cycle. In a run that dispatches no store,
-       hits at least the load-pipe writebacks (a writeback two cycles after a wakeup on the same pipe),
-       because nothing can forward.
+   * - PF_ISSUED, PF_DROPPED, PF_FILLED
+     - Issued equals filled plus dropped, since no prefetch is in flight at the end of a run, and issued
+       is at most the decode lookups, because each candidate comes from one confident lookup. Which
+       candidates are taken and how each ends depends on the value table, free pipe slots and busy MSHRs.
      - Bounded
-   * - Predictions made
-     - From the count of ``o_pred_valid`` to the value-table hits.
+   * - HITS, BANK_CONFLICTS
+     - Hits, bank conflicts and ReadShared requests together at most two per cycle. A load-pipe pass ends
+       as one of them, and only a load or prefetch miss sends a ReadShared (ReadUnique and Upgrade come
+       from the store buffer). In a run that dispatches no store, hits at least the load-pipe writebacks
+       (a writeback two cycles after a wakeup on the same pipe), because nothing can forward. The tag
+       compare and the bank grant are not seen at a port.
      - Bounded
-   * - Value-table hits
-     - From the predictions made to the decode lookups.
+   * - VIOLATIONS
+     - At most one per store address taken on the store-address port. The search and its result are
+       internal.
      - Bounded
-   * - Predictions used
-     - From the committed plain loads that carried a used prediction (predictor model) to the dispatches
-       with ``i_disp_ld_pred_used``.
+   * - EXPOSED_FLUSHES
+     - At most one per ReadShared, ReadUnique, Upgrade or SnpInvalid, the messages behind every eviction
+       and snoop invalidation.
      - Bounded
-   * - Wrong used predictions
-     - From the committed loads whose used prediction differed from the value written back (predictor
-       model) to the completions with ``o_ld_cmpl_flush_younger``, and at most the predictions used.
-     - Bounded
-   * - Store-load violations
-     - At most one per store address taken on the store-address port.
-     - Bounded
-   * - Exposed-load flushes
-     - At most one per ReadShared, ReadUnique or SnpInvalid, the messages behind every eviction and snoop
-       invalidation.
-     - Bounded
-   * - Violations and exposed-load flushes together
+   * - VIOLATIONS and EXPOSED_FLUSHES together
      - At least the distinct flush requests. A request counts once per load it names, and again for the
-       same ROB id only after a flush squashed that load.
+       same ROB id only after a flush squashed that load. Both counters also count checks whose request
+       merged into one already raised, so the requests are only a lower bound.
      - Bounded
 
-In a build without the value predictor the predictor and prefetch counters must read zero, and in a build
+In a build without the value predictor the four prediction counters must read zero, and in a build
 without the prefetch engine the three prefetch counters. Directed runs make no decode lookups, so there
-the rules above hold the value-table hits and the prediction counters at zero.
+the rules above hold the value-table hits and the prefetch counters at zero as well.
 
 Run-time enables
 ~~~~~~~~~~~~~~~~

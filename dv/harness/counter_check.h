@@ -1,8 +1,7 @@
-// Event counters of the register block against the reference model and the port events
+// Event counters of the register block against the port events and the reference model
 #ifndef GL_COUNTER_CHECK_H
 #define GL_COUNTER_CHECK_H
 
-#include <algorithm>
 #include <cstdint>
 #include <string>
 
@@ -16,20 +15,29 @@ namespace gl {
 // Port events since the end of the last reset
 struct PortCounts {
   uint64_t cycles = 0;
-  uint64_t load_issues = 0;
-  uint64_t store_addresses = 0;
-  uint64_t stores_dispatched = 0;
+
+  // core side
   uint64_t lookups = 0;
   uint64_t predictions = 0;
   uint64_t used_dispatched = 0;
+  uint64_t stores_dispatched = 0;
+  uint64_t store_addresses = 0;
   uint64_t flush_younger = 0;
   uint64_t pipe_writebacks = 0;
   uint64_t flush_requests = 0;
+  uint64_t loads_committed = 0;
+  uint64_t stores_committed = 0;
+
+  // L2 link
   uint64_t read_shared = 0;
   uint64_t read_unique = 0;
+  uint64_t upgrades = 0;
   uint64_t fill_beats = 0;
-  uint64_t fill_error_beats = 0;
+  uint64_t error_beats = 0;
+  uint64_t unexpected_beats = 0;
   uint64_t snoop_invalidations = 0;
+
+  uint64_t allocations() const { return read_shared + read_unique + upgrades; }
 };
 
 class PortMonitor {
@@ -41,7 +49,7 @@ class PortMonitor {
     PortCounts &c = counts_;
     c.cycles++;
 
-    // Core side
+    // Decode, dispatch and issue
     for (unsigned lane = 0; lane < DEC_LOADS; lane++) {
       if (in.dec_ld_valid[lane]) c.lookups++;
       if (out.pred_valid[lane]) c.predictions++;
@@ -50,13 +58,16 @@ class PortMonitor {
     }
     if (in.disp_st_valid && out.disp_st_ready && !in.flush_valid) c.stores_dispatched++;
     if (in.st_issue_valid && out.st_issue_ready) c.store_addresses++;
+
+    // Completion and commit
     for (unsigned pipe = 0; pipe < LD_PIPES; pipe++) {
-      if (in.ld_issue_valid[pipe] && out.ld_issue_ready[pipe]) c.load_issues++;
-      if (out.ld_cmpl_valid[pipe] && out.ld_cmpl_flush_younger[pipe]) c.flush_younger++;
+      if (out.ld_cmpl_flush_younger[pipe]) c.flush_younger++;
       if (out.wb_valid[pipe] && wakeup_[pipe][1]) c.pipe_writebacks++;
       wakeup_[pipe][1] = wakeup_[pipe][0];
       wakeup_[pipe][0] = out.wakeup_valid[pipe];
+      if (in.commit_ld_valid[pipe]) c.loads_committed++;
     }
+    if (in.commit_st_valid && out.commit_st_ready) c.stores_committed++;
 
     // A flush request is new when it names another load than the one counted last, or the same ROB
     // id after a flush squashed that load. In a flush cycle the request may still name a squashed load
@@ -70,14 +81,39 @@ class PortMonitor {
       request_valid_ = false;
     }
 
-    // L2 link
-    if (link.req_valid && link.req_op == REQ_READ_SHARED) c.read_shared++;
-    if (link.req_valid && link.req_op == REQ_READ_UNIQUE) c.read_unique++;
-    if (from_l2.rsp_valid && from_l2.rsp_op == RSP_GRANT_DATA) (from_l2.rsp_error ? c.fill_error_beats : c.fill_beats)++;
+    // Requests that allocate an MSHR
+    if (link.req_valid) {
+      bool allocates = true;
+      if (link.req_op == REQ_READ_SHARED) c.read_shared++;
+      else if (link.req_op == REQ_READ_UNIQUE) c.read_unique++;
+      else if (link.req_op == REQ_UPGRADE) c.upgrades++;
+      else allocates = false;
+      if (allocates) fills_[link.req_id] = Fill{true, false};
+    }
+
+    // GrantData beats by MSHR id. The second beat after an error on the first writes nothing,
+    // whatever its own flag says
+    if (from_l2.rsp_valid && (from_l2.rsp_op == RSP_GRANT_DATA || from_l2.rsp_op == RSP_GRANT)) {
+      Fill &fill = fills_[from_l2.rsp_id];
+      bool data = from_l2.rsp_op == RSP_GRANT_DATA;
+      if (data && !fill.expected) {
+        c.unexpected_beats++;
+      } else if (data) {
+        bool dropped = from_l2.rsp_error || (from_l2.rsp_beat && fill.first_error);
+        (dropped ? c.error_beats : c.fill_beats)++;
+        if (!from_l2.rsp_beat) fill.first_error = from_l2.rsp_error;
+      }
+      if (!data || from_l2.rsp_beat) fill = Fill{};
+    }
     if (from_l2.snp_valid && from_l2.snp_op == SNP_INVALID) c.snoop_invalidations++;
   }
 
  private:
+  struct Fill {
+    bool expected = false;
+    bool first_error = false;
+  };
+
   static bool squashes(const LsuInputs &in, uint8_t rob) {
     uint8_t distance = uint8_t(rob - in.rob_head);
     uint8_t point = uint8_t(in.flush_rob_id - in.rob_head);
@@ -85,12 +121,14 @@ class PortMonitor {
   }
 
   PortCounts counts_;
+  Fill fills_[256] = {};
   bool wakeup_[LD_PIPES][2] = {};
   bool request_valid_ = false;
   uint8_t request_rob_ = 0;
 };
 
-// What the reference model and the driver committed since the end of the last reset
+// What the core model or directed driver and the predictor model committed since the end of the
+// last reset
 struct CommittedCounts {
   uint64_t loads = 0;
   uint64_t stores = 0;
@@ -98,8 +136,8 @@ struct CommittedCounts {
   uint64_t wrong = 0;
 };
 
-// Compares every counter with its rule and returns a summary line. Counters that no port shows are
-// checked against the bounds that the ports give
+// Compares every counter with its rule and returns a summary line. A counter of a port event must
+// equal the monitor's count, and the internal ones are held between bounds that the ports give
 inline std::string check_counters(const uint64_t (&value)[COUNTERS], uint64_t build, const CommittedCounts &committed,
                                   const PortCounts &ports, FailureLog &failures, uint64_t cycle) {
   auto text = [](uint64_t number) { return std::to_string(number); };
@@ -114,48 +152,59 @@ inline std::string check_counters(const uint64_t (&value)[COUNTERS], uint64_t bu
     if (value[counter] < low || value[counter] > high)
       fail(counter, "from " + text(low) + " to " + text(high) + " (" + source + ")");
   };
+  bool vp = (build & CTRL_VP) != 0;
+  bool vpf = (build & CTRL_VPF) != 0;
 
-  exactly(CNT_LOADS, committed.loads, "committed loads");
-  exactly(CNT_STORES, committed.stores, "committed stores");
+  // Commits
+  exactly(CNT_LOADS, committed.loads, "loads committed by the core");
+  exactly(CNT_LOADS, ports.loads_committed, "high bits of i_commit_ld_valid");
+  exactly(CNT_STORES, committed.stores, "stores committed by the core");
+  exactly(CNT_STORES, ports.stores_committed, "i_commit_st_valid with o_commit_st_ready");
 
-  // A GrantData beat with an error may or may not count, because it writes nothing
-  uint64_t fill_low = BEAT_BYTES * ports.fill_beats;
-  between(CNT_FILL_BYTES, fill_low, fill_low + BEAT_BYTES * ports.fill_error_beats, "GrantData beats on the link");
+  // Link
+  exactly(CNT_MISSES, ports.allocations(), "ReadShared, ReadUnique and Upgrade requests");
+  exactly(CNT_FILL_BYTES, BEAT_BYTES * ports.fill_beats, "GrantData beats written into the cache");
 
-  // Every MSHR that a load pipe allocates sends one ReadShared, and both pipes can share one
-  // allocation
-  between(CNT_MISSES, ports.read_shared, 2 * ports.read_shared, "ReadShared requests");
-  uint64_t passes = value[CNT_HITS] + value[CNT_MISSES] + value[CNT_BANK_CONFLICTS];
+  // Load-pipe passes. A pass ends as a hit, a bank conflict or a miss, and only a miss of a load
+  // or prefetch sends a ReadShared
+  uint64_t passes = value[CNT_HITS] + value[CNT_BANK_CONFLICTS] + ports.read_shared;
   if (passes > 2 * ports.cycles)
-    fail(CNT_HITS, "hits, misses and bank conflicts together at most 2 per cycle, " + text(passes) + " in " +
-                       text(ports.cycles) + " cycles");
+    fail(CNT_HITS, "hits, bank conflicts and ReadShared requests together at most 2 per cycle, " + text(passes) +
+                       " in " + text(ports.cycles) + " cycles");
   if (ports.stores_dispatched == 0 && value[CNT_HITS] < ports.pipe_writebacks)
     fail(CNT_HITS, "at least the " + text(ports.pipe_writebacks) + " load-pipe writebacks of a run without stores");
 
-  bool vp = build & CTRL_VP;
-  bool vpf = (build & CTRL_VPF) != 0;
+  // Predictor
   if (vp) {
-    between(CNT_VT_HITS, value[CNT_PRED_MADE], ports.lookups, "from predictions made to decode lookups");
-    between(CNT_PRED_MADE, ports.predictions, value[CNT_VT_HITS], "from o_pred_valid to value-table hits");
-    between(CNT_PRED_USED, committed.used, ports.used_dispatched, "from committed to dispatched used predictions");
-    between(CNT_PRED_WRONG, committed.wrong, std::min(ports.flush_younger, value[CNT_PRED_USED]),
-            "from committed wrong predictions to flush-younger completions");
+    exactly(CNT_PRED_MADE, ports.predictions, "high bits of o_pred_valid");
+    exactly(CNT_PRED_USED, ports.used_dispatched, "loads dispatched with i_disp_ld_pred_used");
+    exactly(CNT_PRED_WRONG, ports.flush_younger, "high bits of o_ld_cmpl_flush_younger");
+    if (committed.used > ports.used_dispatched || committed.wrong > ports.flush_younger ||
+        ports.flush_younger > ports.used_dispatched)
+      failures.fail(cycle, "counters",
+                    "predictor model committed " + text(committed.used) + " used and " + text(committed.wrong) +
+                        " wrong predictions, more than the ports show or more wrong than used");
+    between(CNT_VT_HITS, ports.predictions, ports.lookups, "from o_pred_valid to decode lookups");
   } else {
     for (unsigned counter : {CNT_PRED_MADE, CNT_PRED_USED, CNT_PRED_WRONG, CNT_VT_HITS})
       exactly(counter, 0, "no value predictor in the build");
   }
+
+  // Prefetch engine
   if (vpf) {
     if (value[CNT_PF_ISSUED] != value[CNT_PF_FILLED] + value[CNT_PF_DROPPED])
       fail(CNT_PF_ISSUED, "filled plus dropped, " + text(value[CNT_PF_FILLED] + value[CNT_PF_DROPPED]) +
                               ", with no prefetch in flight");
+    between(CNT_PF_ISSUED, 0, ports.lookups, "at most one per decode lookup");
   } else {
     for (unsigned counter : {CNT_PF_ISSUED, CNT_PF_DROPPED, CNT_PF_FILLED})
       exactly(counter, 0, "no prefetch engine in the build");
   }
 
+  // Ordering checks
   between(CNT_VIOLATIONS, 0, ports.store_addresses, "at most one per store address");
-  between(CNT_EXPOSED, 0, ports.read_shared + ports.read_unique + ports.snoop_invalidations,
-          "at most one per eviction or snoop invalidation");
+  between(CNT_EXPOSED, 0, ports.allocations() + ports.snoop_invalidations,
+          "at most one per MSHR allocation or SnpInvalid");
   if (value[CNT_VIOLATIONS] + value[CNT_EXPOSED] < ports.flush_requests)
     fail(CNT_VIOLATIONS, "violations and exposed-load flushes together at least the " + text(ports.flush_requests) +
                              " flush requests");
@@ -166,10 +215,12 @@ inline std::string check_counters(const uint64_t (&value)[COUNTERS], uint64_t bu
   line += "; ports: lookups=" + text(ports.lookups) + " o_pred_valid=" + text(ports.predictions) +
           " used_dispatched=" + text(ports.used_dispatched) + " flush_younger=" + text(ports.flush_younger) +
           " ReadShared=" + text(ports.read_shared) + " ReadUnique=" + text(ports.read_unique) +
-          " fill_beats=" + text(ports.fill_beats) + "+" + text(ports.fill_error_beats) + " SnpInvalid=" +
+          " Upgrade=" + text(ports.upgrades) + " fill_beats=" + text(ports.fill_beats) + "+" +
+          text(ports.error_beats) + "+" + text(ports.unexpected_beats) + " SnpInvalid=" +
           text(ports.snoop_invalidations) + " store_addresses=" + text(ports.store_addresses) +
           " flush_requests=" + text(ports.flush_requests) + " pipe_writebacks=" + text(ports.pipe_writebacks) +
-          "; committed: used=" + text(committed.used) + " wrong=" + text(committed.wrong);
+          "; committed: loads=" + text(committed.loads) + " stores=" + text(committed.stores) +
+          " used=" + text(committed.used) + " wrong=" + text(committed.wrong);
   return line;
 }
 

@@ -2399,7 +2399,9 @@ int main(int argc, char **argv) {
     committed.stores -= at_reset.stores;
     committed.used -= at_reset.used;
     committed.wrong -= at_reset.wrong;
-    counter_line = check_counters(counters, values[REG_BUILD], committed, ports.counts(), failures, cycle);
+    // A run without --build-bits is on a harness of the full build
+    uint64_t build = options.build_bits >= 0 ? uint64_t(options.build_bits) : CTRL_RESET;
+    counter_line = check_counters(counters, build, committed, ports.counts(), failures, cycle);
     if (prefetch_frozen && !(ctrl & CTRL_VPF) && counters[CNT_PF_ISSUED] != prefetches_frozen)
       failures.fail(cycle, "registers", "prefetches issued went from " + std::to_string(prefetches_frozen) + " to " +
                                             std::to_string(counters[CNT_PF_ISSUED]) +

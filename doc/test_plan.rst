@@ -200,7 +200,8 @@ sequence of ``--reg-traffic``, before the core starts, so no event is lost to a 
    * - VT_HITS
      - From the count of ``o_pred_valid`` to the decode lookups. Every prediction comes from a value-table
        hit, but a hit gives no prediction when CTRL clears VP, the access crosses a doubleword, a store
-       set names a store or the entry is held, and none of that shows at a port.
+       set names a store or an older instance of the load holds the entry, and none of that shows at a
+       port.
      - Bounded
    * - PF_ISSUED, PF_DROPPED, PF_FILLED
      - Issued equals filled plus dropped, since no prefetch is in flight at the end of a run, and issued

@@ -112,6 +112,12 @@ struct Options {
   bool dirty = true;
   std::string priv;
   unsigned invalid_pages = 0;
+  unsigned asid = 1;
+  bool global_pages = false;
+  bool reset_remap = false;
+  unsigned reset_invalid_pages = 0;
+  bool reset_on_walk = false;
+  bool tlb_answer_at_reset = false;
   unsigned tlb_latency_min = 4;
   unsigned tlb_latency_max = 40;
   double tlb_ready_rate = 1.0;
@@ -151,6 +157,8 @@ struct Options {
                "          --issue-shuffle P --alu-latency N --build-bits N\n"
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
+               "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
+               "          --tlb-answer-at-reset\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
@@ -195,7 +203,8 @@ Options parse(int argc, char **argv) {
     size_t equals = key.find('=');
     bool flag_only = key == "agent" || key == "beat-gap" || key == "clear-a" || key == "clear-d" ||
                      key == "agent-written" || key == "agent-write" || key == "verbose" ||
-                     key == "check-holdoff" || key == "reg-traffic";
+                     key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
+                     key == "reset-on-walk" || key == "tlb-answer-at-reset";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -284,6 +293,12 @@ Options parse(int argc, char **argv) {
       else if (key == "clear-d") options.dirty = false;
       else if (key == "priv") options.priv = value;
       else if (key == "invalid-pages") options.invalid_pages = unsigned(parse_number(value));
+      else if (key == "asid") options.asid = unsigned(parse_number(value));
+      else if (key == "global") options.global_pages = true;
+      else if (key == "reset-remap") options.reset_remap = true;
+      else if (key == "reset-invalid-pages") options.reset_invalid_pages = unsigned(parse_number(value));
+      else if (key == "reset-on-walk") options.reset_on_walk = true;
+      else if (key == "tlb-answer-at-reset") options.tlb_answer_at_reset = true;
       else if (key == "tlb-latency") {
         size_t colon = value.find(':');
         options.tlb_latency_min = unsigned(parse_number(value.substr(0, colon)));
@@ -331,6 +346,12 @@ Options parse(int argc, char **argv) {
     usage("--agent-write and --agent-litmus need a trace run without --reset-at");
   if (!options.ctrl_writes.empty() && (options.reg_traffic || options.reset_at))
     usage("--ctrl-at goes without --reg-traffic and --reset-at, which write or reset CTRL themselves");
+  bool reset_translation = options.reset_remap || options.reset_invalid_pages;
+  if ((reset_translation || options.reset_on_walk || options.tlb_answer_at_reset) && !options.reset_at)
+    usage("--reset-remap, --reset-invalid-pages, --reset-on-walk and --tlb-answer-at-reset need --reset-at");
+  if (reset_translation && (options.directed.empty() || options.satp == "bare"))
+    usage("--reset-remap and --reset-invalid-pages need a directed run with --satp");
+  if (options.asid >= (1u << 16)) usage("--asid takes 16 bits");
   std::sort(options.ctrl_writes.begin(), options.ctrl_writes.end());
   if (options.early_loads < 0)
     options.early_loads = !options.elf.empty() || options.directed == "random" || options.directed == "alias" ? 0.5 : 0;
@@ -1364,6 +1385,33 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
   return test;
 }
 
+// Mapping changes at a mid-run reset. Each moved page gets fresh contents in its new frame and the
+// old frame keeps the old ones, so a load through a translation kept across the reset reads a
+// wrong value
+constexpr uint64_t REMAP_SHIFT = 0x4000'0000;
+
+void change_mappings(PageTableBuilder &builder, PhysMemory &memory, const RefModel &ref, const DirectedTest &test,
+                     bool remap, unsigned invalid_pages, std::mt19937_64 &rng) {
+  uint64_t span = builder.page_bytes();
+  std::vector<uint64_t> pages;
+  for (uint64_t va = test.va_begin & ~(span - 1); va < test.va_end; va += span)
+    if (builder.mapped(va)) pages.push_back(va);
+
+  if (remap) {
+    for (uint64_t va : pages) builder.move_page(va, REMAP_SHIFT);
+    for (uint64_t va = test.va_begin & ~uint64_t{7}; va < test.va_end; va += 8) {
+      Translation translation = ref.translate(va, false, false);
+      if (translation.cause == CAUSE_NONE) memory.write(translation.pa, 8, rng());
+    }
+  }
+
+  for (unsigned i = 0; i < invalid_pages && !pages.empty(); i++) {
+    size_t pick = rng() % pages.size();
+    builder.clear_bits(pages[pick], PTE_V);
+    pages.erase(pages.begin() + long(pick));
+  }
+}
+
 // Lines the second hart may take: read by the program and never written, or every line the
 // program touches when it writes all it reads or when allowed. The agent leaves data unchanged
 std::vector<uint64_t> agent_lines(const std::vector<MemAccess> &accesses, const RefModel &ref, bool written_too) {
@@ -1559,6 +1607,8 @@ int main(int argc, char **argv) {
     map_config.leaf_level = options.page_level;
     map_config.pa_offset = options.pa_offset;
     map_config.user = options.priv != "s";
+    map_config.asid = uint16_t(options.asid);
+    map_config.global = options.global_pages;
     try {
       builder = std::make_unique<PageTableBuilder>(memory, map_config);
       if (traced) {
@@ -1720,6 +1770,7 @@ int main(int argc, char **argv) {
   tlb_config.latency_min = options.tlb_latency_min;
   tlb_config.latency_max = options.tlb_latency_max;
   tlb_config.ready_rate = options.tlb_ready_rate;
+  tlb_config.answer_at_reset = options.tlb_answer_at_reset;
   tlb_config.seed = options.seed * 131 + 3;
   TlbModel tlb(tlb_config, memory, pma, failures);
   tlb.set_satp(privilege.satp);
@@ -2093,7 +2144,7 @@ int main(int argc, char **argv) {
     bool in_reset = cycle < reset_until;
 
     // Mid-run reset: the LSU loses its lines, so the program starts over on a fresh memory image
-    if (!mid_reset_done && phase == Phase::run && cycle >= options.reset_at) {
+    if (!mid_reset_done && phase == Phase::run && cycle >= options.reset_at && (!options.reset_on_walk || !tlb.idle())) {
       mid_reset_done = true;
       reset_begin = cycle;
       reset_until = cycle + options.reset_cycles;
@@ -2101,7 +2152,12 @@ int main(int argc, char **argv) {
       l2.set_reset(true);
       tlb.set_reset(true);
       memory = initial;
-      ref.reset(initial);
+      if (builder && (options.reset_remap || options.reset_invalid_pages)) {
+        change_mappings(*builder, memory, ref, directed, options.reset_remap, options.reset_invalid_pages, rng);
+        ref.reset(memory);
+      } else {
+        ref.reset(initial);
+      }
       device.reset();
       io_starts = 0;
       scoreboard.restart();
@@ -2406,6 +2462,8 @@ int main(int argc, char **argv) {
                                             " while the prefetch engine was disabled");
   }
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
+  if (options.tlb_answer_at_reset && mid_reset_done && tlb.stats().answered_at_reset == 0)
+    failures.fail(cycle, "tlb", "no walk was in flight to answer at the mid-run reset");
   if (options.reg_traffic && options.reset_at && port.answered_in_reset() == 0)
     failures.fail(cycle, "reset", "no register read was in flight when the mid-run reset came");
   if (!switches.empty()) failures.fail(cycle, "switch", "the run ended before the switch after " + hex(switches.front().pc));

@@ -122,6 +122,7 @@ void PageTableBuilder::map_page(uint64_t va, uint64_t pa, unsigned level, uint8_
   if (va % span || pa % span) throw std::invalid_argument("unaligned page " + hex(va) + " -> " + hex(pa));
   uint8_t bits = PTE_V | (perm & (PTE_R | PTE_W | PTE_X));
   if (config_.user) bits |= PTE_U;
+  if (config_.global) bits |= PTE_G;
   if (config_.accessed) bits |= PTE_A;
   if (config_.dirty) bits |= PTE_D;
   uint64_t pte_pa = leaf_pte_pa(va, level, true);
@@ -142,21 +143,30 @@ bool PageTableBuilder::mapped(uint64_t va) const {
   return va < found->first + level_bytes(found->second);
 }
 
-uint64_t PageTableBuilder::set_bits(uint64_t va, uint8_t bits) {
+uint64_t PageTableBuilder::mapped_leaf_pa(uint64_t va, const char *what) {
   auto found = leaves_.upper_bound(va);
-  if (found == leaves_.begin()) throw std::invalid_argument("set_bits on unmapped " + hex(va));
+  if (found == leaves_.begin()) throw std::invalid_argument(std::string(what) + " on unmapped " + hex(va));
   --found;
-  uint64_t pte_pa = leaf_pte_pa(found->first, found->second, false);
+  return leaf_pte_pa(found->first, found->second, false);
+}
+
+uint64_t PageTableBuilder::set_bits(uint64_t va, uint8_t bits) {
+  uint64_t pte_pa = mapped_leaf_pa(va, "set_bits");
   memory_.write(pte_pa, 8, memory_.read(pte_pa, 8) | bits);
   return pte_pa;
 }
 
 void PageTableBuilder::clear_bits(uint64_t va, uint8_t bits) {
-  auto found = leaves_.upper_bound(va);
-  if (found == leaves_.begin()) throw std::invalid_argument("clear_bits on unmapped " + hex(va));
-  --found;
-  uint64_t pte_pa = leaf_pte_pa(found->first, found->second, false);
+  uint64_t pte_pa = mapped_leaf_pa(va, "clear_bits");
   memory_.write(pte_pa, 8, memory_.read(pte_pa, 8) & ~uint64_t{bits});
+}
+
+void PageTableBuilder::move_page(uint64_t va, uint64_t shift) {
+  if (shift % page_bytes()) throw std::invalid_argument("move by " + hex(shift) + " is not a multiple of the page size");
+  uint64_t pte_pa = mapped_leaf_pa(va, "move_page");
+  uint64_t pte = memory_.read(pte_pa, 8);
+  uint64_t ppn = (((pte >> 10) & PPN_MASK) + (shift >> PAGE_SHIFT)) & PPN_MASK;
+  memory_.write(pte_pa, 8, (pte & ~(PPN_MASK << 10)) | (ppn << 10));
 }
 
 // Walk port
@@ -168,18 +178,27 @@ TlbModel::TlbModel(const TlbConfig &config, const PhysMemory &memory, const Pma 
 }
 
 void TlbModel::set_reset(bool in_reset) {
-  if (in_reset && !in_reset_) reset_started_ = false;
+  bool entering = in_reset && !in_reset_;
+  if (entering) reset_started_ = false;
   in_reset_ = in_reset;
-  if (in_reset) {
-    slot_[0] = slot_[1] = Slot{};
-    out_ = TlbToLsu{};
+  if (!in_reset) return;
+  out_ = TlbToLsu{};
+  if (entering && config_.answer_at_reset) {
+    for (unsigned id = 0; id < 2; id++) {
+      if (!slot_[id].busy) continue;
+      answer(id);
+      stats_.answered_at_reset++;
+      break;
+    }
   }
+  slot_[0] = slot_[1] = Slot{};
 }
 
 void TlbModel::clock(const LsuToTlb &in) {
   if (in_reset_) {
     if (reset_started_ && in.req_valid) failures_.fail(cycle_, "tlb", "LSU requests a walk during reset");
     reset_started_ = true;
+    out_ = TlbToLsu{};
     cycle_++;
     return;
   }
@@ -217,9 +236,14 @@ void TlbModel::clock(const LsuToTlb &in) {
   Slot &other = slot_[pick ^ 1];
   if (other.busy && other.seq < slot.seq) stats_.out_of_order++;
 
+  answer(unsigned(pick));
+}
+
+void TlbModel::answer(unsigned id) {
+  Slot &slot = slot_[id];
   WalkResult result = walk(memory_, pma_, satp_, slot.vpn);
   out_.rsp_valid = true;
-  out_.rsp_id = uint8_t(pick);
+  out_.rsp_id = uint8_t(id);
   out_.page_fault = result.page_fault;
   out_.access_fault = result.access_fault;
   out_.ppn = result.ppn;

@@ -61,11 +61,12 @@ struct PageMapConfig {
   bool dirty = true;
   bool user = true;
   uint16_t asid = 1;
+  bool global = false;
   uint64_t table_base = 0x20'0000'0000ull;  // page-table pages are taken from here up
 };
 
-// Writes page tables into memory. Mapped pages get V, R, W and the A, D and U bits the config
-// asks for; set_bits and clear_bits then edit single leaves
+// Writes page tables into memory. Mapped pages get V, R, W and the A, D, U and G bits the config
+// asks for; set_bits, clear_bits and move_page then edit single leaves
 class PageTableBuilder {
  public:
   PageTableBuilder(PhysMemory &memory, const PageMapConfig &config);
@@ -81,11 +82,14 @@ class PageTableBuilder {
   // Returns the PA of the leaf PTE it changed
   uint64_t set_bits(uint64_t va, uint8_t bits);
   void clear_bits(uint64_t va, uint8_t bits);
+  // Points the leaf at a frame shift bytes higher, keeping its bits
+  void move_page(uint64_t va, uint64_t shift);
   bool mapped(uint64_t va) const;
   uint64_t table_pages() const { return next_table_ - config_.table_base; }
 
  private:
   uint64_t leaf_pte_pa(uint64_t va, unsigned level, bool create);
+  uint64_t mapped_leaf_pa(uint64_t va, const char *what);
   uint64_t new_table();
 
   PhysMemory &memory_;
@@ -117,6 +121,7 @@ struct TlbConfig {
   unsigned latency_min = 4;
   unsigned latency_max = 40;
   double ready_rate = 1.0;  // chance that ready is high in a cycle
+  bool answer_at_reset = false;
   uint64_t seed = 3;
 };
 
@@ -126,10 +131,13 @@ struct TlbStats {
   uint64_t access_faults = 0;
   uint64_t both_outstanding = 0;  // cycles with two walks in flight
   uint64_t out_of_order = 0;      // responses that overtook an older walk
+  uint64_t answered_at_reset = 0;
 };
 
 // Walks at response time with the satp of that cycle, so a walk in flight across a satp change
-// answers for the new tables; the LSU must treat it as stale
+// answers for the new tables; the LSU must treat it as stale. With answer_at_reset a walk in flight
+// when a reset begins is answered in the first reset cycle, from the tables of the cycle before, as
+// the response register of a model reset at the same edge would; the LSU must ignore it
 class TlbModel {
  public:
   TlbModel(const TlbConfig &config, const PhysMemory &memory, const Pma &pma, FailureLog &failures);
@@ -148,6 +156,8 @@ class TlbModel {
     uint64_t ready = 0;
     uint64_t seq = 0;
   };
+
+  void answer(unsigned id);
 
   TlbConfig config_;
   const PhysMemory &memory_;

@@ -1203,6 +1203,30 @@ bool bandwidth(Ctx &c, bool stream_miss) {
 bool test_bw_stream_miss(Ctx &c) { return bandwidth(c, true); }
 bool test_bw_unit_stride(Ctx &c) { return bandwidth(c, false); }
 
+// A fill made before a reset of 20 cycles is older than the 16-cycle victim rule, so a miss to an
+// empty set that reaches LS4 in the first cycles after the reset allocates at once
+bool test_reset_fresh_victim(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  for (unsigned set = 20; set < 24; set++) {
+    if (!preload(b, {pa_of(set, 1)})) return false;
+    b.run(4);
+    b.reset(20, false);
+    if (b.failed()) return false;
+    unsigned id = issue(b, 0, pa_of(set, 2, 3));
+    if (!wait_load(b, id)) return false;
+    const Pass &first = b.ld(id).history[0];
+    printf("  set %u: first pass after reset at %llu, %s\n", set, (unsigned long long)first.ls0,
+           pass_text(first).c_str());
+    check(b, first.miss_sent && first.result == MISS_ALLOC,
+          "set " + std::to_string(set) + ": a miss to an empty set allocates on its first pass: " +
+              pass_text(first));
+    if (b.failed()) return false;
+  }
+  return b.final_check();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1238,6 +1262,7 @@ int main(int argc, char **argv) {
       {"reset_mid_traffic_relookup", test_reset_mid_traffic_relookup},
       {"bw_stream_miss", test_bw_stream_miss},
       {"bw_unit_stride", test_bw_unit_stride},
+      {"reset_fresh_victim", test_reset_fresh_victim},
   };
   std::string name;
   uint64_t seed = 1;

@@ -80,3 +80,23 @@ Two rows got new tests, because the test chosen for their file cannot see their 
 The parallel run took 3,306 s in all, 429 s of it for the unmodified tree. It killed 18 rows, proved m19 equivalent, found m29 line-gone and left 10 survivors. m47 was drawn afterwards to replace m29 and has not been run. The rows that showed base-fails before the first commit have now run against a passing base: m03, m15, m23, m24 and m45 are killed, and m07, m09, m35, m37, m41 and m44 survive.
 
 The survivors, with the reason each one survives: m07 waits for the value prefetch engine. m09 and m35 make a parked load replay early and m37 adds load-load flushes, which cost only time in their tests. m20 differs only on a data output while its valid is low, and m41 indexes one entry past its arrays, which is probably equivalent. m43 needs a test with store replays, which dir_random_flush has none of, and why m44 survives has not been analysed. m39 changes only timing. m34 ties `o_fill_next_mshr_id` to zero, a signal that is used at the top level, where gl_ldq_replay sends waiting loads to meet a fill beat. Its row's test runs in the cache-cluster bench, which leaves that port open, so the logic should stay and the row needs a top-level test.
+
+### Survivors run again
+
+The survivors of that run and m47 were run again with `MUT_JOBS=2 MUT_BUILD_JOBS=1 dv/mutants/run.sh` on the tree of their commit, and each one that still survived was given a test or a proof. m07 and m37 are line-gone there, because the formatter realigned m07's line and m37's assignment now also keeps its bits while a line leave is pending. Their places go to the next draw.
+
+| id | what the fault does | caught by | status |
+| --- | --- | --- | --- |
+| m09 | Every parked load is ready at once, so parked loads replay in a loop. The miss stream fills at 45.8% of 32 bytes per cycle against the requirements' 80% (84.0% unmutated). | `dir_miss_stream` | killed |
+| m20 | The forwarded-byte mask reads all ones in the first cycle after reset, when LS3 holds no load. | `eqy/m20.eqy` | equivalent |
+| m34 | Every fill beat is announced as MSHR 0's, so the waiters of other MSHRs miss their beat and MSHR 0's waiters meet the wrong one. | `perf_bank_stream` | killed |
+| m35 | A load that parks for a fill takes any fill of that cycle as its own, so it is woken early and takes another line's fill error as an access fault (the case of DR-9). | `dir_miss_stream_fill_error` | killed |
+| m39 | All sixteen records of recent fills are valid after reset, so a miss to an empty set right after a reset retries instead of allocating. | `unit-dc:reset_fresh_victim:1` | killed |
+| m41 | The candidate loop makes one more pass, whose writes fall past the ends of its arrays and are dropped. | `eqy/m41.eqy` | equivalent |
+| m43 | Every store replay names STQ slot 63, so a store that missed the DTLB never gets its address and the cycle watchdog fires. | `dir_random_flush_sv39` | killed |
+| m44 | The DTLB installs the last walk response in the first cycle after reset, with ASID 0. | `dir_random_sv48_2m` | survived |
+| m47 | Every store exception reports an all-ones tval. | `dir_random_flush` | killed |
+
+`o_fill_next_mshr_id`, the signal of m34, is read by gl_ldq_replay at the top level, which sends the loads waiting on the announced beat's MSHR to meet that beat, so the logic is in use. The cache-cluster bench leaves the port open, so m34 is caught at the top level, where the bank stream falls to 1.997 loads per cycle in its window against the requirements' 2 (2.000 unmutated). Note that this margin is small. dir_miss_stream_fill_error puts an error on a fifth of the GrantData messages of a miss stream, and dir_random_flush_sv39 adds Sv39 translation with slow walks to the flushes and backpressure of dir_random_flush, so stores replay after DTLB misses while younger work is squashed. reset_fresh_victim fills a line, holds reset for 20 cycles and then misses to another line of the same set in the first cycle out of reset, which must allocate on its first pass because the fill is older than the 16-cycle rule.
+
+m44 still survives. The harness runs with ASID 1, builds no global pages and restores the same page tables at a mid-run reset, so the entry installed after reset never matches an access, and it would hold the right translation if it did. A test for it needs the harness to run with ASID 0 or global pages and to change a mapping across a mid-run reset.

@@ -41,6 +41,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) mutants
 
 model:
 	model/run.sh $(BUILD_DIR)/model

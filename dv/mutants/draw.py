@@ -13,7 +13,17 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 SEED = os.path.join(HERE, "seed.bin")
 TABLE = os.path.join(HERE, "mutants.tsv")
 
+# Units of the first draw, which hold 30 rows between them, each a folder of rtl/
 UNITS = ["agu", "ldq", "stq", "sbuf", "dc", "mshr", "l2if"]
+
+# Units drawn later, as folder and file prefix. Each gets rows in proportion to its logic
+# lines against those of the first units, at least one
+LATER_UNITS = {
+    "at": ("vp", "gl_at"),
+    "vt": ("vp", "gl_vt"),
+    "vpf": ("vp", "gl_vpf"),
+    "mdp": ("mdp", "gl_mdp"),
+}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class",
            "test", "status", "waiver"]
 GONE = {"no-build", "line-gone"}
@@ -47,6 +57,13 @@ TESTS = {
     "rtl/sbuf/gl_sbuf.sv": "dir_random_agent_written",
     "rtl/sbuf/gl_sbuf_drain.sv": "dir_random",
     "rtl/sbuf/gl_sbuf_fwd.sv": "prog_forward_partial",
+    # Added with the later units, each passing on the unmodified tree before their draw
+    "rtl/vp/gl_at.sv": "vp_stride_scale_d8",
+    "rtl/vp/gl_at_count.sv": "vp_flush_instances",
+    "rtl/vp/gl_at_update.sv": "vp_tight_loop",
+    "rtl/vp/gl_vt.sv": "vp_snoop_prefetch",
+    "rtl/vp/gl_vpf.sv": "vp_stride_sum_d8",
+    "rtl/mdp/gl_mdp.sv": "unit-mdp:random:1",
 }
 
 # Identifier parts that make an assignment control logic, unless the name
@@ -359,15 +376,20 @@ def classify(code):
     return "data"
 
 
-def candidates():
+def unit_files(unit):
+    """RTL files of a unit, packages left out."""
+    folder, prefix = LATER_UNITS.get(unit, (unit, ""))
+    names = sorted(os.listdir(os.path.join(ROOT, "rtl", folder)))
+    return ["rtl/%s/%s" % (folder, name) for name in names
+            if name.endswith(".sv") and not name.endswith("_pkg.sv")
+            and (not prefix or name == prefix + ".sv" or name.startswith(prefix + "_"))]
+
+
+def candidates(units):
     """Every eligible line of the units as (unit, file, number, text, class)."""
     rows = []
-    for unit in UNITS:
-        folder = os.path.join(ROOT, "rtl", unit)
-        for name in sorted(os.listdir(folder)):
-            if not name.endswith(".sv") or name.endswith("_pkg.sv"):
-                continue
-            path = "rtl/%s/%s" % (unit, name)
+    for unit in units:
+        for path in unit_files(unit):
             with open(os.path.join(ROOT, path)) as handle:
                 lines = handle.read().split("\n")
             skipping = False
@@ -410,25 +432,11 @@ def mutate(text, serial):
     return applicable[serial % len(applicable)] if applicable else (None, None)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--count", type=int, default=30, help="rows to hold")
-    args = parser.parse_args()
-
-    rows = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
-    kept = [row for row in rows if row["status"] not in GONE]
-    taken = {(row["file"], row["old"]) for row in rows}
-    serial = max([int(row["id"][1:]) for row in rows] or [0])
-    want = {"control": args.count // 2, "data": args.count - args.count // 2}
-    for row in kept:
-        want[row["class"]] -= 1
-
-    pool = candidates()
+def draw(units, want, taken, serial):
+    """New rows on the units' lines, up to the count wanted of each class."""
     by_key = {"%s:%d" % (path, number): (unit, path, number, text, kind)
-              for unit, path, number, text, kind in pool}
+              for unit, path, number, text, kind in candidates(units)}
+    rows = []
     for kind in ("control", "data"):
         keys = sorted(key for key, row in by_key.items() if row[4] == kind)
         for key in shuffled(keys):
@@ -443,12 +451,60 @@ def main():
             serial += 1
             taken.add((path, text))
             want[kind] -= 1
-            kept.append({"id": "m%02d" % serial, "unit": unit, "file": path,
+            rows.append({"id": "m%02d" % serial, "unit": unit, "file": path,
                          "line": str(number), "old": text, "new": new,
                          "operator": name, "class": kind, "test": TESTS[path],
                          "status": "not-run", "waiver": ""})
     if any(want.values()):
-        sys.exit("draw.py: too few eligible lines for %s" % want)
+        sys.exit("draw.py: too few eligible lines in %s for %s" % (" ".join(units), want))
+    return rows, serial
+
+
+def later_shares(count):
+    """Rows per later unit and class, by logic lines against the first units."""
+    first = len(candidates(UNITS))
+    shares = {}
+    totals = {"control": 0, "data": 0}
+    for unit in LATER_UNITS:
+        rows = max(1, int(count * len(candidates([unit])) / first + 0.5))
+        share = {"control": rows // 2, "data": rows // 2}
+        if rows % 2:
+            share["data" if totals["data"] < totals["control"] else "control"] += 1
+        for kind in share:
+            totals[kind] += share[kind]
+        shares[unit] = share
+    return shares
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=30, help="rows on the first units")
+    args = parser.parse_args()
+
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+    kept = [row for row in rows if row["status"] not in GONE]
+    taken = {(row["file"], row["old"]) for row in rows}
+    serial = max([int(row["id"][1:]) for row in rows] or [0])
+
+    # First units: refill to half control, half data
+    want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    for row in kept:
+        if row["unit"] in UNITS:
+            want[row["class"]] -= 1
+    added, serial = draw(UNITS, want, taken, serial)
+    kept += added
+
+    # Later units: each refilled to its own share
+    for unit, share in later_shares(args.count).items():
+        want = dict(share)
+        for row in kept:
+            if row["unit"] == unit:
+                want[row["class"]] -= 1
+        added, serial = draw([unit], {kind: max(0, left) for kind, left in want.items()}, taken, serial)
+        kept += added
 
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t",

@@ -6,10 +6,13 @@ MUT_JOBS ?= $(shell nproc)
 MUT_ENV = MUT_JOBS=$(MUT_JOBS) $(if $(MUT_BUILD_JOBS),MUT_BUILD_JOBS=$(MUT_BUILD_JOBS)) \
   $(if $(MUT_OPT),MUT_OPT="$(MUT_OPT)") $(if $(MUT_TIMEOUT),MUT_TIMEOUT=$(MUT_TIMEOUT))
 
-.PHONY: mutants mutants-dc
+.PHONY: mutants mutants-dc mutants-vp
 
 mutants:
 	MUT_BUILD=$(MUT_BUILD) $(MUT_ENV) $(MUT_DIR)/run.sh all
 
 mutants-dc:
 	MUT_BUILD=$(MUT_BUILD)-dc $(MUT_ENV) $(MUT_DIR)/run.sh dc mshr l2if
+
+mutants-vp:
+	MUT_BUILD=$(MUT_BUILD)-vp $(MUT_ENV) $(MUT_DIR)/run.sh at vt vpf

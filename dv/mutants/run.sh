@@ -5,6 +5,7 @@ set -u
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 SELF=$ROOT/dv/mutants/run.sh
 TABLE=$ROOT/dv/mutants/mutants.tsv
+TESTS_LIST=$ROOT/dv/tests/tests.list
 OUT=${MUT_BUILD:-$ROOT/build/mut}
 TIMEOUT=${MUT_TIMEOUT:-1800}
 CORES=$(nproc)
@@ -19,7 +20,16 @@ RESULTS=$OUT/results.tsv
 now() { echo "${EPOCHREALTIME/./}"; }
 seconds() { awk -v a="$1" -v b="$2" 'BEGIN { printf "%.1f", (b - a) / 1e6 }'; }
 row_field() { awk -F'\t' -v id="$1" -v n="$2" '$1 == id { print $n }' "$TABLE"; }
-bench_of() { if [[ $1 == unit-dc:* ]]; then echo unit-dc; else echo top; fi; }
+
+# Bench of a test: a unit testbench (unit-dc:NAME:SEED and the like) or the harness that a
+# tests.list entry picks with --tb (tb, tb_mdp0, ...)
+bench_of() {
+  case $1 in
+    unit-*:*) echo "${1%%:*}" ;;
+    *) awk -v t="$1" '$1 == t { for (i = 4; i < NF; i++) if ($i == "--tb") { print "tb_" $(i + 1); exit }
+      print "tb"; exit }' "$TESTS_LIST" ;;
+  esac
+}
 
 # Status column of one row, under a lock because rows finish in parallel
 set_status() {
@@ -30,18 +40,23 @@ set_status() {
   ) 9> "$OUT/table.lock"
 }
 
-# Build the bench of a test in a tree with a given number of compile jobs
+# Build one bench in a tree with a given number of compile jobs. A top-level row builds only
+# the harness its test runs on
 build() {
-  local opt=()
-  if [[ $2 == unit-dc:* ]]; then
-    [ -n "$OPT" ] && opt=("DCU_OPT=$OPT")
-    make -C "$1" -f dv/unit/dc/unit.mk unit-dc-build BUILD_DIR="$1/build" DCU_JOBS="$3" "${opt[@]}" \
-      > "$1/build-unit-dc.log" 2>&1
-  else
-    [ -n "$OPT" ] && opt=("TB_OPT=$OPT")
-    make -C "$1" -f dv/harness/harness.mk harness BUILD_DIR="$1/build" TB_JOBS="$3" "${opt[@]}" \
-      > "$1/build-top.log" 2>&1
-  fi
+  local tree=$1 bench=$2 jobs=$3 opt=()
+  case $bench in
+    unit-dc)
+      [ -n "$OPT" ] && opt=("DCU_OPT=$OPT")
+      make -C "$tree" -f dv/unit/dc/unit.mk unit-dc-build BUILD_DIR="$tree/build" DCU_JOBS="$jobs" "${opt[@]}" ;;
+    unit-mdp)
+      make -C "$tree" -f dv/unit/mdp/unit.mk unit-mdp-build BUILD_DIR="$tree/build" MDU_JOBS="$jobs" ;;
+    unit-vp)
+      make -C "$tree" -f dv/unit/vp/unit.mk unit-vp-build BUILD_DIR="$tree/build" VPU_JOBS="$jobs" ;;
+    *)
+      [ -n "$OPT" ] && opt=("TB_OPT=$OPT")
+      make -C "$tree" -f dv/harness/harness.mk "$tree/build/$bench/tb_top" BUILD_DIR="$tree/build" \
+        TB_JOBS="$jobs" "${opt[@]}" ;;
+  esac > "$tree/build-$bench.log" 2>&1
 }
 
 # Program of a top-level test, - for a directed one
@@ -49,27 +64,46 @@ program_of() { awk -v t="$1" '$1 == t { print $2 }' "$BASE/dv/tests/tests.list";
 
 # Run a test of the table in a built tree; the exit status is the test's
 run_test() {
-  local tree=$1 test=$2 log=$3 name seed program options files=""
-  if [[ $test == unit-dc:* ]]; then
-    IFS=: read -r _ name seed <<< "$test"
-    timeout "$TIMEOUT" "$tree/build/unit_dc/dc_tb" --test "$name" --seed "$seed" \
-      +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
-  else
-    read -r _ program seed options <<< "$(awk -v t="$test" '$1 == t' "$BASE/dv/tests/tests.list")"
-    [ -n "${seed:-}" ] || { echo "no test $test" > "$log"; return 2; }
-    if [ "$program" != "-" ]; then
-      files="--elf $OUT/programs/$program.elf --log $OUT/programs/$program.log"
-    fi
-    # shellcheck disable=SC2086
-    timeout "$TIMEOUT" "$tree/build/tb/tb_top" --name "$test" --seed "$seed" $files $options \
-      +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
-  fi
+  local tree=$1 test=$2 log=$3 bench name seed program words options=() files=()
+  bench=$(bench_of "$test")
+  case $bench in
+    unit-dc | unit-mdp)
+      IFS=: read -r _ name seed <<< "$test"
+      timeout "$TIMEOUT" "$tree/build/${bench/-/_}/${bench#unit-}_tb" --test "$name" --seed "$seed" \
+        +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1 ;;
+    unit-vp)
+      IFS=: read -r _ name seed <<< "$test"
+      timeout "$TIMEOUT" "$tree/build/unit_vp/vp_tb" +test="$name" +seed="$seed" \
+        +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1 ;;
+    *)
+      read -r _ program seed words <<< "$(awk -v t="$test" '$1 == t' "$BASE/dv/tests/tests.list")"
+      [ -n "${seed:-}" ] || { echo "no test $test" > "$log"; return 2; }
+      [ "$program" != "-" ] && files=(--elf "$OUT/programs/$program.elf" --log "$OUT/programs/$program.log")
+      set -f
+      # shellcheck disable=SC2086
+      set -- $words
+      set +f
+      while [ $# -gt 0 ]; do
+        if [ "$1" = --tb ]; then shift; else options+=("$1"); fi
+        shift
+      done
+      # A mutant's run stops at a few times the cycles of the unmodified run, unless the test
+      # sets its own limit; that limit is the harness's own check, so reaching it is a kill
+      if [ -s "$BASE/cycles/$test" ] && [[ " ${options[*]} " != *" --max-cycles "* ]]; then
+        options+=(--max-cycles "$(cat "$BASE/cycles/$test")")
+      fi
+      timeout "$TIMEOUT" "$tree/build/$bench/tb_top" --name "$test" --seed "$seed" "${files[@]}" "${options[@]}" \
+        +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1 ;;
+  esac
 }
 
-# The line that holds the old text: its own line, else the one line of the file
-# with that text after edits above it moved it, else 0
+# The line that holds the old text: its own line, else the one line of the file with that
+# text after edits above it moved it, else 0. Spacing is not compared, because the formatter
+# realigns a line when its neighbours change
 locate() {
-  OLD=$2 awk -v n="$3" '$0 == ENVIRON["OLD"] { count++; at = NR; if (NR == n) exact = 1 }
+  OLD=$2 awk -v n="$3" 'function bare(text) { gsub(/[ \t]+/, " ", text); sub(/^ /, "", text); sub(/ $/, "", text); return text }
+    BEGIN { old = bare(ENVIRON["OLD"]) }
+    bare($0) == old { count++; at = NR; if (NR == n) exact = 1 }
     END { print exact ? n : (count == 1 ? at : 0) }' "$1"
 }
 
@@ -89,7 +123,7 @@ if [ "${1:-}" = --row ]; then
   else
     cp -r "$BASE/rtl" "$BASE/dv" "$dir/"
     NEW=$new awk -v n="$where" 'NR == n { $0 = ENVIRON["NEW"] } { print }' "$BASE/$file" > "$dir/$file"
-    if ! build "$dir" "$test" "$BUILD_JOBS"; then
+    if ! build "$dir" "$(bench_of "$test")" "$BUILD_JOBS"; then
       status=no-build
     else
       built=$(now)
@@ -136,14 +170,12 @@ benches=$(for test in $tests; do bench_of "$test"; done | sort -u)
 started=$(now)
 
 # One snapshot of the tree for the whole run, its benches built side by side
-rm -rf "$BASE" && mkdir -p "$BASE/ok" "$OUT/programs" && cp -r "$ROOT/rtl" "$ROOT/dv" "$BASE/"
+rm -rf "$BASE" && mkdir -p "$BASE/ok" "$BASE/cycles" "$BASE/time" "$OUT/programs" && cp -r "$ROOT/rtl" "$ROOT/dv" "$BASE/"
 : > "$RESULTS"
 for bench in $benches; do
-  test=unit-dc:
-  [ "$bench" = top ] && test=top
-  build "$BASE" "$test" "$BASE_JOBS" &
+  build "$BASE" "$bench" "$BASE_JOBS" &
 done
-programs=$(for test in $tests; do [[ $test == unit-dc:* ]] || program_of "$test"; done | grep -v '^-$' | sort -u)
+programs=$(for test in $tests; do [[ $test == unit-*:* ]] || program_of "$test"; done | grep -v '^-$' | sort -u)
 if [ -n "$programs" ]; then
   # shellcheck disable=SC2046
   make -C "$BASE" -f dv/tests/programs.mk BUILD_DIR="$OUT/programs" -j "$BASE_JOBS" \
@@ -161,8 +193,12 @@ fi
 # there is base-fails, because its mutant's failure would prove nothing
 for test in $tests; do
   (
+    start=$(now)
     run_test "$BASE" "$test" "$BASE/$test.log" && grep -q '^PASS' "$BASE/$test.log"
     echo $? > "$BASE/ok/$test"
+    seconds "$start" "$(now)" > "$BASE/time/$test"
+    cycles=$(sed -n 's/^PASS .* cycles=\([0-9]*\).*/\1/p' "$BASE/$test.log")
+    [ -n "$cycles" ] && echo $((4 * cycles + 10000)) > "$BASE/cycles/$test"
   ) &
   while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
 done
@@ -172,11 +208,13 @@ for test in $tests; do
 done
 echo "mutants: base built and tested in $(seconds "$started" "$(now)") s, $JOBS rows at a time, $BUILD_JOBS compile jobs each"
 
-# Top-level rows first, since they take longest
-{
-  for id in $rows; do [ "$(bench_of "$(row_field "$id" 9)")" = top ] && echo "$id"; done
-  for id in $rows; do [ "$(bench_of "$(row_field "$id" 9)")" = unit-dc ] && echo "$id"; done
-} | xargs -r -P "$JOBS" -n 1 "$SELF" --row
+# Longest rows first: top-level rows, then the unit benches, each by the time of its test
+# on the unmodified tree
+for id in $rows; do
+  test=$(row_field "$id" 9)
+  case $(bench_of "$test") in tb*) rank=1 ;; *) rank=0 ;; esac
+  echo "$rank $(cat "$BASE/time/$test") $id"
+done | sort -k1,1nr -k2,2gr | awk '{ print $3 }' | xargs -r -P "$JOBS" -n 1 "$SELF" --row
 echo "mutants: rows done in $(seconds "$started" "$(now)") s"
 
 # Summary over the picked rows. A row that is neither killed nor waived fails

@@ -98,13 +98,14 @@ run_test() {
 }
 
 # The line that holds the old text: its own line, else the one line of the file with that
-# text after edits above it moved it, else 0. Spacing is not compared, because the formatter
-# realigns a line when its neighbours change
+# text after edits above it moved it, else 0. Failing an exact match, spacing is ignored,
+# because the formatter realigns a line when its neighbours change
 locate() {
   OLD=$2 awk -v n="$3" 'function bare(text) { gsub(/[ \t]+/, " ", text); sub(/^ /, "", text); sub(/ $/, "", text); return text }
-    BEGIN { old = bare(ENVIRON["OLD"]) }
-    bare($0) == old { count++; at = NR; if (NR == n) exact = 1 }
-    END { print exact ? n : (count == 1 ? at : 0) }' "$1"
+    BEGIN { old = ENVIRON["OLD"]; loose = bare(old) }
+    $0 == old { count++; at = NR; if (NR == n) exact = 1 }
+    bare($0) == loose { loose_count++; loose_at = NR; if (NR == n) loose_exact = 1 }
+    END { print exact ? n : count == 1 ? at : count ? 0 : loose_exact ? n : loose_count == 1 ? loose_at : 0 }' "$1"
 }
 
 # One row, run by xargs in its own process

@@ -74,7 +74,7 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint elab test`. `.ci/run` installs the packages
+The test command is `make ci`, which runs `make lint elab test mutants`. `.ci/run` installs the packages
 it needs (Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
 `qemu-user`) and calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`,
 and eqy for `make mutants`.
@@ -86,7 +86,7 @@ and eqy for `make mutants`.
 | `make test` | Programs built and traced, the cache-cluster, store-set and predictor unit benches, the predictor model's self-check and the top-level test list |
 | `make synth` | ASAP7 synthesis and timing before placement, with the area of each unit (outside CI) |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
-| `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time (outside CI) |
+| `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -162,9 +162,10 @@ configurations ran past the limit (`doc/protocol_models.rst`).
 - The predictor's area share against its 10% limit has not been measured on the landed tree. A synthesis of an earlier tree with the
   address table but without the value table and prefetch engine gave gl_at 6,792 um2, 6.3% of that
   tree's 107,314 um2.
-- Mutants are not part of CI. On the run recorded in `dv/mutants/README.md` ten of the 30 rows survive
-  (m07, m09, m20, m34, m35, m37, m39, m41, m43, m44) and m47 has not been run. Rows on RTL that changed
-  since have not been run again.
+- `make ci` runs the 38 mutant rows, and the survivors m07, m09, m20, m34, m35, m39, m41, m43, m44 and
+  m48 are listed in `dv/tests/known_failures.txt` with their reasons, so they do not fail it. m51 is
+  waived. Several top-level rows have no result on the current RTL (`dv/mutants/README.md`), and the
+  mutant stage has not been timed on an idle machine.
 - Only the default build and the builds without `MDP_EN` or without `VPF_EN` run tests. The other five
   builds are linted only.
 - The register counters are read at the end of trace runs, but only the load, store and fill-byte

@@ -1,10 +1,25 @@
 # RTL mutants
 
-We check the tests by planting one-line faults in the RTL of the units (agu, ldq, stq, sbuf, dc, mshr, l2if) and running, for each, the one test that should catch it. These faults are deliberate test bugs. Each is written into a copy of the tree and never into the product, and the shared packages, the common library and the top level are not mutated.
+We check the tests by planting one-line faults in the RTL of the units and running, for each, the one test that should catch it. These faults are deliberate test bugs. Each is written into a copy of the tree and never into the product, and the shared packages, the common library and the top level are not mutated.
 
-`draw.py` draws the lines and writes `mutants.tsv`. It lists every line that is logic: assignments, `if`, `case` and `for` headers and the continuation lines of long expressions. Comments, declarations, `begin`/`end`, port lists, instances, generate structure, reset templates and the assertion block are left out. Each line is marked control (conditions, case arms, boolean results, and targets named for valid, ready, grant, state and the like) or data. The control and the data lines are each shuffled once by `shuf` with `seed.bin` as its random source, and the first 15 of each that take a fault become rows. The fault comes from a fixed list of operators: invert a condition, swap `&&`/`||` (or `&`/`|`), flip `==`/`!=`, change a constant by one, drop a term that ends a sum, swap the arms of a mux, swap two fields of a concatenation, tie the value to 0 or to 1, change `<` to `<=` (and the like), and drop a negation. Of the operators that apply to a line, the row id picks one.
+`draw.py` draws the lines and writes `mutants.tsv`. It lists every line that is logic: assignments, `if`, `case` and `for` headers and the continuation lines of long expressions. Comments, declarations, `begin`/`end`, port lists, instances, generate structure, reset templates and the assertion block are left out. Each line is marked control (conditions, case arms, boolean results, and targets named for valid, ready, grant, state and the like) or data. The fault comes from a fixed list of operators: invert a condition, swap `&&`/`||` (or `&`/`|`), flip `==`/`!=`, change a constant by one, drop a term that ends a sum, swap the arms of a mux, swap two fields of a concatenation, tie the value to 0 or to 1, change `<` to `<=` (and the like), and drop a negation. Of the operators that apply to a line, the row id picks one.
 
-seed.bin is 4,096 bytes from /dev/urandom, taken once, and is the random source of every draw.
+## Drawing
+
+The first draw covered agu, ldq, stq, sbuf, dc, mshr and l2if, which hold 30 rows between them, 15 control and 15 data. Their control and their data lines are each shuffled once by `shuf` with `seed.bin` as its random source, and the first lines of each list that take a fault become rows. seed.bin is 4,096 bytes from /dev/urandom, taken once, and is the random source of every draw.
+
+The units that landed later get a share of their own, in proportion to their logic lines against the 2,662 lines of the first units and at least one row each. Each is shuffled on its own, so adding a unit never moves the rows of another. A share of odd size gives its extra row to the class that has fewer rows among the later units so far.
+
+| unit | files | logic lines | rows | control | data |
+| --- | --- | --- | --- | --- | --- |
+| at | rtl/vp/gl_at.sv, gl_at_count.sv, gl_at_update.sv | 280 | 3 | 2 | 1 |
+| vt | rtl/vp/gl_vt.sv | 108 | 1 | 0 | 1 |
+| vpf | rtl/vp/gl_vpf.sv | 153 | 2 | 1 | 1 |
+| mdp | rtl/mdp/gl_mdp.sv | 135 | 2 | 1 | 1 |
+
+Each file has one test, chosen before the draw from the tests that pass on the unmodified tree. For the predictor files these are top-level trace runs, where the predictor model checks the timing, address and value of every prediction and most runs also hold coverage and accuracy targets. gl_mdp runs the random test of its unit bench, which compares every output with the store-set model in every cycle. Two rows of the first draw have since been given a test of their own, because the file's test could not see their fault (see Status).
+
+The table is committed before any run. A row leaves it only when it does not build or its line is gone. `draw.py` then drops those rows and refills each unit to its share, keeping every other row as it is, so later draws only add rows.
 
 ## Table
 
@@ -14,69 +29,96 @@ seed.bin is 4,096 bytes from /dev/urandom, taken once, and is the random source 
 | unit, file, line | where the fault goes, with the line number as drawn |
 | old, new | the line as drawn and as mutated, whole and with its indentation |
 | operator, class | the operator and control or data |
-| test | `unit-dc:NAME:SEED` for the cache-cluster unit testbench, otherwise a test name from dv/tests/tests.list |
+| test | `unit-dc:NAME:SEED`, `unit-mdp:NAME:SEED` or `unit-vp:NAME:SEED` for a unit testbench, otherwise a test name from dv/tests/tests.list |
 | status | not-run, killed, equivalent, survived, no-build, line-gone, base-fails or timeout, written by run.sh |
 | waiver | empty, or the reason a survivor is accepted |
 
-Each file has one test, chosen before the draw from the tests that pass on the unmodified tree. Two rows have since been given a test of their own, because the file's test could not see their fault (see Status). The table is committed before any run. A row leaves it only when it does not build or its line is gone. `draw.py` then drops those rows and draws new ones up to 30, keeping every other row as it is, so later draws only add rows.
-
 ## Running
 
-`run.sh` takes row ids or unit names (all rows when none are given). It copies rtl/ and dv/ once into `$MUT_BUILD/base` (default build/mut), so that every row of a run sees the same tree. It builds the unmodified benches there side by side, builds the test programs, and runs each test of the picked rows on the unmodified tree. If that tree does not build, the run stops and no row changes. A row whose test fails on the unmodified tree gets base-fails, because a failure of the mutant would then prove nothing.
+`run.sh` takes row ids or unit names (all rows when none are given). It copies rtl/ and dv/ once into `$MUT_BUILD/base` (default build/mut), so that every row of a run sees the same tree. It builds the benches that the picked rows need side by side there, builds the test programs, and runs each test of the picked rows on the unmodified tree. If that tree does not build, the run stops and no row changes. A row whose test fails on the unmodified tree gets base-fails, because a failure of the mutant would then prove nothing.
 
-The rows then run `MUT_JOBS` at a time (`make mutants MUT_JOBS=N`, default the number of cores), top-level rows first because they take longest. Each row's build gets `MUT_BUILD_JOBS` compile jobs, by default the cores divided by `MUT_JOBS`. A row copies the snapshot into `$MUT_BUILD/ID` and finds its line. The old text must be whole on the recorded line, or else on exactly one line of the file, because edits above it move it. Otherwise the row is line-gone. The row writes the new line into the copy, builds the unit testbench or the top-level harness there and runs the test. A failing test kills the mutant, whether it fails on a check, on the cycle watchdog, on an assertion or by a crash. A passing test means the mutant survived. A build error is no-build and a wall-clock time-out (`MUT_TIMEOUT`, 1,800 s) is timeout, and neither counts as a kill. `MUT_OPT` can replace the C++ optimisation flags of the builds (for example `OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0`), and is not used in CI. Build and test times go to `$MUT_BUILD/results.tsv`.
+The rows then run `MUT_JOBS` at a time (`make mutants MUT_JOBS=N`, default the number of cores), longest first: top-level rows before unit-bench rows, and each group by the time its test took on the unmodified tree. Each row's build gets `MUT_BUILD_JOBS` compile jobs, by default the cores divided by `MUT_JOBS`. A top-level row builds only the harness its test runs on (the default build, or the one its `--tb` option names).
+
+A row copies the snapshot into `$MUT_BUILD/ID` and finds its line. The old text must be on the recorded line, or else on exactly one line of the file, because edits above it move it. Spacing is not compared, because Verible realigns a line when its neighbours change (m07's line was realigned this way). Otherwise the row is line-gone. The row writes the new line into the copy, builds the bench there and runs the test. A failing test kills the mutant, whether it fails on a check, on the cycle watchdog, on an assertion or by a crash. A passing test means the mutant survived. A build error is no-build and a wall-clock time-out (`MUT_TIMEOUT`, 1,800 s) is timeout, and neither counts as a kill.
+
+A top-level test of a row runs with `--max-cycles` at four times the cycles of its run on the unmodified tree plus 10,000, unless the test sets its own limit. That limit is the harness's own cycle check, so a mutant that slows a test more than fourfold fails it, and the run no longer waits for such a mutant to crawl to the default limit of 3,000,000 cycles. Build and test times go to `$MUT_BUILD/results.tsv`.
 
 A survivor that has a proof in `eqy/ID.eqy` is then given to eqy, with the unmodified snapshot as gold and the row's copy as gate. The row becomes equivalent only when eqy proves every partition. A failed, undecided or timed-out proof leaves it survived. `eqy/gl_stq_fwd_env.sv` gives the proof of m19 the context of gl_stq, where LS2 valid comes from a flop that is reset together with the mutated one.
 
-`make mutants` runs every row and `make mutants-dc` the rows of dc, mshr and l2if. Both print one line per row that is not killed and a summary, and fail when a row is neither killed, equivalent nor waived, unless `dv/tests/known_failures.txt` lists its id with a reason. They also fail when more than two rows carry a waiver. A survivor needs a new test or a proof with eqy that it is equivalent. `make ci` does not run `make mutants` yet, because ten rows survive and the rows on RTL that changed since the run above have not been run again.
+`make mutants` runs every row, `make mutants-dc` the rows of dc, mshr and l2if, and `make mutants-vp` those of at, vt and vpf. Each prints one line per row that is not killed and a summary. It fails when a row is neither killed, equivalent nor waived, unless `dv/tests/known_failures.txt` lists its id with a reason, and it fails when more than two rows carry a waiver.
+
+## In CI
+
+`make ci` runs `make mutants` after lint, elab and test, so every row runs in CI and a survivor fails it unless it is proved equivalent, waived, or listed in known_failures.txt with its reason.
+
+`MUT_OPT` replaces the C++ optimisation flags of the row builds, and CI leaves it at the harness default (`-O1`, with the run-once code at `-O0`). We measured the alternative on one harness build of the default build and on three tests, each on a loaded machine (load average 16 to 21, user CPU seconds from `/usr/bin/time`).
+
+| build | harness build | dir_random_flush | dir_random_sv48_2m | vp_tight_loop | cache-cluster bench build | random_mixed:2 |
+| --- | --- | --- | --- | --- | --- | --- |
+| default | 261 s | 1.0 s | 0.7 s | 5.7 s | 62 s | 1.4 s |
+| `-O0` everywhere | 168 s | 8.4 s | 6.4 s | 53.6 s | 44 s | 9.0 s |
+
+So `-O0` saves about 90 CPU-seconds on a top-level row whose test runs about as long as on the unmodified tree, and costs up to ten times the test time on a row that runs to its cycle limit. On the cache-cluster bench it saves less than the slower test costs. We have not timed a whole run at `-O0` and did not switch.
 
 ## Run time
 
-A run costs one build of the top-level harness per top-level row and one build of the cache-cluster bench per cache-cluster row, so its length is roughly the total compile time divided by the cores, plus a tail. The tail is the rows whose fault hangs the pipeline, which run to the cycle watchdog of their test. On the shared 8-core machine, loaded by other builds to a load average of about 17, `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` took 3,306 s. Of that, 429 s went to building and testing the unmodified tree. A top-level row's build on one compile job took between 197 and 780 s and a cache-cluster row's about 60 s, depending on the load, and a test that ran to its watchdog took up to 585 s (m23). An earlier `make mutants` with two compile jobs per build took 45 to 70 s per top-level build and about 10 s per cache-cluster build.
+On the shared 8-core machine, loaded by other builds to a load average of 15 to 27 (mean 20), `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on 098323d took 744 s to build and test the unmodified tree. A top-level row's build on one compile job then took 1,169 to 1,740 s and its test 2 to 31 s, so three rows finished about every 20 minutes. Builds sped up to about 450 s near the end, when the load fell to 13. The run was stopped after 7,020 s with 18 rows done. The cache-cluster and store-set rows ran beside it from a copy of the same commit (`run.sh dc mshr l2if mdp` with `MUT_JOBS=2 MUT_BUILD_JOBS=1`), which took 267 s for the unmodified tree and 300 to 500 s per row build.
 
-No run on an idle machine has been timed. An estimate from the earlier build times is 1,700 to 2,400 CPU-seconds of builds, which is 5 to 10 minutes on 8 cores with the default `MUT_JOBS`, about 10 to 15 minutes on 4 cores and 20 to 25 minutes on 2, so adding the table to `make ci` would likely take it past its aim of about ten minutes on 8 cores. `MUT_OPT` with `-O0` builds faster and runs the watchdog tails slower, and has not been measured.
+No run on an idle machine has been timed, so for CI we add up CPU time instead. A harness build takes 271 CPU-seconds at the default flags, a cache-cluster bench 62 and the store-set bench about 20 (see In CI). A run of the whole table builds 23 harnesses (22 top-level rows and the unmodified tree), 15 cache-cluster benches and 3 store-set benches, which with the tests comes to about 7,500 CPU-seconds, plus the eqy proof of m19, whose CPU time was not measured. That is about 16 minutes on 8 cores if the builds pack well, and with the 11 minutes of lint, elab and test it puts `make ci` near its aim of half an hour.
 
 ## Status
 
-The table was drawn and run several times while the RTL was still changing, before the repository had its first commit, and its last run then was on a tree whose top-level tests failed, so eleven rows showed base-fails. None of those runs count.
+The runs before this one were on 2524d17, before the predictor and store-set units landed, and found 18 rows killed, m19 equivalent and ten survivors (m07, m09, m20, m34, m35, m37, m39, m41, m43, m44).
 
-On 2026-12-20, on the committed tree (2524d17), `make mutants` was started with the serial runner of that commit. Every test of the table passed on the unmodified tree there. That runner wanted the old text on its recorded line, and later commits had moved the lines of ten rows (m07, m09, m17, m21, m23, m29, m35, m43, m45, m46), so it called them line-gone. Only m29's text has left its file. The run was stopped after ten rows, and the runner now follows a moved line by its text. The RTL has not changed since, and every row was run again on it with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1`, after m21, m31 and m36 had been tried alone with `run.sh`.
-
-Two rows got new tests, because the test chosen for their file cannot see their fault. m21 ties the set of the PLRU touch of a load hit to all ones, and random_mixed never checks which way is evicted, so its test is now `plru_hit_touch`, which checks every victim against a tree-PLRU model. m31 stops an Upgrade from being marked lost, which matters only if the L2 answers it with a Grant, so its test is now `upgrade_bare_grant`, in which the L2 model does that and gl_mshr must report a protocol error. m19 is proved equivalent by `eqy/m19.eqy`.
+The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d before any of them ran. Every row was then started on that commit with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1`, and the rows of dc, mshr, l2if and mdp also ran from a copy of the same commit with `run.sh dc mshr l2if mdp`, so that the cheap rows had a result before the top-level ones. Every test of the table passed on the unmodified tree in both. After main was merged (95a8cbc), gl_mdp had changed, so m54 and m55 ran again there with `run.sh mdp`. The top-level run was stopped at the end of the working time, and the rows marked "none on this tree" below have no result on the current RTL. Their status is not-run.
 
 | id | unit | file | test | status | run |
 | --- | --- | --- | --- | --- | --- |
-| m01 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | `make mutants MUT_JOBS=3` |
-| m03 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | killed | `make mutants MUT_JOBS=3` |
-| m07 | agu | gl_agu.sv | `dir_random_sv39_4k` | survived | `make mutants MUT_JOBS=3` |
-| m09 | ldq | gl_ldq_replay.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3` |
-| m11 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | `make mutants MUT_JOBS=3` |
-| m12 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `make mutants MUT_JOBS=3` |
-| m14 | dc | gl_dc_tags.sv | `unit-dc:random_mixed:4` | killed | `make mutants MUT_JOBS=3` |
-| m15 | sbuf | gl_sbuf_drain.sv | `dir_random` | killed | `make mutants MUT_JOBS=3` |
-| m17 | dc | gl_dc_load.sv | `unit-dc:random_mixed:3` | killed | `make mutants MUT_JOBS=3` |
-| m19 | stq | gl_stq_fwd.sv | `prog_forward_partial` | equivalent | `make mutants MUT_JOBS=3` |
-| m20 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | survived | `make mutants MUT_JOBS=3` |
-| m21 | dc | gl_dc_load.sv | `unit-dc:plru_hit_touch:1` | killed | `make mutants MUT_JOBS=3` |
-| m23 | sbuf | gl_sbuf.sv | `dir_random_agent_written` | killed | `make mutants MUT_JOBS=3` |
-| m24 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | killed | `make mutants MUT_JOBS=3` |
-| m30 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `make mutants MUT_JOBS=3` |
-| m31 | mshr | gl_mshr.sv | `unit-dc:upgrade_bare_grant:1` | killed | `make mutants MUT_JOBS=3` |
-| m34 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | survived | `make mutants MUT_JOBS=3` |
-| m35 | ldq | gl_ldq_replay.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3` |
-| m36 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed | `make mutants MUT_JOBS=3` |
-| m37 | ldq | gl_ldq_order.sv | `dir_random_agent` | survived | `make mutants MUT_JOBS=3` |
-| m38 | l2if | gl_l2if.sv | `unit-dc:random_mixed:2` | killed | `make mutants MUT_JOBS=3` |
-| m39 | mshr | gl_mshr_alloc.sv | `unit-dc:random_mixed:1` | survived | `make mutants MUT_JOBS=3` |
-| m40 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | killed | `make mutants MUT_JOBS=3` |
-| m41 | sbuf | gl_sbuf_drain.sv | `dir_random` | survived | `make mutants MUT_JOBS=3` |
-| m42 | dc | gl_dc_data.sv | `unit-dc:random_mixed:2` | killed | `make mutants MUT_JOBS=3` |
-| m43 | stq | gl_stq.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3` |
-| m44 | agu | gl_agu_walk.sv | `dir_random_sv48_2m` | survived | `make mutants MUT_JOBS=3` |
-| m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3` |
-| m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | killed | `make mutants MUT_JOBS=3` |
-| m47 | stq | gl_stq.sv | `dir_random_flush` | not-run | drawn after the run |
+| m01 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | `run.sh dc mshr l2if mdp` |
+| m03 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | not-run | none (see below) |
+| m07 | agu | gl_agu.sv | `dir_random_sv39_4k` | not-run | none on this tree |
+| m09 | ldq | gl_ldq_replay.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m11 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | `run.sh dc mshr l2if mdp` |
+| m12 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `run.sh dc mshr l2if mdp` |
+| m14 | dc | gl_dc_tags.sv | `unit-dc:random_mixed:4` | killed | `run.sh dc mshr l2if mdp` |
+| m15 | sbuf | gl_sbuf_drain.sv | `dir_random` | not-run | none on this tree |
+| m17 | dc | gl_dc_load.sv | `unit-dc:random_mixed:3` | killed | `run.sh dc mshr l2if mdp` |
+| m19 | stq | gl_stq_fwd.sv | `prog_forward_partial` | equivalent | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m20 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | survived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m21 | dc | gl_dc_load.sv | `unit-dc:plru_hit_touch:1` | killed | `run.sh dc mshr l2if mdp` |
+| m23 | sbuf | gl_sbuf.sv | `dir_random_agent_written` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m24 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | not-run | none on this tree |
+| m30 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `run.sh dc mshr l2if mdp` |
+| m31 | mshr | gl_mshr.sv | `unit-dc:upgrade_bare_grant:1` | killed | `run.sh dc mshr l2if mdp` |
+| m34 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | survived | `run.sh dc mshr l2if mdp` |
+| m35 | ldq | gl_ldq_replay.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m36 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed | `run.sh dc mshr l2if mdp` |
+| m38 | l2if | gl_l2if.sv | `unit-dc:random_mixed:2` | killed | `run.sh dc mshr l2if mdp` |
+| m39 | mshr | gl_mshr_alloc.sv | `unit-dc:random_mixed:1` | survived | `run.sh dc mshr l2if mdp` |
+| m40 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m41 | sbuf | gl_sbuf_drain.sv | `dir_random` | not-run | none (see below) |
+| m42 | dc | gl_dc_data.sv | `unit-dc:random_mixed:2` | killed | `run.sh dc mshr l2if mdp` |
+| m43 | stq | gl_stq.sv | `dir_random_flush` | survived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m44 | agu | gl_agu_walk.sv | `dir_random_sv48_2m` | not-run | none on this tree |
+| m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | killed | `run.sh dc mshr l2if mdp` |
+| m47 | stq | gl_stq.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m48 | at | gl_at.sv | `vp_stride_scale_d8` | survived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m49 | at | gl_at_update.sv | `vp_tight_loop` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m50 | at | gl_at_update.sv | `vp_stride_sum2_wu8` | not-run | none with this test (see below) |
+| m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m52 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m53 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m54 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 95a8cbc |
+| m55 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 95a8cbc |
+| m56 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | not-run | drawn after the run |
 
-The parallel run took 3,306 s in all, 429 s of it for the unmodified tree. It killed 18 rows, proved m19 equivalent, found m29 line-gone and left 10 survivors. m47 was drawn afterwards to replace m29 and has not been run. The rows that showed base-fails before the first commit have now run against a passing base: m03, m15, m23, m24 and m45 are killed, and m07, m09, m35, m37, m41 and m44 survive.
+The run marked m37 line-gone, because its text (`behind_unperformed_r <= behind_unperformed;`) has left gl_ldq_order.sv, so `draw.py` dropped it and drew m56 in its place. It also marked m03 and m41 line-gone, wrongly: a line with their text differing only in spacing sits elsewhere in their files, and the runner of that commit compared spacing-free text only, so it found two lines and gave up. The runner now takes an exact match first and ignores spacing only when there is none, finds both, and the two rows are not-run. m07's line is found only because spacing is ignored. No other row was line-gone, no-build, base-fails or timeout.
 
-The survivors, with the reason each one survives: m07 waits for the value prefetch engine. m09 and m35 make a parked load replay early and m37 adds load-load flushes, which cost only time in their tests. m20 differs only on a data output while its valid is low, and m41 indexes one entry past its arrays, which is probably equivalent. m43 needs a test with store replays, which dir_random_flush has none of, and why m44 survives has not been analysed. m39 changes only timing. m34 ties `o_fill_next_mshr_id` to zero, a signal that is used at the top level, where gl_ldq_replay sends waiting loads to meet a fill beat. Its row's test runs in the cache-cluster bench, which leaves that port open, so the logic should stay and the row needs a top-level test.
+The new rows and what became of them:
+- m49, m52, m53, m54 and m55 are killed by their tests.
+- m50 loses lane 1's index from the write-through buffer of gl_at_update when both update lanes write in one cycle. vp_tight_loop has a single load, whose two updates of one entry in a cycle chain into one write, so the fault never arises there. Its test is now `vp_stride_sum2_wu8`, whose loop has two loads. A build of the mutant on 95a8cbc fails that test on the assertion `a_base_without_read_buffered` of gl_at_update, and the unmodified tree at 098323d passes it. That was run by hand, so the row stays not-run until the next `make mutants`.
+- m51 sets the initial value of the probe's way vector in gl_vt, and the loop right after it assigns every bit, so the value is never read. It is waived for that reason. An eqy proof was tried with every flop matched. It proved 181 partitions, then `sat` did not finish the partition of the table entries' next state within the 25 minutes it was given on the loaded machine, and the partitions after it were not reached, so there is no eqy file for it.
+- m48 resets `p2_valid_r` of gl_at to ones. In the first cycle after reset P2 then looks valid, but its confidence comes from P1, whose valid bits were reset, so nothing is looked up or offered to the prefetch engine unless the reset lasted only one cycle. The harness resets for six cycles. It survives and is listed in dv/tests/known_failures.txt, waiting for a proof under a reset of two cycles or more or for a test of a one-cycle reset.
+
+The old survivors keep the reasons given in known_failures.txt. m09, m20, m35 and m43 survived again on 098323d, and m34 and m39 in the cache-cluster bench. m47 ran for the first time and is killed, as are m23 and m45 again.

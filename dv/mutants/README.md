@@ -70,7 +70,7 @@ No run on an idle machine has been timed, so for CI we add up CPU time instead. 
 
 The runs before this one were on 2524d17, before the predictor and store-set units landed, and found 18 rows killed, m19 equivalent and ten survivors (m07, m09, m20, m34, m35, m37, m39, m41, m43, m44).
 
-The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d before any of them ran. Every row was then started on that commit with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1`, and the rows of dc, mshr, l2if and mdp also ran from a copy of the same commit with `run.sh dc mshr l2if mdp`, so that the cheap rows had a result before the top-level ones. Every test of the table passed on the unmodified tree in both. After main was merged (95a8cbc), gl_mdp had changed, so m54 and m55 ran again there with `run.sh mdp`. The top-level run was stopped at the end of the working time, and the rows marked "none on this tree" below have no result on the current RTL. Their status is not-run.
+The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d before any of them ran. Every row was then started on that commit with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1`, and the rows of dc, mshr, l2if and mdp also ran from a copy of the same commit with `run.sh dc mshr l2if mdp`, so that the cheap rows had a result before the top-level ones. Every test of the table passed on the unmodified tree in both. After main was merged (95a8cbc, then 8518112), gl_mdp had changed, so m54 and m55 ran again with `run.sh mdp` on each merge, and were killed both times. The top-level run was stopped at the end of the working time, and the rows marked "none on this tree" below have no result on the current RTL. Their status is not-run.
 
 | id | unit | file | test | status | run |
 | --- | --- | --- | --- | --- | --- |
@@ -109,8 +109,8 @@ The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d
 | m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
 | m52 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
 | m53 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m54 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 95a8cbc |
-| m55 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 95a8cbc |
+| m54 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 8518112 |
+| m55 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 8518112 |
 | m56 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | not-run | drawn after the run |
 
 The run marked m37 line-gone, because its text (`behind_unperformed_r <= behind_unperformed;`) has left gl_ldq_order.sv, so `draw.py` dropped it and drew m56 in its place. It also marked m03 and m41 line-gone, wrongly: a line with their text differing only in spacing sits elsewhere in their files, and the runner of that commit compared spacing-free text only, so it found two lines and gave up. The runner now takes an exact match first and ignores spacing only when there is none, finds both, and the two rows are not-run. m07's line is found only because spacing is ignored. No other row was line-gone, no-build, base-fails or timeout.

@@ -362,9 +362,9 @@ The timeline of a beat that arrives on the link in cycle a:
    * - Cycle
      - Event
    * - a
-     - The response arrives and is registered by gl_l2if.
+     - The response arrives and is registered by gl_l2if. The MSHRs decode its header in the same cycle.
    * - a+1
-     - The MSHR takes the beat and announces it on ``o_fill_next``.
+     - The MSHR takes the beat and announces it on ``o_fill_next``, from flops.
    * - f = a+2
      - The beat is written into its banks from a register. For the last beat the tags and state are
        written at the end of f.
@@ -377,6 +377,15 @@ The timeline of a beat that arrives on the link in cycle a:
 For the last beat the miss wake is raised in a+1, so that loads refused an MSHR replay into LS4 at f+5,
 soon after the MSHR is free (``spec_pipeline.rst``). A write-back entry raises the miss wake in the cycle
 after its WriteBackAck.
+
+The notice drives the LDQ's replay pick and the bank arbiter in a+1, so it must leave a flop. We therefore
+decode the response in cycle a, as gl_l2if registers it, against the MSHR state of a+1. The one change in
+that state that a legal response can meet is a beat taken in cycle a for the same MSHR, and that beat is
+forwarded into the decode: beat 0 makes the MSHR's phase FILL and carries its error flag, a last beat
+makes it DONE, so a third beat is an unexpected message. An Upgrade marked lost in cycle a counts as lost.
+Every other state change (allocation, request sent, free) cannot meet a legal response to the same MSHR in
+that cycle, and a response that meets one is reported as unexpected. In simulation an assertion in
+gl_mshr checks every decode against the state the response meets in a+1.
 
 Fill errors
 ~~~~~~~~~~~

@@ -40,6 +40,7 @@ rtl/dc/gl_dc.sv
 rtl/mshr/gl_mshr_alloc.sv
 rtl/mshr/gl_mshr_wbb.sv
 rtl/mshr/gl_mshr_snoop.sv
+rtl/mshr/gl_mshr_rsp.sv
 rtl/mshr/gl_mshr.sv
 rtl/l2if/gl_l2if.sv
 rtl/mdp/gl_mdp.sv

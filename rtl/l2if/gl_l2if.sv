@@ -1,6 +1,7 @@
 // L2 link: credit counters for the request channel and the two data-channel
 // pools, a response register, and the snoop buffer. Every response is handed to
-// the MSHRs in the cycle after it arrives and its credit goes back at once. The
+// the MSHRs in the cycle after it arrives and its credit goes back at once. Its
+// header also goes to the MSHRs in the arrival cycle, for an early decode. The
 // response and snoop credits owed after reset are returned one pulse per cycle.
 module gl_l2if
   import gl_pkg::*;
@@ -12,6 +13,11 @@ module gl_l2if
     input logic i_req_valid,
     input l2_req_t i_req,
     output logic o_req_ready,
+    output logic o_rsp_next_valid,
+    output l2_rsp_op_e o_rsp_next_op,
+    output logic [L2_TXN_ID_WIDTH-1:0] o_rsp_next_id,
+    output logic o_rsp_next_beat,
+    output logic o_rsp_next_error,
     output logic o_rsp_valid,
     output l2_rsp_t o_rsp,
     output logic o_snp_valid,
@@ -117,6 +123,13 @@ module gl_l2if
 
   assign o_rsp_valid = rsp_valid_r;
   assign o_rsp = rsp_r;
+
+  // The MSHRs decode the header a cycle ahead of the registered response
+  assign o_rsp_next_valid = i_l2_rsp_valid;
+  assign o_rsp_next_op = i_l2_rsp.op;
+  assign o_rsp_next_id = i_l2_rsp.id;
+  assign o_rsp_next_beat = i_l2_rsp.beat;
+  assign o_rsp_next_error = i_l2_rsp.error;
 
   // Response credits: owed to the L2, being returned, or held by it
   logic [RSP_COUNT_WIDTH-1:0] rsp_owed_r;

@@ -97,6 +97,11 @@ module gl_mshr
     output logic o_req_valid,
     output l2_req_t o_req,
     input logic i_req_ready,
+    input logic i_rsp_next_valid,
+    input l2_rsp_op_e i_rsp_next_op,
+    input logic [L2_TXN_ID_WIDTH-1:0] i_rsp_next_id,
+    input logic i_rsp_next_beat,
+    input logic i_rsp_next_error,
     input logic i_rsp_valid,
     input l2_rsp_t i_rsp,
     input logic i_snp_msg_valid,
@@ -253,6 +258,8 @@ module gl_mshr
   logic last_take;
   logic last_error;
   logic grant_lost;
+  logic [MSHR_NUM-1:0] upgrade;
+  logic [MSHR_NUM-1:0] upgrade_lost;
   logic wbb_ack_valid;
   logic wbb_ack_unexpected;
   logic nc_expected;
@@ -276,20 +283,41 @@ module gl_mshr
   assign rsp_is_nc = (i_rsp.id == L2_TXN_ID_WIDTH'(L2_ID_NC));
   assign rsp_id = i_rsp.id[MSHR_ID_WIDTH-1:0];
 
-  assign data_expected = rsp_is_mshr && valid_r[rsp_id] &&
-      (phase_r[rsp_id] == (i_rsp.beat ? MSHR_FILL : MSHR_WAIT));
-  assign grant_expected = rsp_is_mshr && valid_r[rsp_id] && (phase_r[rsp_id] == MSHR_WAIT) &&
-      (op_r[rsp_id] == L2_REQ_UPGRADE);
-  assign beat0_take = i_rsp_valid && (i_rsp.op == L2_RSP_GRANT_DATA) && data_expected &&
-      !i_rsp.beat;
-  assign last_take = i_rsp_valid && (((i_rsp.op == L2_RSP_GRANT_DATA) && data_expected &&
-      i_rsp.beat) || ((i_rsp.op == L2_RSP_GRANT) && grant_expected));
+  always_comb begin
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      upgrade[k] = (op_r[k] == L2_REQ_UPGRADE);
+    end
+  end
 
-  // A Grant without data cannot complete an Upgrade whose S copy a snoop took
-  assign grant_lost = i_rsp_valid && (i_rsp.op == L2_RSP_GRANT) && grant_expected &&
-      lost_r[rsp_id] && !i_rsp.error;
-  assign last_error = i_rsp.error ||
-      ((i_rsp.op == L2_RSP_GRANT_DATA) ? error_r[rsp_id] : lost_r[rsp_id]);
+  // The fill notice leaves a flop, because the load queue builds its replay
+  // pick on it in the same cycle. A Grant without data cannot complete an
+  // Upgrade whose S copy a snoop took (grant_lost).
+  gl_mshr_rsp u_rsp (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_next_valid(i_rsp_next_valid),
+      .i_next_op(i_rsp_next_op),
+      .i_next_id(i_rsp_next_id),
+      .i_next_beat(i_rsp_next_beat),
+      .i_next_error(i_rsp_next_error),
+      .i_mshr_valid(valid_r),
+      .i_mshr_phase(phase_r),
+      .i_mshr_upgrade(upgrade),
+      .i_mshr_error(error_r),
+      .i_mshr_lost(lost_r),
+      .i_mshr_lost_set(upgrade_lost),
+      .o_data_expected(data_expected),
+      .o_grant_expected(grant_expected),
+      .o_grant_lost(grant_lost),
+      .o_beat0_take(beat0_take),
+      .o_last_take(last_take),
+      .o_last_error(last_error),
+      .o_fill_next_valid(o_fill_next_valid),
+      .o_fill_next_mshr_id(o_fill_next_mshr_id),
+      .o_fill_next_beat(o_fill_next_beat),
+      .o_fill_next_last(o_fill_next_last),
+      .o_fill_next_no_data(o_fill_next_no_data)
+  );
 
   assign wbb_ack_valid = i_rsp_valid && (i_rsp.op == L2_RSP_WB_ACK) && rsp_is_wbb;
   assign nc_expected = rsp_is_nc && (nc_state_r == NC_WAIT) &&
@@ -329,13 +357,6 @@ module gl_mshr
 
   assign o_fill = fill_r;
   assign o_fill_no_data = fill_no_data_r;
-
-  // The beat o_fill will carry in the next cycle
-  assign o_fill_next_valid = (beat0_take && !i_rsp.error) || (last_take && !last_error);
-  assign o_fill_next_mshr_id = rsp_id;
-  assign o_fill_next_beat = i_rsp.beat || (i_rsp.op == L2_RSP_GRANT);
-  assign o_fill_next_last = last_take;
-  assign o_fill_next_no_data = (i_rsp.op == L2_RSP_GRANT);
 
   // Completion: tags are written in the fill cycle, fill_done follows and the
   // MSHR is freed in that same cycle
@@ -471,7 +492,6 @@ module gl_mshr
   // and a SnpInvalid that found the line ends any Upgrade waiting on it
   logic [MSHR_NUM-1:0] snoop_line_match;
   logic [MSHR_NUM-1:0] snoop_in_grant;
-  logic [MSHR_NUM-1:0] upgrade_lost;
 
   always_comb begin
     for (int k = 0; k < MSHR_NUM; k++) begin
@@ -480,7 +500,7 @@ module gl_mshr
           ((valid_r[k] && ((phase_r[k] == MSHR_FILL) || (phase_r[k] == MSHR_DONE))) ||
            (!valid_r[k] && ack_pending_r[k]));
       upgrade_lost[k] = snoop_line_lost && valid_r[k] && snoop_line_match[k] &&
-          (colour_r[k] == snoop_colour) && (op_r[k] == L2_REQ_UPGRADE) &&
+          (colour_r[k] == snoop_colour) && upgrade[k] &&
           ((phase_r[k] == MSHR_SEND) || (phase_r[k] == MSHR_WAIT));
     end
   end
@@ -745,6 +765,29 @@ module gl_mshr
   ));
   a_read_after_victim_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_taken |-> !wbb_wait_r[read_id]);
+
+  // The decode made a cycle ahead agrees with the state the response meets
+  logic check_data_expected;
+  logic check_grant_expected;
+  logic check_last_error;
+
+  assign check_data_expected = rsp_is_mshr && valid_r[rsp_id] &&
+      (phase_r[rsp_id] == (i_rsp.beat ? MSHR_FILL : MSHR_WAIT));
+  assign check_grant_expected = rsp_is_mshr && valid_r[rsp_id] && (phase_r[rsp_id] == MSHR_WAIT) &&
+      upgrade[rsp_id];
+  assign check_last_error = i_rsp.error ||
+      ((i_rsp.op == L2_RSP_GRANT_DATA) ? error_r[rsp_id] : lost_r[rsp_id]);
+
+  a_decode_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid |-> (data_expected == check_data_expected) &&
+                    (grant_expected == check_grant_expected) &&
+                    (grant_lost == ((i_rsp.op == L2_RSP_GRANT) && check_grant_expected &&
+                                    lost_r[rsp_id] && !i_rsp.error)) &&
+                    (!last_take || (last_error == check_last_error)));
+  a_notice_from_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_next_valid |-> i_rsp_valid && (o_fill_next_mshr_id == rsp_id));
 
   // Last cycle's allocation and fill notice
   logic check_new_valid_r;

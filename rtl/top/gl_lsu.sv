@@ -374,6 +374,11 @@ module gl_lsu
   logic link_req_valid;
   l2_req_t link_req;
   logic link_req_ready;
+  logic link_rsp_next_valid;
+  l2_rsp_op_e link_rsp_next_op;
+  logic [L2_TXN_ID_WIDTH-1:0] link_rsp_next_id;
+  logic link_rsp_next_beat;
+  logic link_rsp_next_error;
   logic link_rsp_valid;
   l2_rsp_t link_rsp;
   logic link_snp_valid;
@@ -977,6 +982,11 @@ module gl_lsu
       .o_req_valid(link_req_valid),
       .o_req(link_req),
       .i_req_ready(link_req_ready),
+      .i_rsp_next_valid(link_rsp_next_valid),
+      .i_rsp_next_op(link_rsp_next_op),
+      .i_rsp_next_id(link_rsp_next_id),
+      .i_rsp_next_beat(link_rsp_next_beat),
+      .i_rsp_next_error(link_rsp_next_error),
       .i_rsp_valid(link_rsp_valid),
       .i_rsp(link_rsp),
       .i_snp_msg_valid(link_snp_valid),
@@ -1013,6 +1023,11 @@ module gl_lsu
       .i_req_valid(link_req_valid),
       .i_req(link_req),
       .o_req_ready(link_req_ready),
+      .o_rsp_next_valid(link_rsp_next_valid),
+      .o_rsp_next_op(link_rsp_next_op),
+      .o_rsp_next_id(link_rsp_next_id),
+      .o_rsp_next_beat(link_rsp_next_beat),
+      .o_rsp_next_error(link_rsp_next_error),
       .o_rsp_valid(link_rsp_valid),
       .o_rsp(link_rsp),
       .o_snp_valid(link_snp_valid),

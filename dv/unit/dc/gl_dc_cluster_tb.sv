@@ -275,6 +275,11 @@ module gl_dc_cluster_tb
   logic req_valid;
   l2_req_t req;
   logic req_ready;
+  logic rsp_next_valid;
+  l2_rsp_op_e rsp_next_op;
+  logic [L2_TXN_ID_WIDTH-1:0] rsp_next_id;
+  logic rsp_next_beat;
+  logic rsp_next_error;
   logic rsp_valid;
   l2_rsp_t rsp;
   logic snp_msg_valid;
@@ -426,6 +431,11 @@ module gl_dc_cluster_tb
       .o_req_valid(req_valid),
       .o_req(req),
       .i_req_ready(req_ready),
+      .i_rsp_next_valid(rsp_next_valid),
+      .i_rsp_next_op(rsp_next_op),
+      .i_rsp_next_id(rsp_next_id),
+      .i_rsp_next_beat(rsp_next_beat),
+      .i_rsp_next_error(rsp_next_error),
       .i_rsp_valid(rsp_valid),
       .i_rsp(rsp),
       .i_snp_msg_valid(snp_msg_valid),
@@ -446,6 +456,11 @@ module gl_dc_cluster_tb
       .i_req_valid(req_valid),
       .i_req(req),
       .o_req_ready(req_ready),
+      .o_rsp_next_valid(rsp_next_valid),
+      .o_rsp_next_op(rsp_next_op),
+      .o_rsp_next_id(rsp_next_id),
+      .o_rsp_next_beat(rsp_next_beat),
+      .o_rsp_next_error(rsp_next_error),
       .o_rsp_valid(rsp_valid),
       .o_rsp(rsp),
       .o_snp_valid(snp_msg_valid),

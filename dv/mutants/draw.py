@@ -40,6 +40,7 @@ TESTS = {
     "rtl/dc/gl_dc_tags.sv": "unit-dc:random_mixed:4",
     "rtl/mshr/gl_mshr.sv": "unit-dc:random_mixed_relookup:4",
     "rtl/mshr/gl_mshr_alloc.sv": "unit-dc:random_mixed:1",
+    "rtl/mshr/gl_mshr_rsp.sv": "unit-dc:random_mixed_relookup:4",
     "rtl/mshr/gl_mshr_snoop.sv": "unit-dc:random_mixed_relookup:1",
     "rtl/mshr/gl_mshr_wbb.sv": "unit-dc:dirty_victims_min_credit:1",
     "rtl/l2if/gl_l2if.sv": "unit-dc:random_mixed:2",

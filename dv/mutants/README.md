@@ -90,7 +90,6 @@ The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d
 | m24 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | not-run | none on this tree |
 | m30 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `run.sh dc mshr l2if mdp` |
 | m31 | mshr | gl_mshr.sv | `unit-dc:upgrade_bare_grant:1` | killed | `run.sh dc mshr l2if mdp` |
-| m34 | mshr | gl_mshr.sv | `perf_bank_stream` | killed | `run.sh m34` (see below) |
 | m35 | ldq | gl_ldq_replay.sv | `dir_miss_stream_fill_error` | killed | `run.sh m35` (see below) |
 | m36 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed | `run.sh dc mshr l2if mdp` |
 | m38 | l2if | gl_l2if.sv | `unit-dc:random_mixed:2` | killed | `run.sh dc mshr l2if mdp` |
@@ -112,8 +111,9 @@ The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d
 | m54 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 8518112 |
 | m55 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 8518112 |
 | m56 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | not-run | drawn after the run |
+| m57 | stq | gl_stq.sv | `dir_random_flush` | not-run | drawn after the run |
 
-The run marked m37 line-gone, because its text (`behind_unperformed_r <= behind_unperformed;`) has left gl_ldq_order.sv, so `draw.py` dropped it and drew m56 in its place. It also marked m03 and m41 line-gone, wrongly: a line with their text differing only in spacing sits elsewhere in their files, and the runner of that commit compared spacing-free text only, so it found two lines and gave up. The runner now takes an exact match first and ignores spacing only when there is none, finds both, and the two rows are not-run. m07's line is found only because spacing is ignored. No other row was line-gone, no-build, base-fails or timeout.
+Later the early decode of L2 responses moved m34's line (`assign o_fill_next_mshr_id = rsp_id;`) out of gl_mshr.sv into gl_mshr_rsp.sv under another name, so m34 left the table as line-gone after it had been killed, and `draw.py` drew m57 in its place. The run marked m37 line-gone, because its text (`behind_unperformed_r <= behind_unperformed;`) has left gl_ldq_order.sv, so `draw.py` dropped it and drew m56 in its place. It also marked m03 and m41 line-gone, wrongly: a line with their text differing only in spacing sits elsewhere in their files, and the runner of that commit compared spacing-free text only, so it found two lines and gave up. The runner now takes an exact match first and ignores spacing only when there is none, finds both, and the two rows are not-run. m07's line is found only because spacing is ignored. No other row was line-gone, no-build, base-fails or timeout.
 
 The new rows and what became of them:
 - m49, m52, m53, m54 and m55 are killed by their tests.

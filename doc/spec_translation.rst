@@ -100,6 +100,16 @@ response is neither installed nor recorded as a fault, but it still wakes its wa
 start a new walk under the current state. Without this, a wrong-path walk that was in flight across an
 SFENCE.VMA could install a translation that the fence had removed.
 
+Reset
+-----
+
+Reset invalidates every DTLB entry, clears the fault records and frees both walk slots. The L2 TLB is
+reset with the LSU and drops the walks it holds, so no response for a walk of before the reset arrives
+after it. A response presented while ``i_rst_n`` is low, such as one that the L2 TLB registered in the
+cycle before the reset, is ignored. Every access after reset therefore misses and walks the page tables
+as they are then, whatever its ASID and whether the page is global. The page tables may change during
+the reset without an SFENCE.VMA or a change of satp.
+
 Exceptions
 ----------
 

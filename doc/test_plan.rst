@@ -296,6 +296,42 @@ the second and fail the run.
      - ``stride_scale_w24`` with predictions and prefetches in flight, branch flushes and backpressure,
        and a reset at cycle 9,000.
 
+Translation across reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A mid-run reset restores the memory image of the start of the run, page tables included, so by default
+every page keeps its frame. In a directed run with ``--satp``, ``--reset-remap`` moves every page of the
+list to a frame 1 GiB higher during the reset and fills the new frames with fresh random data, and
+``--reset-invalid-pages N`` clears the valid bit of N of its pages. The reference model walks the changed
+tables. A load that still uses a translation from before the reset reads the old frame and fails its value
+check, and an access to an invalidated page that completes without its page fault fails as well.
+``--asid N`` sets the ASID in satp (1 by default) and ``--global`` sets the G bit of every leaf. Both
+matter, because an entry left over with ASID 0 never matches an access under ASID 1 unless it is global.
+
+``--reset-on-walk`` holds the reset from ``--reset-at`` on until the L2 TLB model has a walk in flight.
+With ``--tlb-answer-at-reset`` the model then presents that walk's response, walked on the old tables, in
+the first reset cycle, as a response register reset at the same edge would. The LSU must ignore it, and the
+run fails if no walk was in flight to answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it runs
+   * - ``dir_reset_walk_remap_asid0``
+     - Sv39 with 4 KiB pages under ASID 0. The list touches eight pages, which the DTLB holds at once. The
+       reset comes at cycle 100 or later with a walk in flight, which is answered in the first reset
+       cycle, and every page moves.
+   * - ``dir_reset_walk_remap_global``
+     - The same in Sv48 and S-mode with global pages under ASID 1, and two pages made invalid.
+   * - ``dir_random_reset_walk_early``, ``_mid``, ``_late``
+     - 40 pages, more than the DTLB holds, so walks go on through the run. Walks take 30 to 120 cycles and
+       half the requests are held, with branch flushes and backpressure. The reset comes from cycle 500,
+       1,500 or 3,000 with a walk in flight, every page moves and three are made invalid. They run under
+       ASID 0, ASID 1 and global pages in turn, and the first and last answer the walk in the first reset
+       cycle.
+
 Atomics, I/O accesses and the ROB head
 --------------------------------------
 
@@ -656,6 +692,13 @@ Translation
      - Not covered: the testbench has no option that maps user pages for S-mode or execute-only pages.
    * - Non-canonical address
      - Not covered: no test program or directed list forms one.
+   * - ASID 0 and global pages
+     - ``dir_reset_walk_remap_asid0``, ``dir_reset_walk_remap_global``, ``dir_random_reset_walk_early``,
+       ``dir_random_reset_walk_late``
+   * - Mid-run reset with a walk in flight, a response in the first reset cycle, and pages moved or made
+       invalid during the reset
+     - ``dir_reset_walk_remap_asid0``, ``dir_reset_walk_remap_global`` and the ``dir_random_reset_walk_``
+       tests (see `Translation across reset`_)
    * - satp change and SFENCE.VMA with a walk in flight (DR-8)
      - Stimulated by ``prog_page_cross_pagefault_sv48`` for SFENCE.VMA. A satp change with a walk in
        flight is not covered, because ``vp_switch``, the only test that changes satp, does so once no

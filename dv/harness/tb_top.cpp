@@ -2144,7 +2144,8 @@ int main(int argc, char **argv) {
     bool in_reset = cycle < reset_until;
 
     // Mid-run reset: the LSU loses its lines, so the program starts over on a fresh memory image
-    if (!mid_reset_done && phase == Phase::run && cycle >= options.reset_at && (!options.reset_on_walk || !tlb.idle())) {
+    bool reset_due = cycle >= options.reset_at && (!options.reset_on_walk || !tlb.idle());
+    if (!mid_reset_done && phase == Phase::run && reset_due) {
       mid_reset_done = true;
       reset_begin = cycle;
       reset_until = cycle + options.reset_cycles;
@@ -2152,12 +2153,9 @@ int main(int argc, char **argv) {
       l2.set_reset(true);
       tlb.set_reset(true);
       memory = initial;
-      if (builder && (options.reset_remap || options.reset_invalid_pages)) {
+      if (builder && (options.reset_remap || options.reset_invalid_pages))
         change_mappings(*builder, memory, ref, directed, options.reset_remap, options.reset_invalid_pages, rng);
-        ref.reset(memory);
-      } else {
-        ref.reset(initial);
-      }
+      ref.reset(memory);
       device.reset();
       io_starts = 0;
       scoreboard.restart();

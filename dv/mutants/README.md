@@ -98,7 +98,7 @@ The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d
 | m41 | sbuf | gl_sbuf_drain.sv | `dir_random` | equivalent | `eqy/m41.eqy` |
 | m42 | dc | gl_dc_data.sv | `unit-dc:random_mixed:2` | killed | `run.sh dc mshr l2if mdp` |
 | m43 | stq | gl_stq.sv | `dir_random_flush_sv39` | killed | `run.sh m43` (see below) |
-| m44 | agu | gl_agu_walk.sv | `dir_random_sv48_2m` | survived | `run.sh m44` (see below) |
+| m44 | agu | gl_agu_walk.sv | `dir_reset_walk_remap_asid0` | killed | `run.sh m44` on 8a2c2d4 (see below) |
 | m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
 | m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | killed | `run.sh dc mshr l2if mdp` |
 | m47 | stq | gl_stq.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
@@ -138,9 +138,9 @@ The survivors of that run and m47 were run again with `MUT_JOBS=2 MUT_BUILD_JOBS
 | m39 | All sixteen records of recent fills are valid after reset, so a miss to an empty set right after a reset retries instead of allocating. | `unit-dc:reset_fresh_victim:1` | killed |
 | m41 | The candidate loop makes one more pass, whose writes fall past the ends of its arrays and are dropped. | `eqy/m41.eqy` | equivalent |
 | m43 | Every store replay names STQ slot 63, so a store that missed the DTLB never gets its address and the cycle watchdog fires. | `dir_random_flush_sv39` | killed |
-| m44 | The DTLB installs the last walk response in the first cycle after reset, with ASID 0. | `dir_random_sv48_2m` | survived |
+| m44 | The DTLB installs the last walk response in the first cycle after reset, with ASID 0. | `dir_reset_walk_remap_asid0` | killed |
 | m47 | Every store exception reports an all-ones tval. | `dir_random_flush` | killed |
 
 `o_fill_next_mshr_id`, the signal of m34, is read by gl_ldq_replay at the top level, which sends the loads waiting on the announced beat's MSHR to meet that beat, so the logic is in use. The cache-cluster bench leaves the port open, so m34 is caught at the top level, where the bank stream falls to 1.997 loads per cycle in its window against the requirements' 2 (2.000 unmutated). Note that this margin is small. dir_miss_stream_fill_error puts an error on a fifth of the GrantData messages of a miss stream, and dir_random_flush_sv39 adds Sv39 translation with slow walks to the flushes and backpressure of dir_random_flush, so stores replay after DTLB misses while younger work is squashed. reset_fresh_victim fills a line, holds reset for 20 cycles and then misses to another line of the same set in the first cycle out of reset, which must allocate on its first pass because the fill is older than the 16-cycle rule.
 
-m44 still survives. The harness runs with ASID 1, builds no global pages and restores the same page tables at a mid-run reset, so the entry installed after reset never matches an access, and it would hold the right translation if it did. A test for it needs the harness to run with ASID 0 or global pages and to change a mapping across a mid-run reset.
+m44 survived `dir_random_sv48_2m`, because that harness ran with ASID 1, built no global pages and restored the same page tables at a mid-run reset, so the entry installed after reset never matched an access, and it would have held the right translation if it had. The harness can now run under ASID 0 or with global pages and move or invalidate pages during a mid-run reset (see the test plan's Translation across reset). `dir_reset_walk_remap_asid0` resets with a walk in flight, presents that walk's response in the first reset cycle and moves every page to a new frame. `MUT_BUILD=$PWD/build/mut MUT_JOBS=1 MUT_BUILD_JOBS=2 dv/mutants/run.sh m44` on 8a2c2d4 killed the row: the first loads after reset read the old frame through the stale entry and fail their value checks. A build of the mutant by hand on 73e860d with the same harness also fails `dir_reset_walk_remap_global`, `dir_random_reset_walk_early` and `dir_random_reset_walk_late`, and passes `dir_random_reset_walk_mid`, which runs under ASID 1 without global pages.

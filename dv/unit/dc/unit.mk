@@ -63,6 +63,7 @@ DCU_TESTS := \
   reset_mid_traffic_relookup:7 \
   reset_mid_traffic_relookup:8 \
   reset_mid_traffic_relookup:9 \
+  reset_fresh_victim:1 \
   bw_stream_miss:1 \
   bw_unit_stride:1
 

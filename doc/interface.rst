@@ -71,8 +71,8 @@ Decode lookup and prediction
 
 A lookup in cycle D is answered in cycle D+3 from a flop, on the same lane and with the lookup's decode
 tag. ``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
-in one doubleword and for which the store-set predictor names no store in flight (the use rule in
-``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
+in one doubleword, for which the store-set predictor names no store in flight, and which no store or
+atomic in the STQ withholds (the use rule in ``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
 is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
 
 The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU

@@ -22,7 +22,7 @@ Address table
 -------------
 
 The AT has 512 entries in four banks of 128 rows. Each bank is one read and one write port wide and is
-built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 86
+built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 87
 of the 128 bits of a row. Valid bits are in flops, cleared by reset only.
 
 .. list-table::
@@ -47,6 +47,10 @@ of the 128 bits of a row. Valid bits are in flops, cleared by reset only.
    * - Prefetch distance
      - 3
      - How many instances ahead of the predicted one the prefetch reaches, 1 to 7.
+   * - Store-dependent
+     - 1
+     - Set when a committed load of the entry took a byte from the STQ, cleared when the entry is
+       replaced (see the use rule).
 
 The bank is PC[3:2] and the row is {PC[1], PC[9:4]} xor PC[16:10]. Together they form the 9-bit index
 {row, bank}. Taking the bank from PC[3:2] means that two loads less than 16 bytes apart never share a bank,
@@ -81,8 +85,8 @@ a load it dispatches in D+3 or later.
        in a four-level carry-save tree with one final 48-bit add. Stride x distance is formed alongside.
    * - P2
      - D+2
-     - VT lookup with the predicted address, byte select, size and sign extension, use rule, registered
-       for the core. Prefetch address = predicted address + stride x distance, off the path to the core.
+     - VT lookup with the predicted address, byte select, size and sign extension, match against the
+       STQ, use rule, registered for the core. Prefetch address = predicted address + stride x distance, off the path to the core.
        What the AT learned is written into the window.
 
 Strides are sign-extended and addresses wrap at 48 bits.
@@ -130,6 +134,11 @@ Use rule
 * the access at the predicted address fits in one doubleword,
 * the store-set predictor names no store in flight for the load (its SSIT entry is valid and its LFST
   entry live),
+* no STQ entry whose address is known writes the predicted doubleword, and no VT write of the store
+  buffer or the atomic unit in the P2 cycle does, both compared on address bits 11:3,
+* no atomic (AMO, LR or SC) is in the STQ,
+* if the AT entry is marked store-dependent, no store is between decode and its address, that is, none
+  looked up in decode and not yet dispatched and none in the STQ waiting for its address,
 * no older instance with the same PC key is held, that is, none in the LDQ has executed with a wrong used
   prediction or with a byte from the STQ, and no record in the update queue or its write stage carries
   either flag,
@@ -142,6 +151,49 @@ most of them are wrong as well. The hold is an OR of the in-flight compares, eac
 flags, so it adds no compare to P0 and sits beside the count adder tree. An LDQ entry is held from the
 LS3 cycle that sets its flags until it commits, and its record is held in the update queue until U1
 writes the entry. A false key match can only withhold a prediction.
+
+The store conditions exist because the VT learns a store only when it enters the store buffer at commit.
+A load looked up while an older store to its doubleword is still in the STQ would be predicted from the
+old value, and the LDQ would catch it and flush. In P2 each lane compares bits 11:3 of its predicted
+address with bits 11:3 of every valid STQ entry whose address is known, 48 compares of 9 bits, against the
+STQ's registered state. The STQ holds physical addresses, but bits 11:3 lie in the page offset and are
+the same in the virtual address, so no translation is needed. A store to the same offset in another page
+withholds a prediction it need not, and it can never let a wrong one through. For example, with
+``sd x5, 0x18(x6)`` addressed to PA 0x8_0000_2218 and still in the STQ, a load predicted at VA 0x3_4218 or
+0x3_421c is withheld (bits 11:3 are 0x043 in both), and one at 0x3_4220 is not.
+
+The match uses the STQ state at the start of P2, so a store addressed in the P2 cycle itself is missed. A
+store that commits in the P2 cycle still withholds. A store that committed in the cycle before has left
+the STQ, but the store buffer writes its bytes into the VT from a register one cycle after commit, so
+the P2 lookup in that cycle still reads the old value. We therefore also compare the two VT write ports
+(``o_vt_update`` of gl_sbuf and of its atomic unit) in the P2 cycle.
+
+The match cannot see a store that is still in decode or waiting for its address. The store-set condition
+covers that time for a load whose SSIT entry is valid, but only from the store's dispatch. The
+last condition covers the rest for loads that are known to read stores in flight. Each AT entry keeps a
+store-dependent bit, set when a committed load of that entry took any byte from the STQ and kept until
+the entry is replaced. While the bit is set, the load is withheld whenever any store at all lies between
+decode and its address. The AT keeps one bit per decode tag for stores (set by ``i_dec_st_valid``, cleared
+at the store's dispatch and by any flush, like the load window) and ORs it with the STQ entries that are
+valid, have no address and no exception. Loads that never forward from the STQ, such as the strided
+kernels, never set the bit and lose nothing.
+
+For example, take a loop that loads ``x`` every iteration and writes a byte of ``x`` every 24th
+(``vp_invariant_store``). The instances of the load that are looked up after a store's decode and read
+the cache after its commit need every one of the three store conditions. While the store is between
+decode and its address, the store-dependent bit withholds them (the instances that forwarded from the
+first store set it). While it is in the STQ with its address, the match on bits 11:3 does, and in the
+cycle after its commit the match on the VT write does. With either the VT-write match or the
+store-dependent condition left out, the test had 247 wrong predictions, about two for every store, and
+with all three 1 (``make tb-tests``). The wrong instance's flush puts the next instances after the store,
+so whichever hole is left open takes the first instance of each store.
+
+An atomic withholds every prediction from its dispatch until it leaves the STQ. An AMO or SC writes the L1D
+and the VT at the ROB head before it commits, and a load of a lock or counter next to it is the case where
+a prediction is most likely to be stale. Atomics are rare, so little coverage is lost.
+
+All of these are ORs of registered vectors. The STQ compares are 9-bit equalities on flops at both ends,
+and they meet the VT lookup only at the final AND of the use rule.
 
 Every lookup that finds a confident entry is also a prefetch candidate for the prefetch engine, whether
 or not the VT hit and whatever the other conditions say. The core chooses whether to use the prediction
@@ -179,7 +231,8 @@ trains) moves the record of lane 1 down to lane 0.
    * - Case
      - Effect on the entry
    * - Tag miss or invalid entry
-     - Replaced. Last address set, stride 0, confidence 0, distance 1.
+     - Replaced. Last address set, stride 0, confidence 0, distance 1, store-dependent set if a byte came
+       from the STQ.
    * - Tag hit, difference equals the stride
      - Confidence up by one, saturating at 7.
    * - Tag hit, new difference
@@ -187,7 +240,7 @@ trains) moves the record of lane 1 down to lane 0.
    * - Used prediction was wrong
      - Confidence 0.
    * - Any byte came from the STQ
-     - Confidence 0.
+     - Confidence 0, store-dependent set.
    * - Address predicted right at confidence 7 but the VT missed
      - Distance up by one, saturating at 7, unless the difference was new.
 
@@ -228,7 +281,9 @@ distinct loads in the loop. The assertion ``a_no_update_dropped`` checks in simu
 overflows. It has not failed in the tests run so far, but no proof bounds the queue for every program.
 
 At the end of a simulation ``gl_at`` prints two report lines: its lookups, those lost to lane 0 and to
-update reads, the confident lookups, VT hits and predictions, and then the training records, how many were
+update reads, the confident lookups, VT hits and predictions, the usable predictions withheld by the
+store match, by an atomic and by the store-dependent condition (each counted once, in that order), and
+then the training records, how many were
 confident and how many of those had the right address, and the chained pairs.
 
 Address prediction measured

@@ -176,6 +176,19 @@ void VpModel::check_predictions(const LsuOutputs &out) {
       continue;
     }
     lookup.answered = true;
+
+    // An atomic in the STQ through P2 withholds every prediction. One dispatched by the lookup cycle
+    // and not committed before this cycle was there; the store rule depends on when the STQ learns the
+    // address and is left to the value check below
+    auto atomic = std::find_if(stores_.begin(), stores_.end(), [&](const Store &store) {
+      return store.atomic && store.dispatched <= lookup.cycle;
+    });
+    if (atomic != stores_.end()) {
+      fail("prediction for pc " + hex(lookup.pc) + " looked up in cycle " + std::to_string(lookup.cycle) +
+           " while the atomic of rob id " + std::to_string(atomic->rob) + " was in the STQ");
+      continue;
+    }
+
     if (aliased_.count(lookup.pc)) {
       stats_.aliased_skipped++;
       continue;
@@ -479,6 +492,7 @@ void VpModel::dispatch(const LsuInputs &in, const LsuOutputs &out) {
     store.size = bytes_of(in.disp_st_size);
     store.atomic = in.disp_st_atomic;
     store.amo_op = in.disp_st_amo_op;
+    store.dispatched = cycle_;
     stores_.push_back(store);
   }
 }

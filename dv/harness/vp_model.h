@@ -131,6 +131,7 @@ class VpModel {
     unsigned size = 8;
     uint8_t atomic = 0;
     uint8_t amo_op = 0;
+    uint64_t dispatched = 0;
     bool addr_known = false;
     uint64_t va = 0;
     bool data_known = false;

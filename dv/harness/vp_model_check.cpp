@@ -121,10 +121,11 @@ class Bench {
     return commit;
   }
 
-  uint8_t dispatch_store(uint8_t rob) {
+  uint8_t dispatch_store(uint8_t rob, uint8_t atomic = 0) {
     LsuInputs in{};
     in.rob_head = rob;
     in.disp_st_valid = true;
+    in.disp_st_atomic = atomic;
     in.disp_st_rob_id = rob;
     in.disp_st_size = 3;
     in.disp_st_pc = STORE_PC;
@@ -279,6 +280,30 @@ int main() {
     results.push_back({"store committed between a predicted load's dispatch and writeback, counted as one race"
                        " and one wrong prediction with the store in flight",
                        false, bench.failures() + (counted ? 0 : 1)});
+  }
+
+  // An AMO dispatched before the lookup, still in flight at the prediction, then committed
+  for (bool committed : {false, true}) {
+    Bench bench;
+    train(bench);
+    constexpr uint8_t ATOMIC_AMO = 3;
+    uint8_t amo_rob = 100;
+    uint8_t stq = bench.dispatch_store(amo_rob, ATOMIC_AMO);
+    if (committed) {
+      LsuInputs in{};
+      in.rob_head = amo_rob;
+      in.st_issue_valid = in.st_data_valid = true;
+      in.st_issue_stq_idx = in.st_data_stq_idx = stq;
+      in.st_issue_base = BASE + 256;
+      bench.step(in, bench.ready());
+      in = LsuInputs{};
+      in.rob_head = amo_rob;
+      in.commit_st_valid = true;
+      bench.step(in, bench.ready());
+    }
+    bench.run_load(PC, BASE + 72, true, bench.memory(BASE + 72));
+    results.push_back({committed ? "prediction after the atomic committed" : "prediction with an atomic in the STQ",
+                       !committed, bench.failures()});
   }
 
   int status = 0;

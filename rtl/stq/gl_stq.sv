@@ -66,6 +66,12 @@ module gl_stq
     output logic [STQ_DEPTH-1:0] o_lr,
     input logic i_head_done,
 
+    // Entry state for the value predictor's use rule
+    output stq_vec_t o_vp_addr_valid,
+    output stq_vec_t o_vp_addr_pending,
+    output logic [PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] o_vp_dw[STQ_DEPTH],
+    output stq_vec_t o_vp_atomic,
+
     // Commit into the store buffer
     input logic i_commit_valid,
     output logic o_commit_ready,
@@ -389,6 +395,17 @@ module gl_stq
 
   assign head_idx = head_r.idx;
   assign o_lr = lr_vec;
+
+  // Value predictor tap
+  assign o_vp_addr_valid = valid_r & addr_valid_r;
+  assign o_vp_addr_pending = valid_r & ~addr_valid_r & ~exc_r;
+  assign o_vp_atomic = valid_r & atomic_vec;
+  always_comb begin
+    for (int entry = 0; entry < STQ_DEPTH; entry++) begin
+      o_vp_dw[entry] = addr_r[entry][PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH];
+    end
+  end
+
   assign o_commit_ready = i_sbuf_ready;
   assign commit_fire = i_commit_valid && i_sbuf_ready;
   assign o_sbuf_valid = commit_fire && !atomic_vec[head_idx];

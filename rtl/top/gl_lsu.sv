@@ -437,6 +437,10 @@ module gl_lsu
   line_addr_t snoop_check_line;
   vt_update_t vt_update_amo;
   logic [STQ_DEPTH-1:0] stq_lr;
+  logic [STQ_DEPTH-1:0] stq_vp_addr_valid;
+  logic [STQ_DEPTH-1:0] stq_vp_addr_pending;
+  logic [PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] stq_vp_dw[STQ_DEPTH];
+  logic [STQ_DEPTH-1:0] stq_vp_atomic;
 
   // Run-time enables
   logic vp_enable;
@@ -691,6 +695,10 @@ module gl_lsu
       .o_st_search(st_search),
       .o_head(head_st),
       .o_lr(stq_lr),
+      .o_vp_addr_valid(stq_vp_addr_valid),
+      .o_vp_addr_pending(stq_vp_addr_pending),
+      .o_vp_dw(stq_vp_dw),
+      .o_vp_atomic(stq_vp_atomic),
       .i_head_done(head_done_atomic),
       .i_commit_valid(i_commit_st_valid),
       .o_commit_ready(o_commit_st_ready),
@@ -1263,9 +1271,14 @@ module gl_lsu
 
   if (AT_EN) begin : g_at
     mem_size_e dec_ld_size[DEC_LOADS];
+    logic [gl_at_pkg::VT_WRITERS-1:0] vt_write_valid;
+    logic [PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] vt_write_dw[gl_at_pkg::VT_WRITERS];
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
       assign dec_ld_size[lane] = mem_size_e'(i_dec_ld_size[lane]);
     end
+    assign vt_write_valid = {vt_update_amo.valid, vt_update.valid};
+    assign vt_write_dw[0] = vt_update.dw[PAGE_OFFSET_WIDTH-DW_OFFSET_WIDTH-1:0];
+    assign vt_write_dw[1] = vt_update_amo.dw[PAGE_OFFSET_WIDTH-DW_OFFSET_WIDTH-1:0];
 
     gl_at u_at (
         .i_clk(i_clk),
@@ -1277,6 +1290,10 @@ module gl_lsu
         .i_dec_signed(i_dec_ld_signed),
         .i_dec_tag(i_dec_ld_tag),
         .i_flush_valid(i_flush_valid),
+        .i_dec_st_valid(i_dec_st_valid),
+        .i_dec_st_tag(i_dec_st_tag),
+        .i_disp_st_valid(i_disp_st_valid && o_disp_st_ready),
+        .i_disp_st_dec_tag(i_disp_st_dec_tag),
         .i_disp_valid(at_disp_fire),
         .i_disp_dec_tag(i_disp_ld_dec_tag),
         .o_disp_info(at_disp_info),
@@ -1289,6 +1306,12 @@ module gl_lsu
         .i_vt_lookup_hit(vt_lookup_hit),
         .i_vt_lookup_data(vt_lookup_data),
         .i_mdp_block(mdp_ld_block),
+        .i_stq_addr_valid(stq_vp_addr_valid),
+        .i_stq_addr_pending(stq_vp_addr_pending),
+        .i_stq_dw(stq_vp_dw),
+        .i_stq_atomic(stq_vp_atomic),
+        .i_vt_write_valid(vt_write_valid),
+        .i_vt_write_dw(vt_write_dw),
         .o_pf_cand_valid(pf_cand_valid),
         .o_pf_cand_va(pf_cand_va),
         .o_pred_valid(o_pred_valid),
@@ -1326,7 +1349,7 @@ module gl_lsu
   if (!AT_EN) begin : g_unused_dec
     logic unused_dec;
     assign unused_dec = ^{
-      i_dec_ld_valid, i_dec_ld_signed, at_disp_fire, at_ldq_key_valid, at_ldq_key_hold, at_train[0], at_train[1], vt_lookup_hit, mdp_ld_block
+      i_dec_ld_valid, i_dec_ld_signed, at_disp_fire, at_ldq_key_valid, at_ldq_key_hold, at_train[0], at_train[1], vt_lookup_hit, mdp_ld_block, stq_vp_addr_valid, stq_vp_addr_pending, stq_vp_atomic
     };
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
       logic unused_lane;
@@ -1337,6 +1360,10 @@ module gl_lsu
     for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_key
       logic unused_key;
       assign unused_key = ^at_ldq_key[i];
+    end
+    for (genvar i = 0; i < STQ_DEPTH; i++) begin : g_stq_dw
+      logic unused_dw;
+      assign unused_dw = ^stq_vp_dw[i];
     end
   end
 

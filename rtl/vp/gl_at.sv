@@ -20,6 +20,12 @@ module gl_at
     input logic [DEC_TAG_WIDTH-1:0] i_dec_tag[DEC_LOADS],
     input logic i_flush_valid,
 
+    // Stores from decode to dispatch
+    input logic i_dec_st_valid,
+    input logic [DEC_TAG_WIDTH-1:0] i_dec_st_tag,
+    input logic i_disp_st_valid,
+    input logic [DEC_TAG_WIDTH-1:0] i_disp_st_dec_tag,
+
     // Dispatch takes what the AT knew at lookup
     input logic [DEC_LOADS-1:0] i_disp_valid,
     input logic [DEC_TAG_WIDTH-1:0] i_disp_dec_tag[DEC_LOADS],
@@ -41,6 +47,16 @@ module gl_at
 
     // Store-set gate in P2
     input logic [DEC_LOADS-1:0] i_mdp_block,
+
+    // In-flight stores and atomics in P2
+    input logic [STQ_DEPTH-1:0] i_stq_addr_valid,
+    input logic [STQ_DEPTH-1:0] i_stq_addr_pending,
+    input page_dw_t i_stq_dw[STQ_DEPTH],
+    input logic [STQ_DEPTH-1:0] i_stq_atomic,
+
+    // Value-table writes by stores and atomics in P2
+    input logic [VT_WRITERS-1:0] i_vt_write_valid,
+    input page_dw_t i_vt_write_dw[VT_WRITERS],
 
     // Prefetch candidates in P2
     output logic [DEC_LOADS-1:0] o_pf_cand_valid,
@@ -93,12 +109,17 @@ module gl_at
   logic [DEC_LOADS-1:0] p2_confident_r;
   logic [DEC_LOADS-1:0] p2_stride_zero_r;
   logic [DEC_LOADS-1:0] p2_hold_r;
+  logic [DEC_LOADS-1:0] p2_store_dep_r;
   vaddr_t p2_pred_va_r[DEC_LOADS];
   pf_offset_t p2_pf_offset_r[DEC_LOADS];
   mem_size_e p2_size_r[DEC_LOADS];
   logic [DEC_LOADS-1:0] p2_signed_r;
   dec_tag_t p2_dec_tag_r[DEC_LOADS];
   logic [DEC_LOADS-1:0] p2_vt_hit;
+  logic [DEC_LOADS-1:0] p2_usable;
+  logic [DEC_LOADS-1:0] p2_store_match;
+  logic p2_atomic_in_flight;
+  logic p2_store_unaddressed;
   logic [DEC_LOADS-1:0] p2_use;
   xlen_t p2_value[DEC_LOADS];
 
@@ -106,6 +127,9 @@ module gl_at
   logic [DEC_LOADS-1:0] pred_valid_r;
   dec_tag_t pred_tag_r[DEC_LOADS];
   xlen_t pred_value_r[DEC_LOADS];
+
+  // Stores looked up but not dispatched, by decode tag
+  logic [WINDOW_DEPTH-1:0] store_window_r;
 
   // Window of loads looked up but not dispatched, by decode tag
   logic [WINDOW_DEPTH-1:0] window_valid_r;
@@ -319,6 +343,9 @@ module gl_at
   always_ff @(posedge i_clk) begin
     p2_confident_r <= p1_confident;
     p2_hold_r <= p1_hold_r;
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p2_store_dep_r[lane] <= p1_entry[lane].store_dep;
+    end
     p2_signed_r <= p1_signed_r;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p2_stride_zero_r[lane] <= p1_entry[lane].stride == '0;
@@ -329,6 +356,33 @@ module gl_at
     end
   end
 
+  // P2: older stores to the predicted doubleword. The STQ holds a physical
+  // address, so we match on the page-offset doubleword, which is the same in
+  // the virtual one. An alias in another page only withholds a prediction.
+  // A store leaves the STQ a cycle before the store buffer writes it into the
+  // VT, and the lookup in that cycle still reads the old value, so the VT
+  // writes of the cycle are matched too.
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      page_dw_t page_dw;
+      page_dw = p2_pred_va_r[lane][PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH];
+      p2_store_match[lane] = 1'b0;
+      for (int entry = 0; entry < STQ_DEPTH; entry++) begin
+        if (i_stq_addr_valid[entry] && (i_stq_dw[entry] == page_dw)) begin
+          p2_store_match[lane] = 1'b1;
+        end
+      end
+      for (int writer = 0; writer < VT_WRITERS; writer++) begin
+        if (i_vt_write_valid[writer] && (i_vt_write_dw[writer] == page_dw)) begin
+          p2_store_match[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign p2_atomic_in_flight  = |i_stq_atomic;
+  assign p2_store_unaddressed = (store_window_r != '0) || (i_stq_addr_pending != '0);
+
   // P2: value table, use rule, value sizing
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
@@ -337,8 +391,10 @@ module gl_at
       o_vt_lookup_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
       o_vt_lookup_va[lane] = p2_pred_va_r[lane];
       p2_vt_hit[lane] = o_vt_lookup_valid[lane] && i_vt_lookup_hit[lane];
-      p2_use[lane] = p2_vt_hit[lane] && i_vp_enable && !i_mdp_block[lane] && !p2_hold_r[lane] &&
-          !crosses_dw(p2_size_r[lane], p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]);
+      p2_usable[lane] = p2_vt_hit[lane] && i_vp_enable && !i_mdp_block[lane] &&
+          !p2_hold_r[lane] && !crosses_dw(p2_size_r[lane], p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]);
+      p2_use[lane] = p2_usable[lane] && !p2_store_match[lane] && !p2_atomic_in_flight &&
+          !(p2_store_dep_r[lane] && p2_store_unaddressed);
 
       aligned = i_vt_lookup_data[lane] >>
           (BIT_OFFSET_WIDTH'(p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]) << BYTE_SHIFT);
@@ -406,6 +462,22 @@ module gl_at
     end
   end
 
+  // Store window, emptied by a flush like the load window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_window_r <= '0;
+    end else if (i_flush_valid) begin
+      store_window_r <= '0;
+    end else begin
+      if (i_disp_st_valid) begin
+        store_window_r[i_disp_st_dec_tag] <= 1'b0;
+      end
+      if (i_dec_st_valid) begin
+        store_window_r[i_dec_st_tag] <= 1'b1;
+      end
+    end
+  end
+
   // P2 writes what it learned; a new lookup of the same tag wins
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
@@ -441,6 +513,9 @@ module gl_at
   longint stat_confident;
   longint stat_vt_hits;
   longint stat_predictions;
+  longint stat_store_withheld;
+  longint stat_atomic_withheld;
+  longint stat_unaddressed_withheld;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_lookups <= 0;
@@ -449,6 +524,9 @@ module gl_at
       stat_confident <= 0;
       stat_vt_hits <= 0;
       stat_predictions <= 0;
+      stat_store_withheld <= 0;
+      stat_atomic_withheld <= 0;
+      stat_unaddressed_withheld <= 0;
     end else begin
       stat_lookups <= stat_lookups + longint'($countones(i_dec_valid));
       stat_lost_lane <= stat_lost_lane + longint'($countones(i_dec_valid & ~p0_bank_free));
@@ -458,14 +536,22 @@ module gl_at
       stat_confident <= stat_confident + longint'($countones(o_vt_lookup_valid));
       stat_vt_hits <= stat_vt_hits + longint'($countones(p2_vt_hit));
       stat_predictions <= stat_predictions + longint'($countones(p2_use));
+      stat_store_withheld <= stat_store_withheld + longint'($countones(p2_usable & p2_store_match));
+      stat_atomic_withheld <= stat_atomic_withheld + longint'($countones(
+          p2_usable & ~p2_store_match & {DEC_LOADS{p2_atomic_in_flight}}
+      ));
+      stat_unaddressed_withheld <= stat_unaddressed_withheld + longint'($countones(
+          p2_usable & ~p2_store_match & {DEC_LOADS{!p2_atomic_in_flight && p2_store_unaddressed}} &
+          p2_store_dep_r
+      ));
     end
   end
 
   final begin
     $display(
-        "gl_at: lookups %0d lost to lane 0 %0d lost to updates %0d confident %0d vt hits %0d predictions %0d",
+        "gl_at: lookups %0d lost to lane 0 %0d lost to updates %0d confident %0d vt hits %0d predictions %0d withheld for a store %0d for an atomic %0d for an unaddressed store %0d",
         stat_lookups, stat_lost_lane, stat_lost_update, stat_confident, stat_vt_hits,
-        stat_predictions);
+        stat_predictions, stat_store_withheld, stat_atomic_withheld, stat_unaddressed_withheld);
   end
 
   logic [WINDOW_DEPTH-1:0] window_lookups;

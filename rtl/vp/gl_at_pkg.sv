@@ -31,6 +31,9 @@ package gl_at_pkg;
   localparam int IN_FLIGHT_SOURCES = LDQ_DEPTH + WINDOW_DEPTH + UPDATE_QUEUE_DEPTH + UPDATE_LANES;
   localparam int COUNT_WIDTH = $clog2(IN_FLIGHT_SOURCES + 2);
 
+  // VT byte writes per cycle: the store buffer's and the atomic unit's
+  localparam int VT_WRITERS = 2;
+
   // Low predicted-address bits kept to tell at commit whether the address was right
   localparam int PRED_CHECK_WIDTH = 16;
 
@@ -47,6 +50,7 @@ package gl_at_pkg;
   typedef logic [STRIDE_WIDTH-1:0] stride_t;
   typedef logic [CONF_WIDTH-1:0] conf_t;
   typedef logic [PF_DIST_WIDTH-1:0] dist_t;
+  typedef logic [PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] page_dw_t;
 
   // One AT row, as stored in the macros
   typedef struct packed {
@@ -55,6 +59,7 @@ package gl_at_pkg;
     stride_t stride;
     conf_t   conf;
     dist_t   distance;
+    logic    store_dep;
   } at_entry_t;
 
   localparam int AT_ENTRY_WIDTH = $bits(at_entry_t);
@@ -143,7 +148,16 @@ package gl_at_pkg;
 
   // Entry written for a tag miss or an invalid entry
   function automatic at_entry_t entry_new(input at_train_t rec);
-    return '{tag: rec.tag, last: rec.va, stride: '0, conf: '0, distance: DIST_MIN};
+    return
+    '{
+        tag: rec.tag,
+        last: rec.va,
+        stride: '0,
+        conf: '0,
+        distance: DIST_MIN,
+        store_dep: rec.from_stq
+    }
+    ;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

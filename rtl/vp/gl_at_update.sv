@@ -218,6 +218,7 @@ module gl_at_update
     stride_t second_base_stride;
     conf_t second_base_conf;
     dist_t second_base_distance;
+    logic second_base_store_dep;
 
     first = u1_rec_r[0];
     second = u1_rec_r[1];
@@ -232,7 +233,8 @@ module gl_at_update
           last: first.va,
           stride: first_same ? base[0].stride : first_diff[STRIDE_WIDTH-1:0],
           conf: train_conf(first_same, base[0].conf, first),
-          distance: train_dist(first_same, base[0].distance, first)
+          distance: train_dist(first_same, base[0].distance, first),
+          store_dep: base[0].store_dep || first.from_stq
       };
     end else begin
       result[0] = entry_new(first);
@@ -242,6 +244,7 @@ module gl_at_update
       second_base_stride = result[0].stride;
       second_base_conf = result[0].conf;
       second_base_distance = result[0].distance;
+      second_base_store_dep = result[0].store_dep;
       second_hit = second.tag == first.tag;
       second_diff = u1_chain_diff_r;
       if (!first_hit) begin
@@ -255,6 +258,7 @@ module gl_at_update
       second_base_stride = base[1].stride;
       second_base_conf = base[1].conf;
       second_base_distance = base[1].distance;
+      second_base_store_dep = base[1].store_dep;
       second_hit = base_valid[1] && (base[1].tag == second.tag);
       second_diff = second.va - base[1].last;
       second_stride_match = second_diff[STRIDE_WIDTH-1:0] == base[1].stride;
@@ -266,7 +270,8 @@ module gl_at_update
           last: second.va,
           stride: second_same ? second_base_stride : second_diff[STRIDE_WIDTH-1:0],
           conf: train_conf(second_same, second_base_conf, second),
-          distance: train_dist(second_same, second_base_distance, second)
+          distance: train_dist(second_same, second_base_distance, second),
+          store_dep: second_base_store_dep || second.from_stq
       };
     end else begin
       result[1] = entry_new(second);

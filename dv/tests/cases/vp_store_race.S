@@ -1,9 +1,11 @@
-# A zero-stride load whose doubleword an older store of the same iteration writes, in every fourth
+# A zero-stride load whose doubleword an older store of the same iteration writes, in every sixteenth
 # iteration. The load's address waits on three ALU results and the store on two, so with a long ALU
 # latency the store commits after the load was predicted and before it reads the cache. The stored
 # value changes every 2^SHIFT iterations, so most predictions made before the store commits are still
 # right. Iterations without a store leave the store buffer empty for the prefetch that fills the
-# value table.
+# value table. The stores are sixteen iterations apart because a store to the doubleword that is
+# still in the STQ with its address withholds the prediction, and with a store every fourth
+# iteration one always was.
 
 #define COUNT 1024
 #define SHIFT 6
@@ -17,7 +19,7 @@ main:
         li      a2, COUNT
         li      s0, 0
         li      t2, 0
-1:      andi    t3, a1, 3
+1:      andi    t3, a1, 15
         bnez    t3, 2f
         srli    t0, a1, SHIFT
         sd      t0, 0(a0)

@@ -1061,26 +1061,32 @@ module gl_lsu
   assign o_l2_dat_beat = l2_dat.beat;
   assign o_l2_dat_data = l2_dat.data;
 
-  // Context changes: a satp write, SFENCE.VMA or a privilege change
-  logic context_active_r;
-  xlen_t context_satp_r;
-  logic [1:0] context_priv_r;
+  // Context changes: a satp write, SFENCE.VMA or a privilege change. Only the value table and the
+  // prefetch engine listen, so a build without both keeps no copy of satp
   logic context_change;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      context_active_r <= 1'b0;
-      context_satp_r   <= '0;
-      context_priv_r   <= PRIV_M;
-    end else begin
-      context_active_r <= 1'b1;
-      context_satp_r   <= i_satp;
-      context_priv_r   <= i_priv;
-    end
-  end
+  if (AT_EN) begin : g_context
+    logic context_active_r;
+    xlen_t context_satp_r;
+    logic [1:0] context_priv_r;
 
-  assign context_change = context_active_r &&
-      (i_sfence_valid || (i_satp != context_satp_r) || (i_priv != context_priv_r));
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        context_active_r <= 1'b0;
+        context_satp_r   <= '0;
+        context_priv_r   <= PRIV_M;
+      end else begin
+        context_active_r <= 1'b1;
+        context_satp_r   <= i_satp;
+        context_priv_r   <= i_priv;
+      end
+    end
+
+    assign context_change = context_active_r &&
+        (i_sfence_valid || (i_satp != context_satp_r) || (i_priv != context_priv_r));
+  end else begin : g_no_context
+    assign context_change = 1'b0;
+  end
 
   // Prefetch misses take their pipe's request slot at the allocator
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_ls3_miss
@@ -1201,12 +1207,12 @@ module gl_lsu
     end
     events[EVT_LOADS] = EVENT_COUNT_WIDTH'(i_commit_ld_valid[0]) +
         EVENT_COUNT_WIDTH'(i_commit_ld_valid[1]);
-    events[EVT_STORES] = EVENT_COUNT_WIDTH'(i_commit_st_valid);
+    events[EVT_STORES] = EVENT_COUNT_WIDTH'(i_commit_st_valid && o_commit_st_ready);
+    events[EVT_MISSES] = EVENT_COUNT_WIDTH'(o_l2_req_valid && ((l2_req.op == L2_REQ_READ_SHARED) ||
+        (l2_req.op == L2_REQ_READ_UNIQUE) || (l2_req.op == L2_REQ_UPGRADE)));
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       events[EVT_HITS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && dc_ls3[pipe].granted &&
                                              dc_ls3[pipe].hit);
-      events[EVT_MISSES] += EVENT_COUNT_WIDTH'(miss_rsp_valid[pipe] &&
-                                               (miss_rsp[pipe].result == MISS_ALLOC));
       events[EVT_BANK_CONFLICTS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && !dc_ls3[pipe].granted);
     end
     for (int lane = 0; lane < DEC_LOADS; lane++) begin

@@ -86,8 +86,8 @@ a load it dispatches in D+3 or later.
    * - P2
      - D+2
      - VT lookup with the predicted address, byte select, size and sign extension, match against the
-       STQ, use rule, registered for the core. Prefetch address = predicted address + stride x distance, off the path to the core.
-       What the AT learned is written into the window.
+       STQ, use rule, registered for the core. Prefetch address = predicted address + stride x distance,
+       off the path to the core. What the AT learned is written into the window.
 
 Strides are sign-extended and addresses wrap at 48 bits.
 

@@ -95,6 +95,8 @@ For every ``o_pred_valid`` in cycle t the model checks the following:
   the value table in the cycle after its commit and the lookup reads it in cycle t-1, so a store committed
   in t-2 may or may not be seen. A value that matches only an older image fails (correctness rule 3).
   While an AMO or SC is under way at the ROB head, the value it writes is accepted as well.
+* No atomic (AMO, LR or SC) that was dispatched in or before the lookup cycle is still uncommitted, because
+  an atomic in the STQ withholds every prediction.
 
 Any recent version is accepted because the design counts the instances whose updates it cannot see yet, so
 all versions of a steady stride give the same address, and after a change of stride an older version
@@ -112,7 +114,8 @@ rejects a prediction from the wrong address, one below confidence 7, one older t
 that returns this hart's store after the second hart overwrote it, and one that comes two cycles after its
 lookup. A last sequence commits an older store to the predicted doubleword between a load's dispatch and
 its writeback, and checks that the model counts one store race and one wrong prediction made with a store
-in flight.
+in flight. Two more dispatch an AMO before a lookup, and the model must reject the prediction while the
+AMO is in flight and accept it once the AMO has committed.
 
 The core model checks the rest of the recovery: that a wrong used prediction completes with
 ``o_ld_cmpl_flush_younger``, and that no instruction that consumed a wrong value commits.
@@ -131,6 +134,10 @@ The model does not check the following:
 * lookups lost to update reads (DR-11), because no port or counter shows them. The model counts confident
   lookups that got no prediction, which also counts value-table misses and store-set blocks,
 * the store-set gate of the use rule, because the model has no store-set predictor,
+* the STQ match, the VT-write match and the store-dependent condition of the use rule, because when a
+  store's address reaches the STQ and whether a load took a byte from it depend on timing. A prediction
+  that one of them should have withheld is still checked against the committed image above, and a wrong
+  one made with an older store to its doubleword in flight is counted in the model's report line,
 * the value-table clear on SFENCE.VMA, because no test changes a mapping under a running program.
 
 The value-table clear on a satp write and on a privilege change (DR-8) is tested by ``vp_switch``. Once a

@@ -670,7 +670,10 @@ Where requests meet
      - The flush request names the oldest load that either check found, or keeps naming an older one
        already requested.
    * - Load dispatch and the address of the store that its set names, in one cycle
-     - The load does not wait for that store.
+     - The load takes no dependence only if the store is shown set-resolved in that cycle, which is the
+       case when the store has no predecessor left in its chain. A store whose predecessor is not yet
+       set-resolved is waited on, and the load is released once the chain reaches it
+       (``spec_ordering.rst``).
    * - Two store-load violations closer together than their training takes
      - Both flush. The first is trained and the second is not (``spec_ordering.rst``).
    * - Store-set training and a lookup of one of its entries

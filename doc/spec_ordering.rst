@@ -126,7 +126,8 @@ tables and a chain record for every STQ slot.
        and a store) and one that training reads, and every write goes to all four.
    * - LFST
      - 64 entries, one per SSID, each a valid bit and the STQ slot and ROB id of the last dispatched store
-       of the set, while that store is not set-resolved (below). An entry with its valid bit set is live.
+       of the set, while that store is not set-resolved (below). An entry is live while its valid bit is
+       set and its store is not shown set-resolved.
    * - Store chains
      - 48 records in flops, one per STQ slot: a predecessor valid bit and STQ slot, an address-known bit,
        a set-resolved bit, the set the store was dispatched with (valid bit and SSID), the store's ROB id
@@ -148,8 +149,10 @@ At dispatch:
 
 * a store of a valid set takes the store that the set's live LFST entry names, if there is one, as its
   predecessor, and then writes its own STQ slot and ROB id into the entry, which makes it live,
-* every store clears its slot's address-known and set-resolved bits, and records in its slot the set it
-  was dispatched with (or no set) and its ROB id,
+* every store clears its slot's address-known and set-resolved bits, writes its predecessor valid bit
+  (clear for a store of no set or of a set without a live entry), and records in its slot the set it
+  was dispatched with (or no set) and its ROB id, so a slot dispatched again never keeps the
+  predecessor of its last store,
 * a load of a valid set depends on the store that the set's live LFST entry names, if there is one,
 * a store dispatched in the same group and older than the load (``i_disp_st_older``) counts as dispatched
   first, so a load of the same set depends on it, while a younger store of the group does not count,
@@ -159,10 +162,19 @@ The dependence is kept in the load's LDQ entry as an STQ slot. The LFST is writt
 load only ever depends on a store older than itself, and a waiting load cannot hold back the store it
 waits for.
 
-A store's LFST entry is cleared when the store becomes set-resolved, or when a flush squashes the store (an
-older store of the set may then take the entry back, see Flushes below). A load dispatched in the cycle in
-which the named store becomes set-resolved does not depend on it, and neither does a store dispatched in
-that cycle.
+A store's LFST entry stops being live in the first cycle in which the store is shown set-resolved to the
+LDQ (``o_st_set``), and its valid bit is cleared at the end of that cycle. It is also cleared when a flush
+squashes the store (an older store of the set may then take the entry back, see Flushes below). A load or
+store dispatched in that first cycle takes no dependence on the store. For a store without a predecessor
+that is the cycle of its address wake. For a chained store it is the cycle after the one in which its
+address is known and its predecessor's set-resolved bit is set (cycle 135 in the example below). A load
+dispatched in the cycle of a chained store's address wake, or in the cycle in which the chain reaches the
+store, therefore still depends on it and is released one cycle later.
+
+When a store of the set is dispatched in the cycle in which the entry's valid bit is cleared, the
+dispatch wins and the entry names the new store, which takes no predecessor. A squash never meets a
+write, because the queues drop a dispatch in the cycle of a flush and no entry is put back in that
+cycle.
 
 Store chains
 ~~~~~~~~~~~~
@@ -255,7 +267,8 @@ again, if:
 * no store of that set is dispatched in that cycle.
 
 Otherwise nothing is written, because the store has resolved or a store dispatched after the flush has
-taken the entry.
+taken the entry. An entry put back carries the surviving store's own ROB id, so a later flush clears it
+only if it squashes that store.
 
 For example, S1, S2 and S3 sit in slots 4, 9 and 11 and a flush squashes S2 and S3 in cycle f. Slot 9 is
 squashed and names slot 4 as its predecessor, so slot 4 sets its relink bit, and the set's LFST entry is
@@ -305,6 +318,17 @@ in the cycle of the report. Both instructions then join one set:
 * if one has, the other joins its set,
 * if both have, both take the smaller SSID.
 
+The dispatch set is the decode answer that the store was dispatched with (``i_disp_st_dec_tag``), as
+recorded in its slot, and not a later lookup of its PC. An answer without its valid bit is no set, also
+when the SSIT entry has become valid since.
+
+The LDQ reports a violation in cycle v = s+1 only for a load that was still in the queue at the end of
+the search cycle s, so a flush in s that squashes the load drops the report. In v gl_mdp reads the SSIT
+index of both slots and the store's dispatch set, before any dispatch of v is written, and keeps them
+until the training ends. A flush in v or later that squashes the pair, after which the slots are
+dispatched again with other instructions, leaves the training on the instructions that violated. The
+pair did violate, so training it is wanted.
+
 The macros have no write mask, so training reads the id rows and writes them back. For a violation reported
 in cycle v, it reads the store's entry in v+1 and the load's in v+2. It writes both at the end of v+3 when
 they share a row, or else the store's at the end of v+3 and the load's at the end of v+4. Each entry's
@@ -347,12 +371,15 @@ Store sets have no port of their own. The core sees loads that wait for an older
 write back later, fewer flush requests from repeated violations, the violation counter, and predictions
 withheld from loads that depend on a store in flight. For the last, gl_mdp tells the address table in cycle
 D+2 whether the load looked up in D is blocked. It is blocked when its SSIT entry was valid at the lookup
-and the LFST entry of its set is live at the start of D+2. The address table then gives no prediction for
-that lookup (``spec_predictor.rst``).
+and the LFST entry of its set has its valid bit set at the start of D+2. The address table then gives no
+prediction for that lookup (``spec_predictor.rst``).
 
-Clearing bit 2 of CTRL makes gl_mdp name no dependence and block no prediction. Its tables still train and
-clear, so a load can wait again as soon as the bit is set. In a build without ``MDP_EN`` there is no
-gl_mdp, loads never wait, and violations still flush and are counted.
+Clearing bit 2 of CTRL makes gl_mdp name no dependence and block no prediction, and nothing else
+changes. Stores still take predecessors and write the LFST, chains still resolve, and the SSIT still
+trains and clears. A load that was already waiting stays parked until the store it names is
+set-resolved, which needs no help from the enable. When the bit is set again, a load dispatched in that
+cycle waits on the LFST as it stands, which has followed every store in the meantime. In a build without
+``MDP_EN`` there is no gl_mdp, loads never wait, and violations still flush and are counted.
 
 Atomics
 -------

@@ -841,6 +841,18 @@ cycles once every older store up to that one has an address.
      - ``clear``, ``random``, and ``ss_clear`` at the top level
    * - Prediction gate in D+2, and no gate or wait while disabled
      - ``gate``, ``disable``
+   * - With the enable low, stores still chain and write the LFST, a waiting load stays parked until its
+       store resolves, and the entries written meanwhile hold loads once it is set again
+     - ``disable_chain``
+   * - A load dispatched in the address cycle of a chained store, and in the cycle the chain reaches it,
+       still waits, and a store dispatched as the entry clears takes the entry with no predecessor
+     - ``wake_at_dispatch``
+   * - After a rewind no load names a squashed slot, a survivor resolving in the flush or rewind cycle is
+       not put back and its reused slot takes no predecessor, and a rewound entry keeps its store's ROB id
+     - ``rewind_reuse``
+   * - A flush in the search or report cycle of a violation, with both slots dispatched again in the next
+       cycle: the pair that violated is trained
+     - ``train_flush``, and the gl_ldq assertion that a reported load is still in the queue
    * - Violations during training, entries sharing a row or an entry, reset in mid-traffic
      - ``random``, ``random_reset``
    * - A load that violates once and then waits, at the top level, and a build without ``MDP_EN``

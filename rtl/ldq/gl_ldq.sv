@@ -723,6 +723,12 @@ module gl_ldq
   a_commit_only_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (commit_free & ~(valid_r & performed & ~squash)) == '0);
+
+  // A load squashed in the search cycle is never reported, so gl_mdp's read of
+  // the slot's SSIT index in the report cycle finds the load that violated
+  a_violation_names_queued_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_violation_valid |-> valid_r[o_violation_ldq_idx]);
   a_ls0_pipes_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &(i_ls0_valid & ~i_ls0_prefetch) |-> (i_ls0_ldq_idx[0] != i_ls0_ldq_idx[1]));

@@ -296,6 +296,9 @@ class Front {
 
   unsigned stq_tail() const { return stq_tail_; }
 
+  // The LDQ tail moves back to a squashed load's slot
+  void reuse_ldq_from(const Op &load) { ldq_tail_ = load.slot; }
+
   // Report a violation and let its training finish
   void violate(const Op &store, const Op &load) {
     b_.in.violation_valid = true;
@@ -856,6 +859,244 @@ void test_rewind_sets(Bench &b) {
   b.tick();
 }
 
+// A store's address in the dispatch cycle of a load that names it clears the
+// dependence only when the store has no predecessor left. A store of the set
+// dispatched in the cycle in which the entry is cleared takes the entry.
+void test_wake_at_dispatch(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);
+
+  std::vector<Op> s = f.stores(kStoreA, 2);
+  Op l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  f.wake(s[1]);
+  b.tick();
+  c.expect_wait(0, true, s[1].slot, "a wait on a chained store whose address arrives in the dispatch cycle");
+
+  f.wake(s[0]);
+  l = f.decode_load(kLoadA);
+  b.tick();
+  c.expect_released(s[1].slot, false, "the chained store not resolved in its predecessor's address cycle");
+  f.dispatch_load(l);
+  Op next = f.decode_store(kStoreA);
+  Op after = f.decode_load(kLoadA);
+  b.tick();
+  c.expect_wait(0, true, s[1].slot, "a wait in the cycle in which the chain reaches the store");
+  c.expect_released(s[1].slot, false, "the chained store resolving only at the end of this cycle");
+  f.dispatch_store(next);
+  b.tick();
+  c.expect_released(s[1].slot, true, "the chained store set-resolved");
+  c.expect(!b.model().has_pred(next.slot), "no predecessor for a store dispatched as its entry is cleared");
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(next.slot), "the dispatch write to win over the clear");
+  f.dispatch_load(after);
+  b.tick();
+  c.expect_wait(0, true, next.slot, "a wait on the store that took the entry");
+  f.wake(next);
+  b.tick();
+  c.expect_released(next.slot, true, "the store without a predecessor released by its address");
+
+  // A chained store that has dropped its predecessor resolves in its address cycle
+  std::vector<Op> t = f.stores(kStoreA, 2);
+  b.tick();
+  f.wake(t[0]);
+  b.tick();
+  b.tick();
+  c.expect(!b.model().has_pred(t[1].slot), "the predecessor dropped");
+  l = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(l);
+  f.wake(t[1]);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait on a store that resolves in the dispatch cycle");
+}
+
+// A flush squashes the young end of a chain. No load dispatched after it names a
+// squashed slot, and a squashed slot reused by a store of the set chains behind
+// the survivor. A survivor that resolves in the flush cycle or in the cycle of
+// its rewind is not put back, and a store of the set that later reuses its slot
+// takes no predecessor. A rewound entry carries the survivor's ROB id.
+void test_rewind_reuse(Bench &b) {
+  Front f(b);
+  Check c{b};
+  std::vector<Op> s = chain_of_three(b, f);
+
+  f.flush_from(s[1], s[0].rob);
+  Op early = f.decode_load(kLoadA);
+  b.tick();
+  Op late = f.decode_load(kLoadA);
+  f.dispatch_load(early);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait in the cycle after the flush");
+  f.dispatch_load(late);
+  b.tick();
+  c.expect_wait(0, true, s[0].slot, "a wait on the survivor, not on a squashed slot");
+
+  std::vector<Op> n = f.stores(kStoreA, 1);
+  b.tick();
+  c.expect(n[0].slot == s[1].slot, "the squashed slot reused");
+  c.expect(b.model().has_pred(n[0].slot) && b.model().pred(n[0].slot) == s[0].slot,
+           "the store in the reused slot chained behind the survivor");
+  f.load(kLoadA);
+  c.expect_wait(0, true, n[0].slot, "a wait on the store in the reused slot");
+  f.wake(n[0]);
+  b.tick();
+  b.tick();
+  c.expect_released(n[0].slot, false, "the store in the reused slot held by the survivor");
+  f.wake(s[0]);
+  b.tick();
+  c.expect_released(s[0].slot, true, "the survivor released by its address");
+  b.tick();
+  b.tick();
+  c.expect_released(n[0].slot, true, "the store in the reused slot resolved behind the survivor");
+
+  // Survivor resolving in the flush cycle
+  std::vector<Op> u = f.stores(kStoreA, 2);
+  b.tick();
+  f.flush_from(u[1], u[0].rob);
+  f.wake(u[0]);
+  b.tick();
+  b.tick();
+  c.expect(b.model().lfst_slot(0) == -1, "no rewind to a survivor resolved in the flush cycle");
+  f.load(kLoadA);
+  c.expect_wait(0, false, 0, "no wait after it");
+
+  // Survivor resolving in the cycle of its rewind
+  std::vector<Op> v = f.stores(kStoreA, 2);
+  b.tick();
+  f.flush_from(v[1], v[0].rob);
+  b.tick();
+  c.expect(b.model().relink(v[0].slot), "the survivor marked");
+  f.wake(v[0]);
+  b.tick();
+  c.expect(b.model().lfst_slot(0) == -1, "no rewind to a survivor resolved in the rewind cycle");
+  f.load(kLoadA);
+  c.expect_wait(0, false, 0, "no wait after it");
+
+  // Its slot reused by a store of the set
+  f.fill_to(v[0].slot, true);
+  std::vector<Op> w = f.stores(kStoreA, 1);
+  b.tick();
+  c.expect(w[0].slot == v[0].slot, "the survivor's slot reused");
+  c.expect(!b.model().has_pred(w[0].slot), "no predecessor for the store in the survivor's slot");
+  f.load(kLoadA);
+  c.expect_wait(0, true, w[0].slot, "a wait on the store in the survivor's slot");
+  f.wake(w[0]);
+  b.tick();
+  c.expect_released(w[0].slot, true, "that store released by its own address");
+
+  // The rewound entry survives a flush of an instruction younger than its store
+  std::vector<Op> x = f.stores(kStoreA, 2);
+  b.tick();
+  f.flush_from(x[1], x[0].rob);
+  Op other = f.decode_load(kLoadC);
+  b.tick();
+  b.tick();
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(x[0].slot), "the entry back on the survivor");
+  f.dispatch_load(other);
+  b.tick();
+  c.expect(other.rob == x[1].rob, "the load to reuse the squashed store's ROB id");
+  f.flush_from(other, x[0].rob);
+  b.tick();
+  f.load(kLoadA);
+  c.expect_wait(0, true, x[0].slot, "the entry kept by a flush younger than the survivor");
+  f.wake(x[0]);
+  b.tick();
+}
+
+// A flush in the search cycle, or in the report cycle, squashes the pair, and
+// the slots are dispatched again with other PCs in the next cycle. Training
+// joins the PCs that violated.
+void test_train_flush(Bench &b) {
+  Front f(b);
+  Check c{b};
+
+  for (int report_flush = 0; report_flush < 2; report_flush++) {
+    uint64_t store_pc = report_flush ? kStoreC : kStoreA;
+    uint64_t load_pc = report_flush ? kLoadB : kLoadA;
+    Op s = f.decode_store(store_pc);
+    Op l = f.decode_load(load_pc);
+    b.tick();
+    f.dispatch_store(s);
+    b.tick();
+    f.dispatch_load(l);
+    b.tick();
+
+    if (!report_flush) {
+      f.flush_from(s, s.rob);
+      f.reuse_ldq_from(l);
+    }
+    Op s2 = f.decode_store(kStoreB);
+    Op l2 = f.decode_load(kLoadC);
+    b.tick();
+    if (report_flush) {
+      f.flush_from(s, s.rob);
+      f.reuse_ldq_from(l);
+    } else {
+      f.dispatch_store(s2);
+      f.dispatch_load(l2);
+    }
+    b.in.violation_valid = true;
+    b.in.violation_stq_idx = s.slot;
+    b.in.violation_ldq_idx = l.slot;
+    b.tick();
+    if (report_flush) {
+      f.dispatch_store(s2);
+      f.dispatch_load(l2);
+      b.tick();
+    }
+    c.expect(s2.slot == s.slot && l2.slot == l.slot, "both slots dispatched again");
+    f.wake(s2);
+    b.tick();
+    b.idle(5);
+
+    dispatch_and_expect(b, f, store_pc, load_pc, true, "the pair that violated to be trained");
+    dispatch_and_expect(b, f, kStoreB, kLoadC, false, "the instructions in the reused slots not to be trained");
+    c.expect(!b.model().entry_valid(kStoreB) && !b.model().entry_valid(kLoadC), "no entry for the reused slots");
+  }
+}
+
+// With the enable low, stores still chain and write the LFST, and a load already
+// waiting stays parked until its store is set-resolved. Once the enable is set
+// again the entries written meanwhile hold loads.
+void test_disable_chain(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);
+
+  std::vector<Op> s = f.stores(kStoreA, 1);
+  Op parked = f.decode_load(kLoadA);
+  b.tick();
+  f.dispatch_load(parked);
+  b.tick();
+  c.expect_wait(0, true, s[0].slot, "a wait while enabled");
+
+  b.set_enable(false);
+  std::vector<Op> t = f.stores(kStoreA, 2);
+  b.tick();
+  c.expect(b.model().has_pred(t[0].slot) && b.model().pred(t[0].slot) == s[0].slot,
+           "a store dispatched while disabled to take a predecessor");
+  f.load(kLoadA);
+  c.expect_wait(0, false, 0, "no wait while disabled");
+  c.expect_released(s[0].slot, false, "the parked load not released by the enable");
+
+  b.set_enable(true);
+  f.load(kLoadA);
+  c.expect_wait(0, true, t[1].slot, "a wait on the entry written while disabled");
+  f.wake(t[1]);
+  b.tick();
+  f.wake(t[0]);
+  b.tick();
+  b.idle(3);
+  c.expect_released(t[1].slot, false, "the chain from the disabled time held by the first store");
+  f.wake(s[0]);
+  b.tick();
+  c.expect_released(s[0].slot, true, "the parked load released by its store");
+  b.idle(3);
+  c.expect_released(t[1].slot, true, "the chain resolved");
+}
+
 // Random traffic with flushes, violations, enable changes and resets
 void test_random(Bench &b, uint64_t seed, bool with_resets) {
   std::mt19937_64 rng(seed);
@@ -1123,6 +1364,10 @@ int main(int argc, char **argv) {
       {"clear_train", [&] { test_clear_train(bench); }},
       {"rewind", [&] { test_rewind(bench); }},
       {"rewind_sets", [&] { test_rewind_sets(bench); }},
+      {"wake_at_dispatch", [&] { test_wake_at_dispatch(bench); }},
+      {"rewind_reuse", [&] { test_rewind_reuse(bench); }},
+      {"train_flush", [&] { test_train_flush(bench); }},
+      {"disable_chain", [&] { test_disable_chain(bench); }},
       {"random", [&] { test_random(bench, seed, false); }},
       {"random_reset", [&] { test_random(bench, seed, true); }},
   };

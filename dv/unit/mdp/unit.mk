@@ -32,6 +32,10 @@ MDU_TESTS := \
   clear_train:1 \
   rewind:1 \
   rewind_sets:1 \
+  wake_at_dispatch:1 \
+  rewind_reuse:1 \
+  train_flush:1 \
+  disable_chain:1 \
   random:1 \
   random:2 \
   random:3 \

@@ -217,3 +217,74 @@ test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the r
      - ``vp_invariant_store`` and, without the prefetch engine, ``vp_vpf0_invariant_store``,
        ``vp_vpf0_spill_reload`` and ``vp_vpf0_stride_nest_w8``, and the unit-vp test
        ``demand_fill_one_entry``, which checks one entry per doubleword. All pass (``make test``).
+
+Third round: store-set refinement
+---------------------------------
+
+The store chains, the training into the store's dispatch set and the LFST repair after a flush were
+reviewed from the specification. The reviewer had only the requirements, the plan and the specification
+and worked cases through by hand. SC-1 and SC-2 were written against an earlier design that walked the
+chain back over several cycles, so we checked the repair as built for each of them. Six open questions
+of the same review are answered in the store-set sections of ``spec_ordering.rst``. SC-4 belongs to the
+address table's use rule and is handled in the predictor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SC-1
+     - The LFST entry is rewound by walking the chain over several cycles. A load dispatched in the cycle
+       after the flush depends on a squashed slot, which a younger store N of the set later reuses, so
+       the load waits on a younger store. If N's base is the load's result, the two deadlock.
+     - high
+     - No fault in the repair as built. It reads only the flush cycle, puts the entry back only on a
+       slot that survived the flush and is not set-resolved, and clears the relink bit of every slot a
+       later flush squashes. An entry naming a squashed store is cleared in the flush cycle, so no load
+       or store dispatched afterwards names a squashed slot.
+     - Unit bench ``rewind_reuse`` (loads dispatched in the two cycles after the flush, the squashed
+       slot reused by a store of the set), ``squash``, ``rewind`` and ``random``, and ``ss_flush``.
+       All pass (``make unit-mdp``, ``make tb-tests``).
+   * - SC-2
+     - The entry is rewound to a predecessor that has already resolved and stays live naming it. When
+       the slot is reused by a store of the same set, that store takes itself as predecessor and never
+       resolves.
+     - high
+     - No fault as built. An entry stops being live in every cycle in which its slot is shown
+       set-resolved and is cleared at the end of it, and a rewind is written only if the survivor is
+       not set-resolved in that cycle. The assertion ``a_pred_not_self`` checks that no store takes
+       its own slot as predecessor.
+     - Unit bench ``rewind_reuse`` (survivors resolving in the flush cycle and in the rewind cycle,
+       then a store of the set in the survivor's slot) and ``rewind``. Both pass (``make unit-mdp``).
+   * - SC-3
+     - ``interface.rst`` said that a load dispatched in the cycle of the named store's address does not
+       wait for it. With chains, B's address can arrive while A, its predecessor, has none, and the
+       load must wait.
+     - medium
+     - The row now says that the load takes no dependence only if the store is shown set-resolved in
+       that cycle. The RTL already behaved so, and the specification gives the cycle for a store with
+       and without a predecessor.
+     - Unit bench ``wake_at_dispatch`` (chained store), ``lfst`` (store without a predecessor). Both
+       pass (``make unit-mdp``).
+   * - SC-4
+     - The prediction gate in D+2 cannot see stores of the set that were looked up but not yet
+       dispatched.
+     - medium
+     - Not fixed. It belongs to the address table's use rule, and no change to that rule has landed.
+     - None yet.
+   * - SC-5
+     - Training reads the load's SSIT index from its LDQ slot after the violation. An older branch flush
+       in the search cycle squashes the pair, the slot is dispatched again with an unrelated load L',
+       and L' joins the store's set.
+     - low
+     - No fault as built. The LDQ does not report a load squashed in the search cycle, and gl_mdp reads
+       both slot tables and the store's dispatch set in the report cycle, before any dispatch of that
+       cycle is written. A flush in the report cycle or later leaves the training on the pair that
+       violated, which is wanted. The specification now states both.
+     - Unit bench ``train_flush`` (a flush in the search cycle and in the report cycle, both slots
+       dispatched again at once), and the gl_ldq assertion ``a_violation_names_queued_load`` in every
+       top-level test. All pass (``make unit-mdp``, ``make tb-tests``).

@@ -966,11 +966,14 @@ void test_rewind_reuse(Bench &b) {
   std::vector<Op> v = f.stores(kStoreA, 2);
   b.tick();
   f.flush_from(v[1], v[0].rob);
+  f.decode_load(kLoadA);
   b.tick();
   c.expect(b.model().relink(v[0].slot), "the survivor marked");
   f.wake(v[0]);
   b.tick();
   c.expect(b.model().lfst_slot(0) == -1, "no rewind to a survivor resolved in the rewind cycle");
+  b.tick();
+  c.expect(!b.out.ld_block[0], "no prediction withheld for a survivor resolved in the rewind cycle");
   f.load(kLoadA);
   c.expect_wait(0, false, 0, "no wait after it");
 

@@ -133,7 +133,7 @@ inline std::string check_counters(const uint64_t (&value)[COUNTERS], uint64_t bu
     fail(CNT_HITS, "at least the " + text(ports.pipe_writebacks) + " load-pipe writebacks of a run without stores");
 
   bool vp = build & CTRL_VP;
-  bool vpf = vp && (build & CTRL_VPF);
+  bool vpf = (build & CTRL_VPF) != 0;
   if (vp) {
     between(CNT_VT_HITS, value[CNT_PRED_MADE], ports.lookups, "from predictions made to decode lookups");
     between(CNT_PRED_MADE, ports.predictions, value[CNT_VT_HITS], "from o_pred_valid to value-table hits");

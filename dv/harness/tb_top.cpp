@@ -2435,6 +2435,10 @@ int main(int argc, char **argv) {
       known = core_model != nullptr && mdp_off_loads != 0;
       value = known ? 100.0 * double(mdp_off_violations) / double(mdp_off_loads) : 0;
     }
+    if (target.figure == "pf_filled") {
+      known = phase == Phase::done;
+      value = double(values[counter_addr(CNT_PF_FILLED)]);
+    }
     if (target.figure == "violations" || target.figure == "exposed" || target.figure == "agent_values") {
       known = core_model != nullptr;
       value = target.figure == "violations" ? double(driver->violations())

@@ -374,6 +374,11 @@ module gl_lsu
   logic link_req_valid;
   l2_req_t link_req;
   logic link_req_ready;
+  logic link_rsp_next_valid;
+  l2_rsp_op_e link_rsp_next_op;
+  logic [L2_TXN_ID_WIDTH-1:0] link_rsp_next_id;
+  logic link_rsp_next_beat;
+  logic link_rsp_next_error;
   logic link_rsp_valid;
   l2_rsp_t link_rsp;
   logic link_snp_valid;
@@ -980,6 +985,11 @@ module gl_lsu
       .o_req_valid(link_req_valid),
       .o_req(link_req),
       .i_req_ready(link_req_ready),
+      .i_rsp_next_valid(link_rsp_next_valid),
+      .i_rsp_next_op(link_rsp_next_op),
+      .i_rsp_next_id(link_rsp_next_id),
+      .i_rsp_next_beat(link_rsp_next_beat),
+      .i_rsp_next_error(link_rsp_next_error),
       .i_rsp_valid(link_rsp_valid),
       .i_rsp(link_rsp),
       .i_snp_msg_valid(link_snp_valid),
@@ -1016,6 +1026,11 @@ module gl_lsu
       .i_req_valid(link_req_valid),
       .i_req(link_req),
       .o_req_ready(link_req_ready),
+      .o_rsp_next_valid(link_rsp_next_valid),
+      .o_rsp_next_op(link_rsp_next_op),
+      .o_rsp_next_id(link_rsp_next_id),
+      .o_rsp_next_beat(link_rsp_next_beat),
+      .o_rsp_next_error(link_rsp_next_error),
       .o_rsp_valid(link_rsp_valid),
       .o_rsp(link_rsp),
       .o_snp_valid(link_snp_valid),
@@ -1053,26 +1068,32 @@ module gl_lsu
   assign o_l2_dat_beat = l2_dat.beat;
   assign o_l2_dat_data = l2_dat.data;
 
-  // Context changes: a satp write, SFENCE.VMA or a privilege change
-  logic context_active_r;
-  xlen_t context_satp_r;
-  logic [1:0] context_priv_r;
+  // Context changes: a satp write, SFENCE.VMA or a privilege change. Only the value table and the
+  // prefetch engine listen, so a build without both keeps no copy of satp
   logic context_change;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      context_active_r <= 1'b0;
-      context_satp_r   <= '0;
-      context_priv_r   <= PRIV_M;
-    end else begin
-      context_active_r <= 1'b1;
-      context_satp_r   <= i_satp;
-      context_priv_r   <= i_priv;
-    end
-  end
+  if (AT_EN) begin : g_context
+    logic context_active_r;
+    xlen_t context_satp_r;
+    logic [1:0] context_priv_r;
 
-  assign context_change = context_active_r &&
-      (i_sfence_valid || (i_satp != context_satp_r) || (i_priv != context_priv_r));
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        context_active_r <= 1'b0;
+        context_satp_r   <= '0;
+        context_priv_r   <= PRIV_M;
+      end else begin
+        context_active_r <= 1'b1;
+        context_satp_r   <= i_satp;
+        context_priv_r   <= i_priv;
+      end
+    end
+
+    assign context_change = context_active_r &&
+        (i_sfence_valid || (i_satp != context_satp_r) || (i_priv != context_priv_r));
+  end else begin : g_no_context
+    assign context_change = 1'b0;
+  end
 
   // Prefetch misses take their pipe's request slot at the allocator
   for (genvar pipe = 0; pipe < LD_PIPES; pipe++) begin : g_ls3_miss
@@ -1193,12 +1214,12 @@ module gl_lsu
     end
     events[EVT_LOADS] = EVENT_COUNT_WIDTH'(i_commit_ld_valid[0]) +
         EVENT_COUNT_WIDTH'(i_commit_ld_valid[1]);
-    events[EVT_STORES] = EVENT_COUNT_WIDTH'(i_commit_st_valid);
+    events[EVT_STORES] = EVENT_COUNT_WIDTH'(i_commit_st_valid && o_commit_st_ready);
+    events[EVT_MISSES] = EVENT_COUNT_WIDTH'(o_l2_req_valid && ((l2_req.op == L2_REQ_READ_SHARED) ||
+        (l2_req.op == L2_REQ_READ_UNIQUE) || (l2_req.op == L2_REQ_UPGRADE)));
     for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
       events[EVT_HITS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && dc_ls3[pipe].granted &&
                                              dc_ls3[pipe].hit);
-      events[EVT_MISSES] += EVENT_COUNT_WIDTH'(miss_rsp_valid[pipe] &&
-                                               (miss_rsp[pipe].result == MISS_ALLOC));
       events[EVT_BANK_CONFLICTS] += EVENT_COUNT_WIDTH'(dc_ls3[pipe].valid && !dc_ls3[pipe].granted);
     end
     for (int lane = 0; lane < DEC_LOADS; lane++) begin

@@ -74,7 +74,7 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint elab test`. `.ci/run` installs the packages
+The test command is `make ci`, which runs `make lint elab test mutants`. `.ci/run` installs the packages
 it needs (Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
 `qemu-user`) and calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`,
 and eqy for `make mutants`.
@@ -82,11 +82,11 @@ and eqy for `make mutants`.
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the eight builds |
-| `make elab` | Yosys reads the design and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys reads each of the eight builds and fails on a latch, combinational loop, undriven or multiply driven net, or when a build holds a predictor unit that its options leave out or lacks one they call for |
 | `make test` | Programs built and traced, the cache-cluster, store-set and predictor unit benches, the predictor model's self-check and the top-level test list |
 | `make synth` | ASAP7 synthesis and timing before placement, with the area of each unit (outside CI) |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
-| `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time (outside CI) |
+| `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -97,9 +97,9 @@ carries out the LSU's flush requests. A second hart in the L2 model writes and r
 programs use, and an RVWMO checker decides every committed load of a trace run from the L2's order of
 writes. A reference model of the predictor, trained from the commit stream, checks every prediction's
 timing, confidence, address and value against the committed memory image (`doc/test_plan.rst`). Besides
-the default build, the harness is built without the store-set predictor (tests ending in `_mdp0`),
-without the prefetch engine (`vp_vpf0_*`) and with a store-set clear period of 16,384 cycles instead of
-2^20 (`ss_clear`).
+the default build, the harness is built for each of the other seven builds, which run a smoke set each
+(`--tb` in `dv/tests/tests.list`), and for the default build with a store-set clear period of 16,384
+cycles instead of 2^20 (`ss_clear`).
 
 ## Results
 
@@ -119,8 +119,8 @@ Figures measured by `make test` on the default build. Each is compared with the 
 `make test` ran 217 tests: 200 passed, none failed unexpectedly, and 17 are expected failures listed in
 `dv/tests/known_failures.txt` (14 top-level tests and 3 runs of the predictor unit bench). Its 121 trace runs
 counted 3,655 store-load violations and 7,062 exposed-load flushes, and the RVWMO checker accepted every
-committed load. `make lint` is clean on all eight builds and `make elab` finds no latch, loop or driver
-fault.
+committed load. `make lint` is clean on all eight builds, and `make elab` finds no latch, loop or driver
+fault in any of them and finds in each exactly the predictor units that its options call for.
 
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold), run on the tree
 with the LS4 stage but without the predictor, atomics or store sets, gave 99,057 um2 in all, of which
@@ -164,9 +164,10 @@ configurations ran past the limit (`doc/protocol_models.rst`).
 - The predictor's area share against its 10% limit has not been measured on the landed tree. A synthesis of an earlier tree with the
   address table but without the value table and prefetch engine gave gl_at 6,792 um2, 6.3% of that
   tree's 107,314 um2.
-- Mutants are not part of CI. On the run recorded in `dv/mutants/README.md` ten of the 30 rows survive
-  (m07, m09, m20, m34, m35, m37, m39, m41, m43, m44) and m47 has not been run. Rows on RTL that changed
-  since have not been run again.
+- `make ci` runs the 38 mutant rows, and the survivors m07, m09, m20, m34, m35, m39, m41, m43, m44 and
+  m48 are listed in `dv/tests/known_failures.txt` with their reasons, so they do not fail it. m51 is
+  waived. Several top-level rows have no result on the current RTL (`dv/mutants/README.md`), and the
+  mutant stage has not been timed on an idle machine.
 - Only the default build and the builds without `MDP_EN` or without `VPF_EN` run tests. The other five
   builds are linted only.
 - The register counters are read at the end of trace runs, but only the load, store and fill-byte

@@ -912,6 +912,14 @@ void test_wake_at_dispatch(Bench &b) {
   c.expect_wait(0, false, 0, "no wait on a store that resolves in the dispatch cycle");
 }
 
+// Two stores of set 0, and a flush of the second set up for the next tick
+std::vector<Op> flush_second_of_two(Bench &b, Front &f) {
+  std::vector<Op> s = f.stores(kStoreA, 2);
+  b.tick();
+  f.flush_from(s[1], s[0].rob);
+  return s;
+}
+
 // A flush squashes the young end of a chain. No load dispatched after it names a
 // squashed slot, and a squashed slot reused by a store of the set chains behind
 // the survivor. A survivor that resolves in the flush cycle or in the cycle of
@@ -952,9 +960,7 @@ void test_rewind_reuse(Bench &b) {
   c.expect_released(n[0].slot, true, "the store in the reused slot resolved behind the survivor");
 
   // Survivor resolving in the flush cycle
-  std::vector<Op> u = f.stores(kStoreA, 2);
-  b.tick();
-  f.flush_from(u[1], u[0].rob);
+  std::vector<Op> u = flush_second_of_two(b, f);
   f.wake(u[0]);
   b.tick();
   b.tick();
@@ -963,9 +969,7 @@ void test_rewind_reuse(Bench &b) {
   c.expect_wait(0, false, 0, "no wait after it");
 
   // Survivor resolving in the cycle of its rewind
-  std::vector<Op> v = f.stores(kStoreA, 2);
-  b.tick();
-  f.flush_from(v[1], v[0].rob);
+  std::vector<Op> v = flush_second_of_two(b, f);
   f.decode_load(kLoadA);
   b.tick();
   c.expect(b.model().relink(v[0].slot), "the survivor marked");
@@ -990,9 +994,7 @@ void test_rewind_reuse(Bench &b) {
   c.expect_released(w[0].slot, true, "that store released by its own address");
 
   // The rewound entry survives a flush of an instruction younger than its store
-  std::vector<Op> x = f.stores(kStoreA, 2);
-  b.tick();
-  f.flush_from(x[1], x[0].rob);
+  std::vector<Op> x = flush_second_of_two(b, f);
   Op other = f.decode_load(kLoadC);
   b.tick();
   b.tick();

@@ -225,7 +225,7 @@ The store chains, the training into the store's dispatch set and the LFST repair
 reviewed from the specification. The reviewer had only the requirements, the plan and the specification
 and worked cases through by hand. SC-1 and SC-2 were written against an earlier design that walked the
 chain back over several cycles, so we checked the repair as built for each of them. Six open questions
-of the same review are answered in the store-set sections of ``spec_ordering.rst``. SC-4 belongs to the
+of the same review are answered in the store-set sections of ``spec_ordering.rst``. SC-4 concerns the
 address table's use rule and is handled in the predictor.
 
 .. list-table::
@@ -274,8 +274,9 @@ address table's use rule and is handled in the predictor.
      - The prediction gate in D+2 cannot see stores of the set that were looked up but not yet
        dispatched.
      - medium
-     - Not fixed. It belongs to the address table's use rule, and no change to that rule has landed.
-     - None yet.
+     - Not fixed. The fix belongs in the address table's use rule (``spec_predictor.rst``), which has
+       not been changed for this case.
+     - No test.
    * - SC-5
      - Training reads the load's SSIT index from its LDQ slot after the violation. An older branch flush
        in the search cycle squashes the pair, the slot is dispatched again with an unrelated load L',

@@ -71,8 +71,8 @@ Decode lookup and prediction
 
 A lookup in cycle D is answered in cycle D+3 from a flop, on the same lane and with the lookup's decode
 tag. ``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
-in one doubleword and for which the store-set predictor names no store in flight (the use rule in
-``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
+in one doubleword, for which the store-set predictor names no store in flight, and which no store or
+atomic in the STQ withholds (the use rule in ``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
 is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
 
 The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU
@@ -670,7 +670,10 @@ Where requests meet
      - The flush request names the oldest load that either check found, or keeps naming an older one
        already requested.
    * - Load dispatch and the address of the store that its set names, in one cycle
-     - The load does not wait for that store.
+     - The load takes no dependence only if the store is shown set-resolved in that cycle, which is the
+       case when the store has no predecessor left in its chain. A store whose predecessor is not yet
+       set-resolved is waited on, and the load is released once the chain reaches it
+       (``spec_ordering.rst``).
    * - Two store-load violations closer together than their training takes
      - Both flush. The first is trained and the second is not (``spec_ordering.rst``).
    * - Store-set training and a lookup of one of its entries

@@ -102,7 +102,7 @@ The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d
 | m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
 | m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | killed | `run.sh dc mshr l2if mdp` |
 | m47 | stq | gl_stq.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m48 | at | gl_at.sv | `vp_stride_scale_d8` | survived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
+| m48 | at | gl_at.sv | `reg_reset_one_cycle` | not-run | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
 | m49 | at | gl_at_update.sv | `vp_tight_loop` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
 | m50 | at | gl_at_update.sv | `vp_stride_sum2_wu8` | not-run | none with this test (see below) |
 | m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |

@@ -103,7 +103,8 @@ test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the r
      - A carry-save tree forms last + stride x count + stride with one final add. Stride x distance is
        formed in parallel and the prefetch address is added in P2.
      - Built in ``gl_at`` as described. On the ``make synth`` netlist before placement (WC), no ``gl_at``
-       endpoint fails. Its worst path, the P0 count from ``i_dec_ld_pc``, has 394 ps of slack.
+       endpoint fails, on the tree with the address table alone (worst path the P0 count from
+       ``i_dec_ld_pc``, 394 ps of slack) and on the tree with all three predictor units.
        ``vp_latency`` requires a mean lookup-to-prediction time of 3 cycles. It passes (``make test``).
    * - DR-11
      - A loop load that commits every cycle needs two address-table reads per cycle, so updates take the
@@ -117,9 +118,11 @@ test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the r
        logic and read ports are counted.
      - high
      - The value table keeps a 16-bit hashed virtual tag next to the exact physical address.
-     - The area report of ``make synth``. A run on a tree without ``gl_vt``, ``gl_vpf`` and ``gl_mdp``
-       gave ``gl_at`` 6,792 um2 (2,202 of it in eight macros), 6.3% of a 107,314 um2 LSU. No run with all
-       three units has been recorded, so their share against the 10% limit is not measured yet.
+     - The area report of ``make synth``. On the tree with all three units, before the stricter use
+       rule and the store chains, ``gl_at`` took 6,771 um2 (2,202 of it in eight macros), ``gl_vt``
+       11,163 um2 and ``gl_vpf`` 665 um2, 14.3% of a 130,471 um2 LSU. The fix did not keep the share under
+       the 10% limit. The value table alone is over three times the plan's estimate, most of it in the
+       entry update and read logic around its 8,600 flops.
    * - DR-13
      - The prediction leaves no slack before dispatch if it is combinational in the dispatch cycle.
      - medium
@@ -274,9 +277,12 @@ address table's use rule and is handled in the predictor.
      - The prediction gate in D+2 cannot see stores of the set that were looked up but not yet
        dispatched.
      - medium
-     - Not fixed. The fix belongs in the address table's use rule (``spec_predictor.rst``), which has
-       not been changed for this case.
-     - No test.
+     - Fixed in part by the address table's use rule (``spec_predictor.rst``). A load whose entry is
+       marked store-dependent (a committed instance took a byte from the STQ) gets no prediction while
+       any store is looked up and not yet dispatched or waits in the STQ for its address. A load of the
+       set that never took a byte from the STQ is not covered.
+     - ``vp_invariant_store`` and ``prog_forward_partial`` in the accuracy figure of ``make test``.
+       No test of a load that is predicted wrong for this reason alone.
    * - SC-5
      - Training reads the load's SSIT index from its LDQ slot after the violation. An older branch flush
        in the search cycle squashes the pair, the slot is dispatched again with an unrelated load L',

@@ -47,13 +47,13 @@ Built and running at the top level:
 - A 48-entry store queue with byte-mask forwarding from several older stores and partial overlaps.
 - A store-set dependence predictor (1,024-entry SSIT, 64-entry LFST) that makes loads wait for the
   addresses of every store of the set they conflicted with before, through a chain of the set's stores in
-  flight, trains on store-load violations, clears itself every 2^20 cycles and withholds value
-  predictions from loads that depend on a store in flight.
+  flight, trains on store-load violations, repairs its last-store table after a flush, clears itself
+  every 2^20 cycles and withholds value predictions from loads that depend on a store in flight.
 - The load value predictor: a 512-entry address table in register-file macros with two lookups per
   cycle, counting of in-flight instances and training at commit through an update queue, a 64-entry
   value table kept coherent with committed stores, atomics, snoops and evictions, and a prefetch engine
   with 8 outstanding prefetches in idle load-pipe slots. A prediction leaves a flop three cycles after
-  the decode lookup.
+  the decode lookup, and it is withheld while a store or atomic to its doubleword may still be in flight.
 - A 16-line store buffer that coalesces by physical line, forwards to loads, and drains doublewords into
   the cache with read-merge-write, line pinning, ownership requests, a watermark, an age limit and a
   bounded hold of snoops so that a committed store always drains.
@@ -114,64 +114,76 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench | at least 80% of 32 B/cycle | 83.8% (26.8 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 | Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.0% to 98.2% | `vp_stride_*`, `vp_tight_loop` |
-| Correct used predictions, all 121 trace runs | at least 99.5% | 99.33% (312,391 of 314,501) | every trace run |
+| Correct used predictions, all 158 trace runs | at least 99.5% | 99.62% (345,781 of 347,100) | every trace run |
 
-`make test` ran 217 tests: 200 passed, none failed unexpectedly, and 17 are expected failures listed in
-`dv/tests/known_failures.txt` (14 top-level tests and 3 runs of the predictor unit bench). Its 121 trace runs
-counted 3,655 store-load violations and 7,062 exposed-load flushes, and the RVWMO checker accepted every
-committed load. `make lint` is clean on all eight builds, and `make elab` finds no latch, loop or driver
-fault in any of them and finds in each exactly the predictor units that its options call for.
+`make test` ran 270 tests: 260 passed, none failed unexpectedly, and 10 are expected failures listed in
+`dv/tests/known_failures.txt` (the strided kernels below the coverage target). The count covers the
+top-level list on nine harnesses (the eight builds and the short store-set clear), the cache-cluster and
+store-set unit benches, and it leaves out the 11 tests of the predictor unit bench and the predictor
+model's self-check, which also passed. The 158 trace runs counted 5,348 store-load violations and 12,203
+exposed-load flushes, and the RVWMO checker accepted every committed load. Every counter of the register
+block is read through the register port at the end of every run and compared with the harness's own
+count of its port event, or bounded where the event is internal (`doc/test_plan.rst`). `make lint` is
+clean on all eight builds, and `make elab` finds no latch, loop or driver fault in any of them and finds
+in each exactly the predictor units that its options call for.
 
-`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold), run on the tree
-with the LS4 stage but without the predictor, atomics or store sets, gave 99,057 um2 in all, of which
-30,271 um2 are 44 fakeram_256x64 macros in gl_dc. Setup at 425 MHz was not met: the worst slack was
--65.5 ps on 101 endpoints (it was -730 ps on 5,752 endpoints with allocation in LS3). Hold passed
-(+14.5 ps).
+`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) of the tree with
+the predictor, atomics and store sets, before the store chains, the stricter prediction use rule and the
+early decode of L2 responses, gave 130,471 um2 in all, of which 33,573 um2 are macros (44
+fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp). The address table, value table and
+prefetch engine took 18,600 um2 (gl_at 6,771, gl_vt 11,163, gl_vpf 665), 14.3% of the LSU against the
+10% limit. Setup at 425 MHz was not met (worst slack -880.8 ps, 12,918 failing endpoints) and hold
+failed by 22.3 ps on 9 endpoints. See the known issues.
 
-`make model` last passed all eight Rumur configurations before the LS4 stage. After it, on a loaded
-machine, pipe_drain passed only with the five-minute limit raised, and two unchanged protocol
-configurations ran past the limit (`doc/protocol_models.rst`).
+`make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
+longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
+
+`make mutants`, the last stage of `make ci`, runs the 38 rows of `dv/mutants/mutants.tsv`, each on its
+own copy of the RTL. In `.ci/run` it killed 33, proved 3 equivalent with eqy and left m48 and the waived
+m51 (`dv/mutants/README.md`). `.ci/run` took 39 minutes on eight cores with a synthesis running beside
+it, 23 of them in the mutant stage.
 
 ## Known issues
 
 `dv/tests/known_failures.txt` gives every test that fails today with its reason. In short:
 
-- The value predictor misses both targets. Coverage is below 40% on 10 of the 21 strided-array kernels.
-  The stride_sum2 kernels offer two prefetch candidates a cycle to an engine that issues one. The
-  kernels whose every instance reads a new line (stride_sum_b64, du64, h64, bu72) find the pipes busy
-  with demand replays and the four-MSHR gate of the prefetch engine rarely open. In stride_nest about 32
-  instances are in flight, more than a row, so confident lookups aim past the row end. Accuracy is
-  99.33% against 99.5%. The largest losses are `prog_forward_partial`, the stride_nest kernels,
-  `vp_invariant_store` and atomics, whose next load is looked up before the atomic ahead of it runs.
-  The value table learns a store or atomic only when it commits or writes the cache, so a load looked
-  up while an older one to its doubleword is in flight is predicted from the old value. The model
-  counts these (`make tb-tests`): they are all 247 wrong predictions of `vp_invariant_store`, all 94 of
-  `vp_amo_counter`, all 37 of `prog_atomics` and 183 of the 281 of `prog_forward_partial`, where gl_at
-  also trains 313 confident lookups whose address was wrong. The use rule has no term that would catch
-  them.
+- The value predictor's coverage is below 40% on 10 of the 21 strided-array kernels. The stride_sum2
+  kernels offer two prefetch candidates a cycle to an engine that issues one. The kernels whose every
+  instance reads a new line (stride_sum_b64, du64, h64, bu72) find the pipes busy with demand replays and
+  the four-MSHR gate of the prefetch engine rarely open. In stride_nest about 32 instances are in flight,
+  more than a row, so confident lookups aim past the row end. Two attempts have been made.
+- The predictor takes 14.3% of the LSU area against the 10% limit (`make synth`, figures above). The
+  value table alone is 11,163 um2, over three times the plan's estimate, most of it in the update and
+  read logic around its 8,600 flops. One attempt has been made, and the stricter use rule, which adds
+  compares to gl_at, has not been through synthesis.
+- Setup timing at 425 MHz is not met. On the tree given above the worst slack was -880.8 ps on 12,918
+  endpoints. Almost all of them start at `i_rob_head` or the flush inputs, which decide in the same cycle
+  whether the atomic at the head cancels its ownership request, and run on through the MSHR allocation
+  of that cycle into the value table's entries (8,608 endpoints, -459 ps), the cache's line state (3,316,
+  -264 ps), the LDQ's replay state (576, -585 ps) and the event counters (-881 ps). The store buffer's
+  own drain-refusal to hold path fails by 360 ps on 72 endpoints. The fill-beat notice route (100
+  endpoints, -84 ps) was then moved to start from flops by decoding L2 responses a cycle early, and that
+  tree was synthesized again (figures in `doc/` once the run is recorded). Two attempts have been made
+  since allocation moved to LS4.
+- Hold fails by up to 22.3 ps on 9 endpoints before placement, where decode inputs drive the read enable
+  and address pins of gl_mdp's SSIT macros through at most one cell. No hold buffering is done before
+  placement.
 - Store sets leave two windows in which a load can still pass an older store of its set, both found by
   reasoning and not produced by any test. A store of the pair dispatched between a periodic clear and
   the pair's next training is in no set. After a flush, a load or store dispatched before its set's LFST
-  entry is put back does not wait for the surviving stores, which happens only when the core looks up an
-  instruction of the new path in the flush cycle or when several sets lose stores in one flush
-  (`doc/spec_ordering.rst`). No test runs the product's clear period of 2^20 cycles. The clear is tested
-  at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
-- Setup timing at 425 MHz is not met (`make synth`, -65.5 ps on 101 endpoints before the predictor,
-  atomics and store sets were added). 100 of those endpoints are the fill-beat notice from the response
-  register of gl_l2if through the MSHRs' beat decode into the replay pick of gl_ldq. Only one synthesis
-  attempt has been made since allocation moved to LS4, and the look-ahead victim proposal for ownership
-  requests and the predictor's new paths have not been through synthesis.
-- The predictor's area share against its 10% limit has not been measured on the landed tree. A synthesis of an earlier tree with the
-  address table but without the value table and prefetch engine gave gl_at 6,792 um2, 6.3% of that
-  tree's 107,314 um2.
-- `make ci` runs the 38 mutant rows, and the survivors m07, m09, m20, m34, m35, m39, m41, m43, m44 and
-  m48 are listed in `dv/tests/known_failures.txt` with their reasons, so they do not fail it. m51 is
-  waived. Several top-level rows have no result on the current RTL (`dv/mutants/README.md`), and the
-  mutant stage has not been timed on an idle machine.
-- Only the default build and the builds without `MDP_EN` or without `VPF_EN` run tests. The other five
-  builds are linted only.
-- The register counters are read at the end of trace runs, but only the load, store and fill-byte
-  counters are compared with the testbench's own counts.
+  entry is put back does not wait for the surviving stores (`doc/spec_ordering.rst`). The prediction gate
+  sees a store of the set that is looked up but not yet dispatched only for loads marked
+  store-dependent. No test runs the product's clear period of 2^20 cycles. The clear is tested at 16,384
+  cycles (`ss_clear`) and at 256 in the unit bench.
+- Mutant row m48 survives its tests and is listed in `dv/tests/known_failures.txt`, so it does not fail
+  `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. m51
+  is waived. The other 36 rows are killed or proved equivalent (`dv/mutants/README.md`).
+- In a build without `VP_EN`, a prefetch that ends by a hit in the cycle in which another prefetch's
+  fill ends adds one to PF_FILLED instead of two, because gl_vpf reports one filled event a cycle. Found
+  by reasoning, no test produces it. Without `VP_EN` few prefetches get an MSHR (2 of 356 issued in
+  `kernel_stride_sum_b64_vp0_vpf1_mdp0`).
+- The counters VT_HITS, the three prefetch counters, HITS, BANK_CONFLICTS, VIOLATIONS and
+  EXPOSED_FLUSHES count internal events, so the tests only bound them.
 - An ownership error on an atomic under translation reports the physical address as its exception
   value, because the STQ keeps no virtual address.
 - Coverage and formal runs do not exist yet, and `make pnr` has not been run. At this size the layout

@@ -62,64 +62,65 @@ So `-O0` saves about 90 CPU-seconds on a top-level row whose test runs about as 
 
 ## Run time
 
-On the shared 8-core machine, loaded by other builds to a load average of 15 to 27 (mean 20), `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on 098323d took 744 s to build and test the unmodified tree. A top-level row's build on one compile job then took 1,169 to 1,740 s and its test 2 to 31 s, so three rows finished about every 20 minutes. Builds sped up to about 450 s near the end, when the load fell to 13. The run was stopped after 7,020 s with 18 rows done. The cache-cluster and store-set rows ran beside it from a copy of the same commit (`run.sh dc mshr l2if mdp` with `MUT_JOBS=2 MUT_BUILD_JOBS=1`), which took 267 s for the unmodified tree and 300 to 500 s per row build.
-
-No run on an idle machine has been timed, so for CI we add up CPU time instead. A harness build takes 271 CPU-seconds at the default flags, a cache-cluster bench 62 and the store-set bench about 20 (see In CI). A run of the whole table builds 23 harnesses (22 top-level rows and the unmodified tree), 15 cache-cluster benches and 3 store-set benches, which with the tests comes to about 7,500 CPU-seconds, plus the eqy proof of m19, whose CPU time was not measured. That is about 16 minutes on 8 cores if the builds pack well, and with the 11 minutes of lint, elab and test it puts `make ci` near its aim of half an hour.
+In `.ci/run` on c7c22fb, on the 8-core machine with a synthesis running beside it, the mutant stage took 99 s to build and test the unmodified tree and 1,255 s for the 38 rows, eight at a time with one compile job each. A top-level row's build took 281 to 410 s, a cache-cluster bench 29 to 58 s, and the longest tests were the equivalence proofs' rows (m19 224 s, m41 102 s, m20 89 s). The whole of `.ci/run` took 39 min 42 s, of which the mutant stage was about 23 minutes. An earlier run on the same machine under a load of about 20, `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on 098323d, took 1,169 to 1,740 s per top-level build and was stopped after 7,020 s.
 
 ## Status
 
-The runs before this one were on 2524d17, before the predictor and store-set units landed, and found 18 rows killed, m19 equivalent and ten survivors (m07, m09, m20, m34, m35, m37, m39, m41, m43, m44).
+The latest run of every row was the mutant stage of `make ci`, run by `.ci/run` on a clean clone of c7c22fb. Every test of the table passed on the unmodified tree. Of the 38 rows, 33 are killed, m19, m20 and m41 are proved equivalent by eqy, m51 survives with its waiver and m48 survives and is listed in dv/tests/known_failures.txt. No row was line-gone, no-build, base-fails or timeout.
 
-The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d before any of them ran. Every row was then started on that commit with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1`, and the rows of dc, mshr, l2if and mdp also ran from a copy of the same commit with `run.sh dc mshr l2if mdp`, so that the cheap rows had a result before the top-level ones. Every test of the table passed on the unmodified tree in both. After main was merged (95a8cbc, then 8518112), gl_mdp had changed, so m54 and m55 ran again with `run.sh mdp` on each merge, and were killed both times. The top-level run was stopped at the end of the working time, and the rows marked "none on this tree" below have no result on the current RTL. Their status is not-run.
+| id | unit | file | test | status |
+| --- | --- | --- | --- | --- |
+| m01 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed |
+| m03 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | killed |
+| m07 | agu | gl_agu.sv | `vp_stride_sum_d8` | killed |
+| m09 | ldq | gl_ldq_replay.sv | `dir_miss_stream` | killed |
+| m11 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed |
+| m12 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed |
+| m14 | dc | gl_dc_tags.sv | `unit-dc:random_mixed:4` | killed |
+| m15 | sbuf | gl_sbuf_drain.sv | `dir_random` | killed |
+| m17 | dc | gl_dc_load.sv | `unit-dc:random_mixed:3` | killed |
+| m19 | stq | gl_stq_fwd.sv | `prog_forward_partial` | equivalent |
+| m20 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | equivalent |
+| m21 | dc | gl_dc_load.sv | `unit-dc:plru_hit_touch:1` | killed |
+| m23 | sbuf | gl_sbuf.sv | `dir_random_agent_written` | killed |
+| m24 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | killed |
+| m30 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed |
+| m31 | mshr | gl_mshr.sv | `unit-dc:upgrade_bare_grant:1` | killed |
+| m35 | ldq | gl_ldq_replay.sv | `dir_miss_stream_fill_error` | killed |
+| m36 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed |
+| m38 | l2if | gl_l2if.sv | `unit-dc:random_mixed:2` | killed |
+| m39 | mshr | gl_mshr_alloc.sv | `unit-dc:reset_fresh_victim:1` | killed |
+| m40 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | killed |
+| m41 | sbuf | gl_sbuf_drain.sv | `dir_random` | equivalent |
+| m42 | dc | gl_dc_data.sv | `unit-dc:random_mixed:2` | killed |
+| m43 | stq | gl_stq.sv | `dir_random_flush_sv39` | killed |
+| m44 | agu | gl_agu_walk.sv | `dir_reset_walk_remap_asid0` | killed |
+| m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | killed |
+| m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | killed |
+| m47 | stq | gl_stq.sv | `dir_random_flush` | killed |
+| m48 | at | gl_at.sv | `reg_reset_one_cycle` | survived |
+| m49 | at | gl_at_update.sv | `vp_tight_loop` | killed |
+| m50 | at | gl_at_update.sv | `vp_stride_sum2_wu8` | killed |
+| m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived |
+| m52 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed |
+| m53 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed |
+| m54 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed |
+| m55 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed |
+| m56 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed |
+| m57 | stq | gl_stq.sv | `dir_random_flush` | killed |
 
-| id | unit | file | test | status | run |
-| --- | --- | --- | --- | --- | --- |
-| m01 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | `run.sh dc mshr l2if mdp` |
-| m03 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | not-run | none (see below) |
-| m07 | agu | gl_agu.sv | `vp_stride_sum_d8` | not-run | none on this tree |
-| m09 | ldq | gl_ldq_replay.sv | `dir_miss_stream` | killed | `run.sh m09` (see below) |
-| m11 | dc | gl_dc_state.sv | `unit-dc:random_mixed_relookup:3` | killed | `run.sh dc mshr l2if mdp` |
-| m12 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `run.sh dc mshr l2if mdp` |
-| m14 | dc | gl_dc_tags.sv | `unit-dc:random_mixed:4` | killed | `run.sh dc mshr l2if mdp` |
-| m15 | sbuf | gl_sbuf_drain.sv | `dir_random` | not-run | none on this tree |
-| m17 | dc | gl_dc_load.sv | `unit-dc:random_mixed:3` | killed | `run.sh dc mshr l2if mdp` |
-| m19 | stq | gl_stq_fwd.sv | `prog_forward_partial` | equivalent | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m20 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | equivalent | `eqy/m20.eqy` |
-| m21 | dc | gl_dc_load.sv | `unit-dc:plru_hit_touch:1` | killed | `run.sh dc mshr l2if mdp` |
-| m23 | sbuf | gl_sbuf.sv | `dir_random_agent_written` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m24 | agu | gl_agu_dtlb.sv | `dir_random_sv39_4k` | not-run | none on this tree |
-| m30 | dc | gl_dc_snoop.sv | `unit-dc:random_mixed_relookup:1` | killed | `run.sh dc mshr l2if mdp` |
-| m31 | mshr | gl_mshr.sv | `unit-dc:upgrade_bare_grant:1` | killed | `run.sh dc mshr l2if mdp` |
-| m35 | ldq | gl_ldq_replay.sv | `dir_miss_stream_fill_error` | killed | `run.sh m35` (see below) |
-| m36 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed | `run.sh dc mshr l2if mdp` |
-| m38 | l2if | gl_l2if.sv | `unit-dc:random_mixed:2` | killed | `run.sh dc mshr l2if mdp` |
-| m39 | mshr | gl_mshr_alloc.sv | `unit-dc:reset_fresh_victim:1` | killed | `run.sh m39` (see below) |
-| m40 | sbuf | gl_sbuf_fwd.sv | `prog_forward_partial` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m41 | sbuf | gl_sbuf_drain.sv | `dir_random` | equivalent | `eqy/m41.eqy` |
-| m42 | dc | gl_dc_data.sv | `unit-dc:random_mixed:2` | killed | `run.sh dc mshr l2if mdp` |
-| m43 | stq | gl_stq.sv | `dir_random_flush_sv39` | killed | `run.sh m43` (see below) |
-| m44 | agu | gl_agu_walk.sv | `dir_reset_walk_remap_asid0` | killed | `run.sh m44` on 8a2c2d4 (see below) |
-| m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | killed | `run.sh dc mshr l2if mdp` |
-| m47 | stq | gl_stq.sv | `dir_random_flush` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m48 | at | gl_at.sv | `reg_reset_one_cycle` | not-run | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m49 | at | gl_at_update.sv | `vp_tight_loop` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m50 | at | gl_at_update.sv | `vp_stride_sum2_wu8` | not-run | none with this test (see below) |
-| m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m52 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m53 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed | `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` |
-| m54 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 8518112 |
-| m55 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed | `run.sh mdp` on 8518112 |
-| m56 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | not-run | drawn after the run |
-| m57 | stq | gl_stq.sv | `dir_random_flush` | not-run | drawn after the run |
+m48 resets `p2_valid_r` of gl_at to ones. P2's other flops have no reset, so after a reset of a single cycle P2 can still hold a confident lookup from before the reset. It then looks up the value table, which the reset has cleared, so no prediction is made, and offers the prefetch engine one stale candidate, which at most adds a prefetch that the cleared DTLB drops. No check sees that. After a longer reset P2 holds nothing confident. m48 survived both `vp_stride_scale_d8` and `reg_reset_one_cycle`, a trace run across a one-cycle reset, and no eqy proof of it has been tried.
+
+### Earlier runs
+
+The runs before the predictor and store-set units landed were on 2524d17 and found 18 rows killed, m19 equivalent and ten survivors (m07, m09, m20, m34, m35, m37, m39, m41, m43, m44). The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d before any of them ran, and every row was started on that commit with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on the loaded machine, together with `run.sh dc mshr l2if mdp` from a copy. That run was stopped at the end of the working time with eight top-level rows not run.
 
 Later the early decode of L2 responses moved m34's line (`assign o_fill_next_mshr_id = rsp_id;`) out of gl_mshr.sv into gl_mshr_rsp.sv under another name, so m34 left the table as line-gone after it had been killed, and `draw.py` drew m57 in its place. The run marked m37 line-gone, because its text (`behind_unperformed_r <= behind_unperformed;`) has left gl_ldq_order.sv, so `draw.py` dropped it and drew m56 in its place. It also marked m03 and m41 line-gone, wrongly: a line with their text differing only in spacing sits elsewhere in their files, and the runner of that commit compared spacing-free text only, so it found two lines and gave up. The runner now takes an exact match first and ignores spacing only when there is none, finds both, and the two rows are not-run. m07's line is found only because spacing is ignored. No other row was line-gone, no-build, base-fails or timeout.
 
 The new rows and what became of them:
 - m49, m52, m53, m54 and m55 are killed by their tests.
-- m50 loses lane 1's index from the write-through buffer of gl_at_update when both update lanes write in one cycle. vp_tight_loop has a single load, whose two updates of one entry in a cycle chain into one write, so the fault never arises there. Its test is now `vp_stride_sum2_wu8`, whose loop has two loads. A build of the mutant on 95a8cbc fails that test on the assertion `a_base_without_read_buffered` of gl_at_update, and the unmodified tree at 098323d passes it. That was run by hand, so the row stays not-run until the next `make mutants`.
+- m50 loses lane 1's index from the write-through buffer of gl_at_update when both update lanes write in one cycle. vp_tight_loop has a single load, whose two updates of one entry in a cycle chain into one write, so the fault never arises there. Its test is now `vp_stride_sum2_wu8`, whose loop has two loads. A build of the mutant on 95a8cbc fails that test on the assertion `a_base_without_read_buffered` of gl_at_update, and the unmodified tree at 098323d passes it. It was killed again in the latest run.
 - m51 sets the initial value of the probe's way vector in gl_vt, and the loop right after it assigns every bit, so the value is never read. It is waived for that reason. An eqy proof was tried with every flop matched. It proved 181 partitions, then `sat` did not finish the partition of the table entries' next state within the 25 minutes it was given on the loaded machine, and the partitions after it were not reached, so there is no eqy file for it.
-- m48 resets `p2_valid_r` of gl_at to ones. In the first cycle after reset P2 then looks valid, but its confidence comes from P1, whose valid bits were reset, so nothing is looked up or offered to the prefetch engine unless the reset lasted only one cycle. The harness resets for six cycles. It survives and is listed in dv/tests/known_failures.txt, waiting for a proof under a reset of two cycles or more or for a test of a one-cycle reset.
 
 On 098323d m09, m20, m35 and m43 survived again with their old tests, and m34 and m39 in the cache-cluster bench. m47 ran for the first time and is killed, as are m23 and m45 again. The new tests and proofs below were written for those survivors on the same RTL.
 

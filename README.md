@@ -127,13 +127,18 @@ count of its port event, or bounded where the event is internal (`doc/test_plan.
 clean on all eight builds, and `make elab` finds no latch, loop or driver fault in any of them and finds
 in each exactly the predictor units that its options call for.
 
-`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) of the tree with
-the predictor, atomics and store sets, before the store chains, the stricter prediction use rule and the
-early decode of L2 responses, gave 130,471 um2 in all, of which 33,573 um2 are macros (44
-fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp). The address table, value table and
-prefetch engine took 18,600 um2 (gl_at 6,771, gl_vt 11,163, gl_vpf 665), 14.3% of the LSU against the
-10% limit. Setup at 425 MHz was not met (worst slack -880.8 ps, 12,918 failing endpoints) and hold
-failed by 22.3 ps on 9 endpoints. See the known issues.
+`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) was run twice on
+the current design. The first run, on the tree with the predictor, atomics and store sets but before the store chains,
+gave 130,471 um2 and a worst setup slack of -880.8 ps on 12,918 endpoints. The second run, with the store
+chains, the LFST repair and the early decode of L2 responses but before the stricter prediction use rule
+and the exact counter checks, gave the figures below. Neither tree carries the stricter use rule.
+
+| Figure | Requirement | Measured (second run) |
+| --- | --- | --- |
+| Total area | none | 134,074 um2, of which 33,573 um2 are macros (44 fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp) |
+| gl_at, gl_vt and gl_vpf against the LSU | at most 10% | 14.1% (18,964 um2: gl_at 6,839, gl_vt 11,463, gl_vpf 662) |
+| Setup at 425 MHz, WC | no negative slack | -769.0 ps worst, 9,793 failing endpoints |
+| Hold, BC | no negative slack | -22.3 ps worst, 9 failing endpoints |
 
 `make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
@@ -152,19 +157,20 @@ it, 23 of them in the mutant stage.
   instance reads a new line (stride_sum_b64, du64, h64, bu72) find the pipes busy with demand replays and
   the four-MSHR gate of the prefetch engine rarely open. In stride_nest about 32 instances are in flight,
   more than a row, so confident lookups aim past the row end. Two attempts have been made.
-- The predictor takes 14.3% of the LSU area against the 10% limit (`make synth`, figures above). The
-  value table alone is 11,163 um2, over three times the plan's estimate, most of it in the update and
+- The predictor takes 14.1% of the LSU area against the 10% limit (`make synth`, figures above). The
+  value table alone is 11,463 um2, over three times the plan's estimate, most of it in the update and
   read logic around its 8,600 flops. One attempt has been made, and the stricter use rule, which adds
   compares to gl_at, has not been through synthesis.
-- Setup timing at 425 MHz is not met. On the tree given above the worst slack was -880.8 ps on 12,918
-  endpoints. Almost all of them start at `i_rob_head` or the flush inputs, which decide in the same cycle
-  whether the atomic at the head cancels its ownership request, and run on through the MSHR allocation
-  of that cycle into the value table's entries (8,608 endpoints, -459 ps), the cache's line state (3,316,
-  -264 ps), the LDQ's replay state (576, -585 ps) and the event counters (-881 ps). The store buffer's
-  own drain-refusal to hold path fails by 360 ps on 72 endpoints. The fill-beat notice route (100
-  endpoints, -84 ps) was then moved to start from flops by decoding L2 responses a cycle early, and that
-  tree was synthesized again (figures in `doc/` once the run is recorded). Two attempts have been made
-  since allocation moved to LS4.
+- Setup timing at 425 MHz is not met after two attempts since allocation moved to LS4. The best figure
+  is the second run above, -769.0 ps on 9,793 endpoints. The early decode of L2 responses removed the
+  fill-beat notice route (100 endpoints at -84 ps in the first run). Almost every failing endpoint now
+  starts at the flush inputs (`i_flush_rob_id`) or `i_rob_head`, which decide in the same cycle whether
+  the atomic at the ROB head cancels its ownership request and which LDQ entries are squashed, and runs
+  on through that cycle's MSHR allocation or the LDQ into the value table's entries (8,189 endpoints at
+  -216 ps and 229 at -177 ps), the LDQ's replay state (510, -265 ps), the cache's line state (411, -66
+  ps) and the event counters (-769 ps). The store buffer's drain-refusal to hold path fails by 393 ps on
+  72 endpoints and reaches the value table (190 endpoints, -227 ps). The fix is to register these
+  decisions before they reach the allocator and the value table.
 - Hold fails by up to 22.3 ps on 9 endpoints before placement, where decode inputs drive the read enable
   and address pins of gl_mdp's SSIT macros through at most one cell. No hold buffering is done before
   placement.

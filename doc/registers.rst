@@ -233,7 +233,8 @@ a value prefetch through LS0 to LS3. Passes of a load that is squashed later are
      - PF_FILLED
      - internal
      - Issued prefetch that ends by writing the value table, or, in a build without VP_EN, that ends with
-       its line in the L1D (a hit in LS3, or the fill of the MSHR it allocated).
+       its line in the L1D (a hit in LS3, or the fill of the MSHR it allocated). A hit and another
+       prefetch's fill that end in the same cycle count as two.
    * - 0x160
      - VIOLATIONS
      - internal

@@ -508,6 +508,10 @@ difference between ``i_satp`` or ``i_priv`` and their values in the previous cyc
 
 The engine's issued, dropped and filled events and the value table's hits are counted in the PF_ISSUED,
 PF_DROPPED, PF_FILLED and VT_HITS registers, whose events are defined in ``registers.rst``.
+At most one prefetch issues per cycle, but several can end in one, so the engine reports its dropped and
+filled events as counts. A cancel drops up to 8 at once. In a build without VP_EN up to two end filled
+in one cycle, one by a hit in LS3 and another by the fill of its MSHR, and the filled count is 2 bits
+wide for that case.
 
 At the end of a simulation ``gl_vpf`` prints two report lines: the candidates, how many were covered,
 taken, issued and sent again from LS3, and then the LS3 outcomes (dropped on translation or on the store

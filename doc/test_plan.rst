@@ -214,6 +214,8 @@ sequence of ``--reg-traffic``, before the core starts, so no event is lost to a 
      - Issued equals filled plus dropped, since no prefetch is in flight at the end of a run, and issued
        is at most the decode lookups, because each candidate comes from one confident lookup. Which
        candidates are taken and how each ends depends on the value table, free pipe slots and busy MSHRs.
+       A prefetch hit shows at no port, and a prefetch's ReadShared looks like a load's, so no port
+       monitor can count the ends one by one.
      - Bounded
    * - HITS, BANK_CONFLICTS
      - Hits, bank conflicts and ReadShared requests together at most two per cycle. A load-pipe pass ends
@@ -970,11 +972,13 @@ its tests checks that BUILD reads the build's options:
 
    * - Test
      - Expectation from the specification
-   * - ``kernel_tight_loop_*`` (builds without VP_EN or VPF_EN), ``kernel_stride_sum_b64_*`` (VPF_EN
-       without VP_EN), ``kernel_invariant_store_vp1_vpf0_mdp0``, ``vp_tight_loop_mdp0`` and the
-       ``vp_vpf0_`` kernels
+   * - ``kernel_tight_loop_*`` (builds without VP_EN or VPF_EN), ``kernel_stride_sum_b64_*`` and
+       ``kernel_stride_sum_d8_*`` (VPF_EN without VP_EN), ``kernel_invariant_store_vp1_vpf0_mdp0``,
+       ``vp_tight_loop_mdp0`` and the ``vp_vpf0_`` kernels
      - Without VP_EN no committed load carries a used prediction (``vp_coverage<=0``). With VPF_EN and
-       without VP_EN, prefetched lines end as fills (``pf_filled>=1``, from PF_FILLED). With VP_EN,
+       without VP_EN, prefetched lines end as fills (``pf_filled>=1``, from PF_FILLED). In the d8 kernel
+       prefetch hits end in the cycle of another prefetch's fill, and issued must still equal filled plus
+       dropped at the end. With VP_EN,
        predictions are used and at least 99.5% of them are right, and the tight loop keeps its 40%
        coverage without store sets.
    * - ``ss_once_*`` and ``ss_once_mdp0``

@@ -485,7 +485,7 @@ module gl_lsu
   miss_req_t vpf_miss[LD_PIPES];
   logic vpf_evt_issued;
   logic [gl_vt_pkg::VPF_DROP_WIDTH-1:0] vpf_evt_dropped;
-  logic vpf_evt_filled;
+  logic [gl_vt_pkg::VPF_FILL_WIDTH-1:0] vpf_evt_filled;
 
 
   assign vt_demand_fill = vt_fill;
@@ -1193,7 +1193,7 @@ module gl_lsu
     assign vt_pf_fill = '0;
     assign vpf_evt_issued = 1'b0;
     assign vpf_evt_dropped = '0;
-    assign vpf_evt_filled = 1'b0;
+    assign vpf_evt_filled = '0;
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
       assign vt_probe_va[lane] = '0;
     end

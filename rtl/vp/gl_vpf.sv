@@ -46,7 +46,7 @@ module gl_vpf
     // Event counts
     output logic o_evt_issued,
     output logic [VPF_DROP_WIDTH-1:0] o_evt_dropped,
-    output logic o_evt_filled
+    output logic [VPF_FILL_WIDTH-1:0] o_evt_filled
 );
 
   localparam int PIPE_WIDTH = $clog2(LD_PIPES);
@@ -370,16 +370,18 @@ module gl_vpf
     end
   end
 
-  // Events; a prefetch never issued is not counted when it is dropped
+  // Events; a prefetch never issued is not counted when it is dropped. Two
+  // prefetches can end filled in one cycle, so the fill event is a count too.
   always_comb begin
     o_evt_dropped = '0;
+    o_evt_filled  = '0;
     for (int e = 0; e < VPF_OUTSTANDING; e++) begin
       o_evt_dropped += VPF_DROP_WIDTH'(end_drop[e] && issued_r[e]);
+      o_evt_filled += VPF_FILL_WIDTH'(end_fill[e]);
     end
   end
 
   assign o_evt_issued = issue && !issued_r[issue_id];
-  assign o_evt_filled = (end_fill != '0);
 
   // The LS3 record needs only the addresses and the drop fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -477,6 +479,23 @@ module gl_vpf
   a_no_duplicate_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take[0] && take[1] |-> take_id[0] != take_id[1]);
+  logic fill_mshr_shared;
+
+  always_comb begin
+    fill_mshr_shared = 1'b0;
+    for (int a = 0; a < VPF_OUTSTANDING; a++) begin
+      for (int b = a + 1; b < VPF_OUTSTANDING; b++) begin
+        if ((state_r[a] == VPF_FILL) && (state_r[b] == VPF_FILL) && (mshr_id_r[a] == mshr_id_r[b])) begin
+          fill_mshr_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_fill_mshr_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_mshr_shared);
+  a_fill_ends_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(end_fill) <= VPF_FILL_ENDS);
   a_pipe_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       in_pipe

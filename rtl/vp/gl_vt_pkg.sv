@@ -21,6 +21,10 @@ package gl_vt_pkg;
   localparam int VPF_ID_WIDTH = $clog2(VPF_OUTSTANDING);
   localparam int VPF_DROP_WIDTH = $clog2(VPF_OUTSTANDING + 1);
 
+  // An LS3 hit and, without a value table, the fill of another prefetch's MSHR
+  localparam int VPF_FILL_ENDS = 2;
+  localparam int VPF_FILL_WIDTH = $clog2(VPF_FILL_ENDS + 1);
+
   typedef logic [VT_SET_WIDTH-1:0] vt_set_t;
   typedef logic [VT_WAY_WIDTH-1:0] vt_way_t;
   typedef logic [VT_HASH_WIDTH-1:0] vt_hash_t;

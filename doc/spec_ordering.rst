@@ -148,12 +148,14 @@ one cycle after its lookup.
 At dispatch:
 
 * a store of a valid set takes the store that the set's live LFST entry names, if there is one, as its
-  predecessor, and then writes its own STQ slot and ROB id into the entry, which makes it live,
+  predecessor (or the set's surviving store after a flush, see Flushes below), and then writes its own
+  STQ slot and ROB id into the entry, which makes it live,
 * every store clears its slot's address-known and set-resolved bits, writes its predecessor valid bit
-  (clear for a store of no set or of a set without a live entry), and records in its slot the set it
-  was dispatched with (or no set) and its ROB id, so a slot dispatched again never keeps the
-  predecessor of its last store,
-* a load of a valid set depends on the store that the set's live LFST entry names, if there is one,
+  (clear for a store of no set, or of a set with neither a live entry nor a marked survivor), and
+  records in its slot the set it was dispatched with (or no set) and its ROB id, so a slot dispatched
+  again never keeps the predecessor of its last store,
+* a load of a valid set depends on the store that the set's live LFST entry names, if there is one, or
+  on the set's surviving store after a flush,
 * a store dispatched in the same group and older than the load (``i_disp_st_older``) counts as dispatched
   first, so a load of the same set depends on it, while a younger store of the group does not count,
 * an atomic takes no dependence, because it waits at the ROB head anyway.
@@ -273,7 +275,8 @@ only if it squashes that store.
 For example, S1, S2 and S3 sit in slots 4, 9 and 11 and a flush squashes S2 and S3 in cycle f. Slot 9 is
 squashed and names slot 4 as its predecessor, so slot 4 sets its relink bit, and the set's LFST entry is
 cleared with S3. In f+1 slot 4 is taken and the entry names it at the end of f+1. S2' and a load of the
-set dispatched from f+2 on wait for S1.
+set dispatched in f+1 find slot 4 through its relink bit, and from f+2 on through the entry, so both wait
+for S1.
 
 The rewind reads only the state of the flush cycle, when every squashed slot still holds its
 predecessor, so a squashed slot that the core dispatches again right after the flush cannot mislead it.
@@ -281,11 +284,27 @@ No store or load waits on a squashed slot, because an entry naming a squashed st
 predecessors of surviving stores and the stores that surviving loads wait on are older than any squashed
 store.
 
-One entry is put back per cycle, the first at the end of the cycle after the flush. A store or load of
-the set dispatched before its entry is put back does not wait for the surviving stores and can still run
-ahead of one of them. A dispatch in the cycle after the flush needs a lookup in the flush cycle or
-before, so the first entry is back in time unless the core looked up an instruction of the new path in
-the cycle of the flush. Several sets with squashed stores in one flush take one cycle each.
+One entry is put back per cycle, the first at the end of the cycle after the flush, so several sets with
+squashed stores in one flush take one cycle each. Until a set's entry is back, dispatch finds the survivor
+directly. A load or store of a set without a live LFST entry takes the lowest slot whose relink bit is
+set, whose dispatch set has the same SSID and which is not shown set-resolved in that cycle, as if the
+entry named it. A relink bit stays set through the cycle in which its entry is written, so there is no
+gap between the two. A store that takes the survivor this way writes the entry itself, and the relink
+then finds the entry valid and writes nothing. Only one chain of a set is in flight, so a set has at most
+one marked survivor.
+
+For example, a flush squashes the young ends of the chains of sets 0 and 1 in cycle f, and their
+survivors sit in slots 2 and 3. In f+1 a load of set 1 waits on slot 3 through its relink bit, while slot
+2 is put back. In f+2 slot 3 is put back, and a load of set 1 dispatched in f+2 also waits on slot 3.
+
+We compare the SSID of each of the three dispatch lanes with the dispatch set of all 48 slots, beside the
+LFST read. Holding dispatch during the rewind would save the compares, but it would cost a dispatch cycle
+per set after a flush and a new input to the queues' ready outputs.
+
+The unit bench covers the survivor taken at dispatch (``rewind_dispatch``, ``rewind`` and
+``rewind_reuse`` in ``make unit-mdp``). No top-level test reaches it. The core model of the testbench
+decodes nothing in the flush cycle and dispatches three cycles after decode, so its first dispatch after
+a flush comes in f+4, when the entries of up to three sets are already back.
 
 ``ss_flush`` runs the ``ss_once`` loop with a 13-cycle ALU and a branch flush in 1% of cycles, so that a
 flush often leaves older stores of the set in flight. The load violates exactly once, in the iteration

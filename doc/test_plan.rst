@@ -905,6 +905,10 @@ cycles once every older store up to that one has an address.
    * - A load dispatched in the cycle of the rewind, a survivor that has resolved, two sets put back one
        a cycle, a second flush that squashes a marked survivor
      - ``rewind``, ``rewind_sets``, ``random``
+   * - Loads and a store dispatched after a flush and before the rewind of their set take the marked
+       survivor, in two sets of one flush, and a survivor whose address arrives in the dispatch cycle is
+       not waited on
+     - ``rewind_dispatch``, ``rewind``, ``rewind_reuse``
    * - A violation after the periodic clear trains the pair into the store's dispatch set, and a store
        dispatched with no set still takes a new id
      - ``clear_train``, ``random``, and ``ss_clear`` at the top level

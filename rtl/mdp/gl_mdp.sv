@@ -6,9 +6,10 @@
 // is set-resolved once its address is known and its predecessor is
 // set-resolved; a load waits for the set-resolved flag of the store it names.
 // A flush that squashes the young end of a chain hands the LFST entry back to
-// the youngest survivor. A violation reported by the LDQ puts its store and
-// load into one set with a read-modify-write of the id rows, and every valid
-// bit is cleared once per CLEAR_PERIOD cycles.
+// the youngest survivor, and until then a dispatch finds the survivor itself.
+// A violation reported by the LDQ puts its store and load into one set with a
+// read-modify-write of the id rows, and every valid bit is cleared once per
+// CLEAR_PERIOD cycles.
 module gl_mdp
   import gl_pkg::*;
   import gl_mdp_pkg::*;
@@ -127,12 +128,18 @@ module gl_mdp
   logic [STQ_IDX_WIDTH-1:0] relink_idx;
   store_set_t relink_set;
   logic relink_write;
+  logic [STQ_DEPTH-1:0] relink_live;
 
   // Dispatch
   logic disp_st_fire;
   logic [DEC_LOADS-1:0] disp_ld_fire;
   store_set_t disp_st_set;
   store_set_t disp_ld_set[DEC_LOADS];
+  ssid_t disp_ssid[LOOKUP_LANES];
+  logic [LOOKUP_LANES-1:0] disp_relink_hit;
+  logic [STQ_IDX_WIDTH-1:0] disp_relink_idx[LOOKUP_LANES];
+  logic disp_st_pred_valid;
+  logic [STQ_IDX_WIDTH-1:0] disp_st_pred_idx;
 
   // Training
   train_state_e train_state_r;
@@ -283,18 +290,51 @@ module gl_mdp
 
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      logic  same_group;
-      ssid_t ssid;
       disp_ld_fire[lane] = i_disp_ld_valid[lane] && !i_flush_valid;
       disp_ld_set[lane] =
           set_for_tag(i_disp_ld_tag[lane], read_valid_r, read_tag_r, read_set, tag_set_r);
-      ssid = disp_ld_set[lane].ssid;
-      same_group = i_disp_st_valid && i_disp_st_older[lane] && disp_st_set.valid &&
-          (disp_st_set.ssid == ssid);
-      o_disp_ld_wait[lane] = i_enable && disp_ld_set[lane].valid && (same_group || lfst_live[ssid]);
-      o_disp_ld_wait_idx[lane] = same_group ? i_disp_stq_idx : lfst_idx_r[ssid];
+      disp_ssid[lane] = disp_ld_set[lane].ssid;
+    end
+    disp_ssid[STORE_LANE] = disp_st_set.ssid;
+  end
+
+  // Survivors not yet put back. A dispatch whose set has no live entry takes the
+  // marked survivor of its set instead, lowest slot first as the relink does,
+  // so a load or store dispatched right after a flush still waits for it.
+  always_comb begin
+    for (int slot = 0; slot < STQ_DEPTH; slot++) begin
+      relink_live[slot] = relink_ready[slot] && !set_resolved(st_set, STQ_IDX_WIDTH'(slot));
+    end
+    for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      disp_relink_hit[lane] = 1'b0;
+      disp_relink_idx[lane] = '0;
+      for (int slot = STQ_DEPTH - 1; slot >= 0; slot--) begin
+        if (relink_live[slot] && (store_set_r[slot].ssid == disp_ssid[lane])) begin
+          disp_relink_hit[lane] = 1'b1;
+          disp_relink_idx[lane] = STQ_IDX_WIDTH'(slot);
+        end
+      end
     end
   end
+
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      logic  same_group;
+      ssid_t ssid;
+      ssid = disp_ssid[lane];
+      same_group = i_disp_st_valid && i_disp_st_older[lane] && disp_st_set.valid &&
+          (disp_st_set.ssid == ssid);
+      o_disp_ld_wait[lane] = i_enable && disp_ld_set[lane].valid &&
+          (same_group || lfst_live[ssid] || disp_relink_hit[lane]);
+      o_disp_ld_wait_idx[lane] = same_group ? i_disp_stq_idx :
+          lfst_live[ssid] ? lfst_idx_r[ssid] : disp_relink_idx[lane];
+    end
+  end
+
+  assign disp_st_pred_valid = disp_st_set.valid &&
+      (lfst_live[disp_st_set.ssid] || disp_relink_hit[STORE_LANE]);
+  assign disp_st_pred_idx = lfst_live[disp_st_set.ssid] ? lfst_idx_r[disp_st_set.ssid] :
+      disp_relink_idx[STORE_LANE];
 
   // Store chains. A predecessor is dropped once it is seen resolved, because
   // its slot may be reused after that. Commit needs no term here: stores commit
@@ -321,7 +361,7 @@ module gl_mdp
     pred_valid_nxt = pred_valid_nxt & ~slot_squashed;
     resolved_nxt   = resolved_nxt | slot_squashed;
     if (disp_st_fire) begin
-      pred_valid_nxt[i_disp_stq_idx] = disp_st_set.valid && lfst_live[disp_st_set.ssid];
+      pred_valid_nxt[i_disp_stq_idx] = disp_st_pred_valid;
       addressed_nxt[i_disp_stq_idx]  = 1'b0;
       resolved_nxt[i_disp_stq_idx]   = 1'b0;
     end
@@ -394,7 +434,7 @@ module gl_mdp
 
   always_ff @(posedge i_clk) begin
     if (disp_st_fire) begin
-      pred_idx_r[i_disp_stq_idx] <= lfst_idx_r[disp_st_set.ssid];
+      pred_idx_r[i_disp_stq_idx] <= disp_st_pred_idx;
       store_rob_id_r[i_disp_stq_idx] <= i_disp_st_rob_id;
     end
   end
@@ -653,8 +693,23 @@ module gl_mdp
     &i_disp_ld_valid |-> i_disp_ldq_idx[0][0] != i_disp_ldq_idx[1][0]);
   a_pred_not_self :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    disp_st_fire && disp_st_set.valid && lfst_live[disp_st_set.ssid] |->
-    lfst_idx_r[disp_st_set.ssid] != i_disp_stq_idx);
+    disp_st_fire && disp_st_pred_valid |-> disp_st_pred_idx != i_disp_stq_idx);
+
+  // A set has at most one marked survivor
+  logic relink_sets_clash;
+  always_comb begin
+    relink_sets_clash = 1'b0;
+    for (int a = 0; a < STQ_DEPTH; a++) begin
+      for (int b = a + 1; b < STQ_DEPTH; b++) begin
+        if (relink_live[a] && relink_live[b] && (store_set_r[a].ssid == store_set_r[b].ssid)) begin
+          relink_sets_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_relink_one_per_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !relink_sets_clash);
   a_wait_only_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disp_ld_wait != '0 |-> i_enable);
   a_relink_set_by_flush :

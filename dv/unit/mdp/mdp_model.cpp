@@ -28,6 +28,20 @@ bool Model::squashed(const Inputs &in, unsigned rob) {
   return flush_age < age || (in.flush_inclusive && rob == in.flush_rob);
 }
 
+int Model::survivor(int id, const Outputs &out) const {
+  for (unsigned k = 0; k < kStqDepth; k++) {
+    const Slot &slot = slots_[k];
+    if (slot.relink && !out.released(k) && slot.set.id == id) return static_cast<int>(k);
+  }
+  return -1;
+}
+
+int Model::dependence(int id, const Outputs &out) const {
+  const Lfst &entry = lfst_[id];
+  if (live(entry, out)) return static_cast<int>(entry.slot);
+  return survivor(id, out);
+}
+
 Outputs Model::outputs(const Inputs &in) const {
   Outputs out;
   for (unsigned slot = 0; slot < kStqDepth; slot++) out.resolved[slot] = slots_[slot].resolved;
@@ -45,13 +59,13 @@ Outputs Model::outputs(const Inputs &in) const {
     Set set = set_for_dispatch(in.disp_ld_tag[lane]);
     if (!set.valid || !in.enable) continue;
     bool group = in.disp_st_valid && in.disp_st_older[lane] && store_set.valid && store_set.id == set.id;
-    const Lfst &entry = lfst_[set.id];
+    int slot = dependence(set.id, out);
     if (group) {
       out.wait[lane] = true;
       out.wait_idx[lane] = in.disp_stq_idx;
-    } else if (live(entry, out)) {
+    } else if (slot >= 0) {
       out.wait[lane] = true;
-      out.wait_idx[lane] = entry.slot;
+      out.wait_idx[lane] = static_cast<unsigned>(slot);
     }
   }
   return out;
@@ -153,8 +167,10 @@ void Model::step(const Inputs &in) {
         bool group = in.disp_st_valid && in.disp_st_older[lane] && store_set.valid && store_set.id == set.id;
         if (group) {
           stats_.waits_group++;
-        } else {
+        } else if (live(lfst_[set.id], out)) {
           stats_.waits_lfst++;
+        } else {
+          stats_.waits_survivor++;
         }
       } else if (in.enable) {
         Set set = set_for_dispatch(in.disp_ld_tag[lane]);
@@ -217,10 +233,12 @@ void Model::step(const Inputs &in) {
   }
 
   if (store_fire) {
-    const Lfst &entry = lfst_[store_set.id];
-    bool chained = store_set.valid && live(entry, out);
-    next[in.disp_stq_idx] = Slot{chained, entry.slot, false, false, store_set, in.disp_st_rob, false};
+    int pred = store_set.valid ? dependence(store_set.id, out) : -1;
+    bool chained = pred >= 0;
+    next[in.disp_stq_idx] = Slot{chained, chained ? static_cast<unsigned>(pred) : 0u, false, false, store_set,
+                                 in.disp_st_rob, false};
     if (chained) stats_.chained_stores++;
+    if (chained && !live(lfst_[store_set.id], out)) stats_.chained_survivor++;
   }
   std::array<Slot, kStqDepth> before = slots_;
   slots_ = next;

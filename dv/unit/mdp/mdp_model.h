@@ -81,6 +81,8 @@ struct Stats {
   uint64_t resolved_by_chain = 0;
   uint64_t relinks_marked = 0;
   uint64_t lfst_relinked = 0;
+  uint64_t waits_survivor = 0;
+  uint64_t chained_survivor = 0;
 };
 
 unsigned ssit_index(uint64_t pc);
@@ -136,6 +138,10 @@ class Model {
   Set set_for_dispatch(unsigned tag) const { return tag_set_[tag]; }
   static bool squashed(const Inputs &in, unsigned rob);
   bool live(const Lfst &entry, const Outputs &out) const { return entry.valid && !out.released(entry.slot); }
+  // The dependence a dispatch of this set takes: the live LFST entry, else the
+  // lowest marked survivor of the set not yet put back, else none (-1)
+  int dependence(int id, const Outputs &out) const;
+  int survivor(int id, const Outputs &out) const;
 
   unsigned clear_period_;
   uint64_t cycles_since_reset_ = 0;

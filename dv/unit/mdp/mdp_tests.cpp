@@ -788,15 +788,15 @@ void test_rewind(Bench &b) {
   Check c{b};
   std::vector<Op> s = chain_of_three(b, f);
 
-  // A load looked up in the flush cycle and dispatched in the next one misses
-  // the rewind, which lands at the end of that cycle
+  // A load looked up in the flush cycle and dispatched in the next one comes
+  // before the rewind lands at the end of that cycle, and finds the survivor
   f.flush_from(s[1], s[0].rob);
   Op early = f.decode_load(kLoadA);
   b.tick();
   c.expect(b.model().relink(s[0].slot), "the surviving store marked");
   f.dispatch_load(early);
   b.tick();
-  c.expect_wait(0, false, 0, "no wait in the cycle of the rewind");
+  c.expect_wait(0, true, s[0].slot, "a wait on the surviving store in the cycle of the rewind");
   c.expect(b.model().lfst_slot(0) == static_cast<int>(s[0].slot), "the entry back on the surviving store");
 
   f.load(kLoadA);
@@ -857,6 +857,65 @@ void test_rewind_sets(Bench &b) {
   c.expect_wait(0, true, s[0].slot, "set 0 waits on its survivor");
   f.wake(s[0]);
   b.tick();
+}
+
+// Loads and stores dispatched after a flush and before the rewind of their set
+// take the marked survivor, in each set of the flush, and a survivor whose
+// address arrives in the dispatch cycle is not waited on
+void test_rewind_dispatch(Bench &b) {
+  Front f(b);
+  Check c{b};
+  f.train_pair(kStoreA, kLoadA);  // set 0
+  f.train_pair(kStoreC, kLoadB);  // set 1
+
+  std::vector<Op> s = f.stores({kStoreA, kStoreC, kStoreA, kStoreC});
+  b.tick();
+  f.flush_from(s[2], s[0].rob);
+  Op load_a = f.decode_load(kLoadA, 0);
+  Op load_b = f.decode_load(kLoadB, 1);
+  Op store_a = f.decode_store(kStoreA);
+  b.tick();
+  c.expect(b.model().relink(s[0].slot) && b.model().relink(s[1].slot), "both survivors marked");
+
+  // Cycle after the flush: two loads, then a younger store of set 0
+  f.dispatch_load(load_a, 0);
+  f.dispatch_load(load_b, 1);
+  f.dispatch_store(store_a);
+  Op late_b = f.decode_load(kLoadB);
+  b.tick();
+  c.expect_wait(0, true, s[0].slot, "the load of set 0 to wait on its survivor");
+  c.expect_wait(1, true, s[1].slot, "the load of set 1 to wait on its survivor");
+  c.expect(b.model().has_pred(store_a.slot) && b.model().pred(store_a.slot) == s[0].slot,
+           "the store of set 0 chained behind the survivor");
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(store_a.slot), "set 0 naming the new store");
+  c.expect(b.model().lfst_slot(1) == -1, "set 1 not yet put back");
+
+  // Set 1 is put back at the end of this cycle
+  f.dispatch_load(late_b);
+  b.tick();
+  c.expect_wait(0, true, s[1].slot, "a load of set 1 in the cycle of its rewind to wait on the survivor");
+  c.expect(b.model().lfst_slot(1) == static_cast<int>(s[1].slot), "set 1 back on its survivor");
+
+  f.wake(s[0]);
+  b.tick();
+  f.wake(s[1]);
+  b.tick();
+  f.wake(store_a);
+  b.idle(3);
+  c.expect_released(store_a.slot, true, "the new store resolved behind the survivor");
+
+  // A survivor resolving in the dispatch cycle is not waited on
+  std::vector<Op> u = f.stores(kStoreA, 2);
+  b.tick();
+  f.flush_from(u[1], u[0].rob);
+  Op load = f.decode_load(kLoadA);
+  b.tick();
+  c.expect(!b.model().has_pred(u[0].slot) && b.model().relink(u[0].slot), "the survivor marked, with no predecessor");
+  f.dispatch_load(load);
+  f.wake(u[0]);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait on a survivor whose address arrives in the dispatch cycle");
+  b.idle(2);
 }
 
 // A store's address in the dispatch cycle of a load that names it clears the
@@ -936,7 +995,7 @@ void test_rewind_reuse(Bench &b) {
   Op late = f.decode_load(kLoadA);
   f.dispatch_load(early);
   b.tick();
-  c.expect_wait(0, false, 0, "no wait in the cycle after the flush");
+  c.expect_wait(0, true, s[0].slot, "a wait on the survivor in the cycle after the flush");
   f.dispatch_load(late);
   b.tick();
   c.expect_wait(0, true, s[0].slot, "a wait on the survivor, not on a squashed slot");
@@ -1371,6 +1430,7 @@ int main(int argc, char **argv) {
       {"rewind_sets", [&] { test_rewind_sets(bench); }},
       {"wake_at_dispatch", [&] { test_wake_at_dispatch(bench); }},
       {"rewind_reuse", [&] { test_rewind_reuse(bench); }},
+      {"rewind_dispatch", [&] { test_rewind_dispatch(bench); }},
       {"train_flush", [&] { test_train_flush(bench); }},
       {"disable_chain", [&] { test_disable_chain(bench); }},
       {"random", [&] { test_random(bench, seed, false); }},
@@ -1387,9 +1447,9 @@ int main(int argc, char **argv) {
   std::printf("%s: %llu cycles, waits %llu (group %llu), blocks %llu, sets new %llu joined %llu merged %llu "
               "(same row %llu, dropped %llu), LFST cleared by resolution %llu and squash %llu, table clears %llu, "
               "chained stores %llu, resolved through a chain %llu, trained into the store's dispatch set %llu, "
-              "relinks marked %llu and written %llu\n",
+              "relinks marked %llu and written %llu, loads waiting on a survivor %llu, stores chained to one %llu\n",
               name.c_str(), static_cast<unsigned long long>(bench.cycle()),
-              static_cast<unsigned long long>(s.waits_lfst + s.waits_group),
+              static_cast<unsigned long long>(s.waits_lfst + s.waits_group + s.waits_survivor),
               static_cast<unsigned long long>(s.waits_group), static_cast<unsigned long long>(s.blocks),
               static_cast<unsigned long long>(s.trains_new), static_cast<unsigned long long>(s.trains_join),
               static_cast<unsigned long long>(s.trains_merge), static_cast<unsigned long long>(s.trains_same_row),
@@ -1397,7 +1457,8 @@ int main(int argc, char **argv) {
               static_cast<unsigned long long>(s.lfst_squashed), static_cast<unsigned long long>(s.clears),
               static_cast<unsigned long long>(s.chained_stores), static_cast<unsigned long long>(s.resolved_by_chain),
               static_cast<unsigned long long>(s.trains_dispatch_set),
-              static_cast<unsigned long long>(s.relinks_marked), static_cast<unsigned long long>(s.lfst_relinked));
+              static_cast<unsigned long long>(s.relinks_marked), static_cast<unsigned long long>(s.lfst_relinked),
+              static_cast<unsigned long long>(s.waits_survivor), static_cast<unsigned long long>(s.chained_survivor));
   if (bench.errors() == 0 && test.rfind("random", 0) == 0) {
     // A random run must reach every rule it is meant to test
     if (s.waits_lfst == 0 || s.waits_group == 0 || s.blocks == 0 || s.trains_new == 0 || s.trains_join == 0 ||

@@ -34,6 +34,7 @@ MDU_TESTS := \
   rewind_sets:1 \
   wake_at_dispatch:1 \
   rewind_reuse:1 \
+  rewind_dispatch:1 \
   train_flush:1 \
   disable_chain:1 \
   random:1 \

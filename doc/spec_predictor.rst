@@ -23,7 +23,9 @@ Address table
 
 The AT has 512 entries in four banks of 128 rows. Each bank is one read and one write port wide and is
 built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 87
-of the 128 bits of a row. Valid bits are in flops, cleared by reset only.
+of the 128 bits of a row. Valid bits are in flops, cleared by reset only. Each bank's valid bits are read
+in the cycle of its macro read, at the same row, and the bit is registered beside the macro output, so a
+lookup and an update see the valid bit and the entry of the same moment.
 
 .. list-table::
    :header-rows: 1
@@ -82,7 +84,8 @@ a load it dispatches in D+3 or later.
      - D+1
      - AT data out, valid bit and tag check. Predicted address = last + stride x count + stride, formed
        as nine rows (seven shifted strides selected by the count bits, the stride and the last address)
-       in a four-level carry-save tree with one final 48-bit add. Stride x distance is formed alongside.
+       in a four-level carry-save tree with one final add, over the low bits only (see below). Stride x
+       distance is formed alongside.
    * - P2
      - D+2
      - VT lookup with the predicted address, byte select, size and sign extension, match against the
@@ -90,6 +93,14 @@ a load it dispatches in D+3 or later.
        off the path to the core. What the AT learned is written into the window.
 
 Strides are sign-extended and addresses wrap at 48 bits.
+
+The stride times the count plus one fits in 23 signed bits (a 16-bit stride times at most 128). The tree
+therefore adds only bits 22:0 of the last address, with two guard bits, and its 25-bit sum lies between
+-2^23 and 2^24. The guard bits then say whether bits 47:23 of the last address stay, go up by one or go
+down by one, and those three values are formed beside the tree, so no carry runs through the upper bits.
+For example, last address 0x7F_FFF8 with stride 8 and no older instance gives a low sum of 0x80_0000,
+whose guard bits are 01, and the predicted address is 0x80_0000. The prefetch address is formed the same
+way from the predicted address and stride x distance.
 
 In-flight instances
 ~~~~~~~~~~~~~~~~~~~

@@ -75,9 +75,14 @@ module gl_at
   localparam int BIT_OFFSET_WIDTH = DW_OFFSET_WIDTH + BYTE_SHIFT;
   localparam int PF_OFFSET_WIDTH = STRIDE_WIDTH + PF_DIST_WIDTH;
   localparam int SUM_ROWS = COUNT_WIDTH + 2;
+  localparam int LOW_WIDTH = STRIDE_WIDTH + COUNT_WIDTH;
+  localparam int LOW_SUM_WIDTH = LOW_WIDTH + 2;
+  localparam int HIGH_WIDTH = VA_WIDTH - LOW_WIDTH;
 
   typedef logic [DEC_TAG_WIDTH-1:0] dec_tag_t;
   typedef logic [PF_OFFSET_WIDTH-1:0] pf_offset_t;
+  typedef logic [LOW_SUM_WIDTH-1:0] low_sum_t;
+  typedef logic [HIGH_WIDTH-1:0] high_t;
 
   // P0
   at_index_t p0_index[DEC_LOADS];
@@ -122,6 +127,7 @@ module gl_at
   logic p2_store_unaddressed;
   logic [DEC_LOADS-1:0] p2_use;
   xlen_t p2_value[DEC_LOADS];
+  low_sum_t pf_low_sum[DEC_LOADS];
 
   // Prediction flops
   logic [DEC_LOADS-1:0] pred_valid_r;
@@ -134,6 +140,7 @@ module gl_at
   // Window of loads looked up but not dispatched, by decode tag
   logic [WINDOW_DEPTH-1:0] window_valid_r;
   pc_key_t window_key_r[WINDOW_DEPTH];
+  logic [WINDOW_DEPTH-1:0] window_info_valid_r;
   at_lookup_info_t window_info_r[WINDOW_DEPTH];
 
   // Banks
@@ -145,7 +152,8 @@ module gl_at
   logic [AT_BANKS-1:0] bank_we;
   at_row_t bank_waddr[AT_BANKS];
   at_entry_t bank_wdata[AT_BANKS];
-  logic [AT_ENTRIES-1:0] entry_valid;
+  logic [AT_BANKS-1:0][AT_ROWS-1:0] entry_valid_r;
+  logic [AT_BANKS-1:0] bank_rvalid_r;
 
   // Update keys for the count
   logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_valid;
@@ -175,23 +183,38 @@ module gl_at
 
   localparam int CSA_LEVELS = csa_levels(SUM_ROWS);
 
+  // The stride products fit in LOW_WIDTH signed bits, so the tree only covers
+  // the low LOW_WIDTH bits of the last address and two guard bits. The sum
+  // then lies between -1 and +2 times 2^LOW_WIDTH, and its guard bits move the
+  // upper address bits by -1, 0 or +1, which needs no carry chain of its own.
+  function automatic vaddr_t add_upper(input high_t base_high, input low_sum_t low_sum);
+    high_t high;
+    high = base_high;
+    case (low_sum[LOW_SUM_WIDTH-1:LOW_WIDTH])
+      2'b01:   high = high + 1'b1;
+      2'b11:   high = high - 1'b1;
+      default: ;
+    endcase
+    return {high, low_sum[LOW_WIDTH-1:0]};
+  endfunction
+
   function automatic vaddr_t predict(input vaddr_t last, input stride_t stride,
                                      input at_count_t count);
-    vaddr_t rows[CSA_LEVELS+1][SUM_ROWS];
-    vaddr_t stride_ext;
-    stride_ext = VA_WIDTH'(signed'(stride));
+    low_sum_t rows[CSA_LEVELS+1][SUM_ROWS];
+    low_sum_t stride_ext;
+    stride_ext = LOW_SUM_WIDTH'(signed'(stride));
     rows = '{default: '0};
     for (int bit_index = 0; bit_index < COUNT_WIDTH; bit_index++) begin
       rows[0][bit_index] = count[bit_index] ? (stride_ext << bit_index) : '0;
     end
     rows[0][COUNT_WIDTH]   = stride_ext;
-    rows[0][COUNT_WIDTH+1] = last;
+    rows[0][COUNT_WIDTH+1] = LOW_SUM_WIDTH'(last[LOW_WIDTH-1:0]);
     for (int level = 0; level < CSA_LEVELS; level++) begin
       for (int g = 0; g < SUM_ROWS / 3; g++) begin
         if (3 * g + 2 < csa_rows(SUM_ROWS, level)) begin
-          vaddr_t a;
-          vaddr_t b;
-          vaddr_t c;
+          low_sum_t a;
+          low_sum_t b;
+          low_sum_t c;
           a = rows[level][3*g];
           b = rows[level][3*g+1];
           c = rows[level][3*g+2];
@@ -205,7 +228,7 @@ module gl_at
         end
       end
     end
-    return rows[CSA_LEVELS][0] + rows[CSA_LEVELS][1];
+    return add_upper(last[VA_WIDTH-1:LOW_WIDTH], rows[CSA_LEVELS][0] + rows[CSA_LEVELS][1]);
   endfunction
 
   // P0: hash, bank arbitration, read address. Lane 1 loses a bank that lane
@@ -263,6 +286,27 @@ module gl_at
     );
   end
 
+  // Valid bits, read beside the macros so that each bank needs one read mux
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= '0;
+    end else begin
+      for (int bank = 0; bank < AT_BANKS; bank++) begin
+        if (bank_we[bank]) begin
+          entry_valid_r[bank][bank_waddr[bank]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      if (bank_re[bank]) begin
+        bank_rvalid_r[bank] <= entry_valid_r[bank][bank_raddr[bank]];
+      end
+    end
+  end
+
   gl_at_count u_count (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -288,10 +332,10 @@ module gl_at
       .o_read_en(update_re),
       .o_read_row(update_raddr),
       .i_read_data(bank_rdata),
+      .i_read_valid(bank_rvalid_r),
       .o_write_en(bank_we),
       .o_write_row(bank_waddr),
       .o_write_data(bank_wdata),
-      .o_entry_valid(entry_valid),
       .o_key_valid(update_key_valid),
       .o_key(update_key),
       .o_key_hold(update_key_hold)
@@ -324,7 +368,7 @@ module gl_at
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p1_entry[lane] = bank_rdata[index_bank(p1_index_r[lane])];
       p1_confident[lane] = p1_valid_r[lane] && p1_granted_r[lane] &&
-          entry_valid[p1_index_r[lane]] && (p1_entry[lane].tag == p1_tag_r[lane]) &&
+          bank_rvalid_r[index_bank(p1_index_r[lane])] && (p1_entry[lane].tag == p1_tag_r[lane]) &&
           (p1_entry[lane].conf == CONF_MAX);
       p1_pred_va[lane] = predict(p1_entry[lane].last, p1_entry[lane].stride, p1_count_r[lane]);
       p1_pf_offset[lane] = pf_offset_t'(signed'(PF_OFFSET_WIDTH'(signed'(p1_entry[lane].stride))) *
@@ -417,8 +461,10 @@ module gl_at
       endcase
 
       // Off the path to the core: gl_vpf registers the candidate
+      pf_low_sum[lane] = LOW_SUM_WIDTH'(p2_pred_va_r[lane][LOW_WIDTH-1:0]) +
+          LOW_SUM_WIDTH'(signed'(p2_pf_offset_r[lane]));
       o_pf_cand_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
-      o_pf_cand_va[lane] = p2_pred_va_r[lane] + VA_WIDTH'(signed'(p2_pf_offset_r[lane]));
+      o_pf_cand_va[lane] = add_upper(p2_pred_va_r[lane][VA_WIDTH-1:LOW_WIDTH], pf_low_sum[lane]);
     end
   end
 
@@ -478,7 +524,25 @@ module gl_at
     end
   end
 
-  // P2 writes what it learned; a new lookup of the same tag wins
+  // P2 writes what it learned; a new lookup of the same tag wins. The lookup
+  // clears one bit per slot rather than the whole record.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_info_valid_r <= '0;
+    end else begin
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        if (p2_valid_r[lane]) begin
+          window_info_valid_r[p2_dec_tag_r[lane]] <= 1'b1;
+        end
+      end
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        if (i_dec_valid[lane]) begin
+          window_info_valid_r[i_dec_tag[lane]] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       if (p2_valid_r[lane]) begin
@@ -489,18 +553,16 @@ module gl_at
             pred_check: p2_pred_va_r[lane][PRED_CHECK_WIDTH-1:0]
         };
       end
-    end
-    for (int lane = 0; lane < DEC_LOADS; lane++) begin
       if (i_dec_valid[lane]) begin
-        window_key_r[i_dec_tag[lane]]  <= p0_key[lane];
-        window_info_r[i_dec_tag[lane]] <= '0;
+        window_key_r[i_dec_tag[lane]] <= p0_key[lane];
       end
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      o_disp_info[lane] = window_valid_r[i_disp_dec_tag[lane]] ?
+      o_disp_info[lane] = (window_valid_r[i_disp_dec_tag[lane]] &&
+                           window_info_valid_r[i_disp_dec_tag[lane]]) ?
           window_info_r[i_disp_dec_tag[lane]] : '0;
     end
   end

@@ -19,12 +19,12 @@ module gl_at_update
     output logic [AT_BANKS-1:0] o_read_en,
     output at_row_t o_read_row[AT_BANKS],
     input at_entry_t i_read_data[AT_BANKS],
+    input logic [AT_BANKS-1:0] i_read_valid,
 
     // Bank write ports
     output logic [AT_BANKS-1:0] o_write_en,
     output at_row_t o_write_row[AT_BANKS],
     output at_entry_t o_write_data[AT_BANKS],
-    output logic [AT_ENTRIES-1:0] o_entry_valid,
 
     // Updates in flight, for the lookup count
     output logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] o_key_valid,
@@ -58,7 +58,9 @@ module gl_at_update
   logic [UPDATE_LANES-1:0] u1_valid_r;
   at_train_t u1_rec_r[UPDATE_LANES];
   logic u1_chain_r;
-  vaddr_t u1_chain_diff_r;
+  logic u1_chain_fits_r;
+  stride_t u1_chain_stride_r;
+  vaddr_t chain_diff;
   at_entry_t base[UPDATE_LANES];
   logic [UPDATE_LANES-1:0] base_valid;
   at_entry_t result[UPDATE_LANES];
@@ -69,8 +71,6 @@ module gl_at_update
   logic [WTB_DEPTH-1:0] wtb_keep;
   at_index_t wtb_index_r[WTB_DEPTH];
   at_entry_t wtb_entry_r[WTB_DEPTH];
-
-  logic [AT_ENTRIES-1:0] entry_valid_r;
 
 
   // Queue heads
@@ -168,7 +168,9 @@ module gl_at_update
     end
   end
 
-  // U0 to U1
+  // U0 to U1. A chained pair keeps only the stride its difference gives.
+  assign chain_diff = head[1].va - head[0].va;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       u1_valid_r <= '0;
@@ -182,7 +184,8 @@ module gl_at_update
       u1_rec_r[lane] <= head[lane];
     end
     u1_chain_r <= pop[1] && same_index;
-    u1_chain_diff_r <= head[1].va - head[0].va;
+    u1_chain_fits_r <= stride_fits(chain_diff);
+    u1_chain_stride_r <= chain_diff[STRIDE_WIDTH-1:0];
   end
 
   // U1 base entries: the newest buffer copy, else the bank read of U0
@@ -191,7 +194,7 @@ module gl_at_update
       at_index_t index;
       index = u1_rec_r[lane].index;
       base[lane] = i_read_data[index_bank(index)];
-      base_valid[lane] = entry_valid_r[index];
+      base_valid[lane] = i_read_valid[index_bank(index)];
       for (int i = WTB_DEPTH - 1; i >= 0; i--) begin
         if (wtb_valid_r[i] && (wtb_index_r[i] == index)) begin
           base[lane] = wtb_entry_r[i];
@@ -213,6 +216,8 @@ module gl_at_update
     logic first_same;
     logic second_hit;
     vaddr_t second_diff;
+    logic second_fits;
+    stride_t second_stride;
     logic second_stride_match;
     logic second_same;
     stride_t second_base_stride;
@@ -240,19 +245,21 @@ module gl_at_update
       result[0] = entry_new(first);
     end
 
+    second_diff = second.va - base[1].last;
     if (u1_chain_r) begin
       second_base_stride = result[0].stride;
       second_base_conf = result[0].conf;
       second_base_distance = result[0].distance;
       second_base_store_dep = result[0].store_dep;
       second_hit = second.tag == first.tag;
-      second_diff = u1_chain_diff_r;
+      second_fits = u1_chain_fits_r;
+      second_stride = u1_chain_stride_r;
       if (!first_hit) begin
-        second_stride_match = second_diff[STRIDE_WIDTH-1:0] == '0;
+        second_stride_match = second_stride == '0;
       end else if (first_same) begin
-        second_stride_match = second_diff[STRIDE_WIDTH-1:0] == base[0].stride;
+        second_stride_match = second_stride == base[0].stride;
       end else begin
-        second_stride_match = second_diff[STRIDE_WIDTH-1:0] == first_diff[STRIDE_WIDTH-1:0];
+        second_stride_match = second_stride == first_diff[STRIDE_WIDTH-1:0];
       end
     end else begin
       second_base_stride = base[1].stride;
@@ -260,15 +267,16 @@ module gl_at_update
       second_base_distance = base[1].distance;
       second_base_store_dep = base[1].store_dep;
       second_hit = base_valid[1] && (base[1].tag == second.tag);
-      second_diff = second.va - base[1].last;
-      second_stride_match = second_diff[STRIDE_WIDTH-1:0] == base[1].stride;
+      second_fits = stride_fits(second_diff);
+      second_stride = second_diff[STRIDE_WIDTH-1:0];
+      second_stride_match = second_stride == base[1].stride;
     end
-    second_same = second_hit && stride_fits(second_diff) && second_stride_match;
+    second_same = second_hit && second_fits && second_stride_match;
     if (second_hit) begin
       result[1] = '{
           tag: second.tag,
           last: second.va,
-          stride: second_same ? second_base_stride : second_diff[STRIDE_WIDTH-1:0],
+          stride: second_same ? second_base_stride : second_stride,
           conf: train_conf(second_same, second_base_conf, second),
           distance: train_dist(second_same, second_base_distance, second),
           store_dep: second_base_store_dep || second.from_stq
@@ -297,17 +305,11 @@ module gl_at_update
     end
   end
 
-  // Valid bits and the write-through buffer
+  // Write-through buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      entry_valid_r <= '0;
-      wtb_valid_r   <= '0;
+      wtb_valid_r <= '0;
     end else begin
-      for (int lane = 0; lane < UPDATE_LANES; lane++) begin
-        if (write[lane]) begin
-          entry_valid_r[u1_rec_r[lane].index] <= 1'b1;
-        end
-      end
       if (write[0] && write[1]) begin
         wtb_valid_r <= {wtb_valid_r[WTB_DEPTH-3:0], 2'b11};
       end else if (write[0] || write[1]) begin
@@ -335,8 +337,6 @@ module gl_at_update
       end
     end
   end
-
-  assign o_entry_valid = entry_valid_r;
 
   // Updates in flight: the queue, then U1 until its write is visible
   always_comb begin

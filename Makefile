@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test model synth pnr clean
+.PHONY: all ci lint elab test formal model synth pnr clean
 all: lint elab test
 
 # Verilator -Wall and slang on every build; waivers sit beside the code they cover
@@ -47,7 +47,13 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) formal
 	$(MAKE) mutants
+
+# SymbiYosys runs of dv/formal, two at a time so that other jobs keep their cores
+FORMAL_JOBS ?= 2
+formal:
+	FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh $(BUILD_DIR)/formal
 
 model:
 	model/run.sh $(BUILD_DIR)/model

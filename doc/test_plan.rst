@@ -991,3 +991,146 @@ its tests checks that BUILD reads the build's options:
 The build with value prediction but without the prefetch engine also runs the three ``vp_vpf0_`` tests,
 because only there do demand loads fill the value table, and the build without ``MDP_EN`` runs the
 ``_mdp0`` store-set tests.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the properties that simulation is least likely to break: order and
+integrity of queued entries, exclusive use of a bank or a line state, credit accounting and bounded
+waits. Each ``.sby`` file in ``dv/formal/`` reads one unit and its packages through ``read_slang`` with
+``FORMAL`` defined, together with a small environment module (``gl_<unit>_env.sv``). The environment
+asserts reset in the first cycle, leaves later resets free, and constrains the inputs only as far as
+``doc/interface.rst``, the specification or a neighbouring unit's own assertion allows. Every other input
+is free in every cycle. Units with parameters run at small sizes, and the others at their product sizes.
+
+Every property sits twice in the unit's assertion section. An immediate assertion inside ```ifdef
+FORMAL`` is what Yosys reads, because it takes neither implications nor sequences. The same check as a
+concurrent assertion sits in the other branch, so every Verilator run of ``make test`` checks it as
+well. Where a check needs more than one expression, both forms read the same helper signals. For the
+tracked-entry
+checks the environment decides, through a free input, which push or allocation to follow. In
+simulation the unit follows the next one whenever it follows none.
+
+Every run uses Yices through ``smtbmc`` in ``prove`` mode, which is k-induction, so each result below
+holds for every trace and no run is bounded. The depth is the induction length. ``make formal`` runs two
+proofs at a time (``FORMAL_JOBS``), gives each 600 seconds, prints the table below and fails on any
+result other than a pass. A time-out or a run that cannot start fails too. A run listed in
+``dv/formal/known_failures.txt`` is reported as XFAIL and does not fail the target, and the list is
+empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 9 9 9
+
+   * - Run
+     - Properties
+     - Depth
+     - Result
+     - Time
+   * - ``gl_fifo:depth3``, ``gl_fifo:depth4``
+     - A tracked entry stays in its slot with its data until exactly the pushes ahead of it have been
+       popped, and then comes out intact (nothing lost, duplicated or reordered). The count never exceeds
+       the depth, the pointers agree with the count, and the head entry holds while the reader stalls.
+       Three and four entries, four-bit data.
+     - 8, 10
+     - pass
+     - 3 s, 3 s
+   * - ``gl_rr_arb:n4``, ``gl_rr_arb:n5``
+     - At most one grant, only to a requester. A held request is passed over by at most N-1 advancing
+       grants and is granted when it is next in turn. Four and five requesters.
+     - 4
+     - pass
+     - 2 s, 3 s
+   * - ``gl_dc_arb``
+     - Every bank has one user: two loads share a bank only on one row, and the drain, a fill beat and
+       a line-engine read never meet a load or each other on a bank (fill and engine only on different
+       ways). The last fill beat takes every tag port but the engine's other ways. An urgent drain gets
+       any bank that the fill and engine leave, and a demand load on pipe 0 any bank that they and an
+       urgent drain leave. A value prefetch yields to the drain and to a load on the other pipe.
+     - 2
+     - pass
+     - 2 s
+   * - ``gl_l2if:pool15``, ``gl_l2if:pool1``
+     - No request or data message goes out without a credit, and the LSU's counters equal the credits
+       counted from the link's own events, so none wraps. The L2 never holds more than 4 response or 2
+       snoop credits, the response and snoop credits are conserved, and no link fault is flagged. The
+       L2's request and data pools have 15 and 1 buffers. The snoop buffer's ``gl_fifo`` checks run
+       inside this proof too.
+     - 8
+     - pass
+     - 7 s, 7 s
+   * - ``gl_mshr_wbb``
+     - A tracked entry keeps its set, line and data until it is freed. It sends one WriteBack request,
+       only after its data is in and with its line, then beat 0 and beat 1 with the right halves of its
+       data, and it is freed only after both. A step that is due is always offered. Eight entries,
+       512-bit lines.
+     - 6
+     - pass
+     - 130 s
+   * - ``gl_dc_state:encoding``
+     - A line is dirty only under E or M, and E or M only while valid. The proof watches one set that the
+       solver chooses and holds, because the same invariant over all 256 sets at once did not close in
+       600 seconds. Simulation checks all sets in every cycle.
+     - 1
+     - pass
+     - 88 s
+   * - ``gl_dc_state:victim``
+     - A proposed victim is never a way pinned by the store buffer or reserved by an MSHR.
+     - 1
+     - pass
+     - 82 s
+   * - ``gl_stq_fwd``
+     - Each forwarded byte comes from exactly one store that writes it, the nearest one below the load's
+       boundary counted back around the ring, which is the youngest older store. 48 entries.
+     - 3
+     - pass
+     - 151 s
+
+The times were measured by ``make formal`` on eight cores shared with other jobs (load about 16), and
+the whole target took about four minutes. The environments assume the following:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Assumptions
+   * - ``gl_l2if``
+     - The L2 returns a request or data credit only while it has a free buffer in that pool, and sends
+       a response or snoop only against a credit it holds (``spec_link.rst``). Nothing arrives in reset.
+   * - ``gl_mshr_wbb``
+     - The MSHRs allocate only free entries, the cache sends victim data only to an entry that waits
+       for it, and the L2 acknowledges only a WriteBack whose request and both beats it has taken.
+   * - ``gl_dc_state``
+     - A drain write comes only under E or M (read through the drain port in the same cycle), never to
+       a line that the snoop pipe changes or that is evicted in that cycle, and a fill never lands on
+       a line being evicted and always grants S, E or M. These are the guarantees of ``gl_dc``'s drain
+       hold and of the neighbouring units' own assertions.
+   * - ``gl_fifo``, ``gl_rr_arb``, ``gl_dc_arb``, ``gl_stq_fwd``
+     - None beyond reset.
+
+Each property was also run against a broken copy of its unit, made by hand in a scratch folder and not
+kept, and each failed there: the FIFO writing at the read pointer, reading at the write pointer, not
+wrapping its pointer, counting pops as pushes or accepting a push when full; the arbiter keeping the
+winner in its mask, never advancing past requester 0, or granting two; the bank arbiter letting pipe 1
+read a clashing bank, granting loads during a tag write, granting the drain on a busy bank, holding
+pipe 0 off a clash or letting a prefetch ignore a drain; the link swapping its data pools, returning
+snoop credits on arrival, returning one response credit too many or an extra one on errors; the
+write-back buffer sending requests before the data or twice, acknowledging after beat 0, or sending the
+low half twice; the line state keeping dirty through a snoop downgrade, or proposing a victim when
+every way is blocked; and the forwarding ignoring the wrapped part of the age range or misplacing the
+boundary.
+
+Left out of the formal runs:
+
+* ``gl_ldq_order`` has no formal run. Its properties (the flush request names the oldest violation
+  and only moves to older loads) need a model of the load queue's age order, free and performed bits
+  across cycles, which did not fit the time available. Its concurrent assertions still run in
+  simulation.
+* ``gl_stq_fwd``'s ``a_no_younger_forward`` stays simulation-only, because it compares the LS2 pick
+  with the wrap bits of the current cycle, and a formal run would need a model of the store queue's
+  allocation and commit between LS1 and LS2.
+* The arbiter's bound counts advancing cycles. In cycles without an advance its grant may move, and no
+  proof bounds how long the requesters go without an advance.
+* The write-back buffer's progress is only that a due step is offered. Entries are served lowest
+  number first, so a bound on the wait would depend on the L2 and the MSHRs, and none is proved.

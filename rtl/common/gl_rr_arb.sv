@@ -29,10 +29,64 @@ module gl_rr_arb #(
   end
 
 `ifndef SYNTHESIS
+  localparam int WAIT_WIDTH = $clog2(N + 1);
+
+  // Advances that went to others while a request was held
+  logic [WAIT_WIDTH-1:0] wait_r[N];
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N; i++) begin
+      if (!i_rst_n || !i_req[i] || o_grant[i]) begin
+        wait_r[i] <= '0;
+      end else if (i_advance && (wait_r[i] < WAIT_WIDTH'(N))) begin
+        wait_r[i] <= wait_r[i] + 1'b1;
+      end
+    end
+  end
+
+  // The mask keeps every requester from some index up, and the requesters
+  // ahead of i in the order leave room for its waits
+  logic grant_onehot;
+  logic mask_ok;
+  logic [N-1:0] wait_ok;
+  logic [N-1:0] overdue;
+
+  assign grant_onehot = ((o_grant & (o_grant - 1'b1)) == '0);
+  assign mask_ok = ((~mask_r & (~mask_r + 1'b1)) == '0);
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      logic [N-1:0] below;
+      logic [N-1:0] ahead;
+      below = (N'(1) << i) - 1'b1;
+      ahead = mask_r[i] ? (mask_r & below) : (mask_r | below);
+      wait_ok[i] = (32'(wait_r[i]) + $countones(ahead) <= N - 1);
+      overdue[i] = i_req[i] && !o_grant[i] && (wait_r[i] == WAIT_WIDTH'(N - 1));
+    end
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      f_onehot : assert (grant_onehot);
+      f_grant_requested : assert ((o_grant & ~i_req) == '0);
+      f_mask : assert (mask_ok);
+      f_wait : assert (wait_ok == '1);
+      f_progress : assert (overdue == '0);
+    end
+  end
+`else
   a_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_onehot);
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+  a_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_ok);
+  a_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_ok == '1);
+  a_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overdue == '0);
+`endif
 `endif
 
 endmodule

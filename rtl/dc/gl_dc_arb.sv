@@ -134,6 +134,76 @@ module gl_dc_arb
     engine_fill_clash = i_fill_data && o_op_half_grant[i_fill_beat] && i_op_way == i_fill_way;
   end
 
+  // Users of every bank. A load reads all ways of its bank and the drain holds
+  // its bank, while a fill beat or an engine read takes one way of it.
+  logic [DC_BANKS-1:0] fill_bank;
+  logic [DC_BANKS-1:0] engine_bank;
+  logic [DC_BANKS-1:0] load_bank;
+  logic [DC_BANKS-1:0] drain_bank;
+  logic [DC_BANKS-1:0] bank_clash_seen;
+  logic load_row_clash;
+  logic banks_exclusive;
+
+  always_comb begin
+    for (int b = 0; b < DC_BANKS; b++) begin
+      fill_bank[b]   = i_fill_data && (i_fill_beat == b[DC_BANK_WIDTH-1]);
+      engine_bank[b] = o_op_half_grant[b/HALF_BANKS];
+      drain_bank[b]  = o_drain_grant && (i_drain_bank == dc_bank_t'(b));
+      load_bank[b]   = 1'b0;
+      for (int p = 0; p < LD_PIPES; p++) begin
+        load_bank[b] |= o_load_grant[p] && (i_ls0_req[p].bank == dc_bank_t'(b));
+      end
+      bank_clash_seen[b] = (load_bank[b] && (fill_bank[b] || engine_bank[b] || drain_bank[b])) ||
+          (drain_bank[b] && (fill_bank[b] || engine_bank[b])) ||
+          (fill_bank[b] && engine_bank[b] && (i_fill_way == i_op_way));
+    end
+    load_row_clash = (o_load_grant == '1) && bank_clash;
+  end
+
+  assign banks_exclusive = (bank_clash_seen == '0) && !load_row_clash;
+
+  // The last fill beat takes every tag port but the engine's other ways
+  logic tag_write_alone;
+
+  assign tag_write_alone = !i_tag_write || ((o_load_grant == '0) && (o_load_tag_grant == '0) &&
+      !o_snp_ready &&
+      !o_lookup_grant && !(o_op_tag_grant && (i_op_way == i_fill_way)));
+
+  // An urgent drain gets any bank the fill and engine leave, and a demand
+  // load on pipe 0 any bank that they and an urgent drain leave
+  logic urgent_drain_served;
+  logic load0_served;
+
+  assign urgent_drain_served = !(i_drain_valid && i_drain_urgent) ||
+      fill_bank[i_drain_bank] || engine_bank[i_drain_bank] || o_drain_grant;
+  assign load0_served = !(i_ls0_req[0].valid && !i_ls0_prefetch[0]) || i_tag_write ||
+      fill_bank[i_ls0_req[0].bank] || engine_bank[i_ls0_req[0].bank] ||
+      (i_drain_valid && i_drain_urgent && (i_drain_bank == i_ls0_req[0].bank)) ||
+      o_load_grant[0];
+
+  // A value prefetch yields its bank to a waiting drain and to a load on the other pipe
+  logic prefetch_yields;
+
+  always_comb begin
+    prefetch_yields = !(o_load_grant[0] && i_ls0_prefetch[0] && bank_clash &&
+        load_free[1] && !i_ls0_prefetch[1]);
+    for (int p = 0; p < LD_PIPES; p++) begin
+      prefetch_yields &= !(o_load_grant[p] && i_ls0_prefetch[p] && i_drain_valid &&
+          (i_ls0_req[p].bank == i_drain_bank));
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      f_banks_exclusive : assert (banks_exclusive);
+      f_tag_write_alone : assert (tag_write_alone);
+      f_urgent_drain : assert (urgent_drain_served);
+      f_load0_served : assert (load0_served);
+      f_prefetch_yields : assert (prefetch_yields);
+    end
+  end
+`else
   a_fill_load_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_load_clash);
   a_engine_fill_macro :
@@ -174,6 +244,15 @@ module gl_dc_arb
   a_engine_tag_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_tag_grant |-> !(i_snp_valid && o_snp_ready));
+  a_banks_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) banks_exclusive);
+  a_tag_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_write_alone);
+  a_urgent_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) urgent_drain_served);
+  a_load0_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load0_served);
+`endif
 `endif
 
 endmodule

@@ -197,6 +197,11 @@ module gl_dc_state
   end
 
 `ifndef SYNTHESIS
+  // Dirty only under E or M, and E or M only in a valid way
+  function automatic logic state_consistent(input set_state_t state);
+    return ((state.dirty & ~state.excl) == '0) && ((state.excl & ~state.valid) == '0);
+  endfunction
+
   // Shadow of the tag arrays, kept only to check that no two valid ways of a
   // set ever hold one line
   dc_tag_t shadow_tag[DC_SETS][DC_WAYS];
@@ -226,13 +231,33 @@ module gl_dc_state
     end
     state_broken = 1'b0;
     for (int s = 0; s < DC_SETS; s++) begin
-      if ((state_r[s].dirty & ~state_r[s].excl) != '0 ||
-          (state_r[s].excl & ~state_r[s].valid) != '0) begin
+      if (!state_consistent(state_r[s])) begin
         state_broken = 1'b1;
       end
     end
   end
 
+  // A proposed victim is never a pinned or reserved way
+  logic [VICTIM_REQS-1:0] victim_blocked;
+
+  always_comb begin
+    for (int r = 0; r < VICTIM_REQS; r++) begin
+      victim_blocked[r] = propose_valid[r] && propose_blocked[r][propose_way[r]];
+    end
+  end
+
+`ifdef FORMAL
+  // The formal run checks one set of its own choice, held for the whole run,
+  // because the invariant over all 256 sets at once does not close in time
+  dc_set_t formal_set;  // driven by the formal environment
+
+  always_comb begin
+    if (i_rst_n) begin
+      f_state_encoding : assert (state_consistent(state_r[formal_set]));
+      f_victim_unblocked : assert (victim_blocked == '0);
+    end
+  end
+`else
   a_fill_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill.valid |-> !fill_duplicate);
   a_state_encoding :
@@ -254,6 +279,9 @@ module gl_dc_state
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_evict.valid && i_drain_dirty.valid |->
     i_evict.set != i_drain_dirty.set || i_evict.way != i_drain_dirty.way);
+  a_victim_unblocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) victim_blocked == '0);
+`endif
 `endif
 
 endmodule

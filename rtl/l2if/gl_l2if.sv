@@ -214,6 +214,75 @@ module gl_l2if
   end
 
 `ifndef SYNTHESIS
+  localparam int LINK_COUNT_WIDTH = CREDIT_WIDTH + 1;
+
+  // Credits counted from the link's own events: those the LSU may still spend
+  // on each of its channels, and those the L2 holds for responses and snoops.
+  // The counters are a bit wider than the LSU's, so a wrap shows as a mismatch.
+  logic [LINK_COUNT_WIDTH-1:0] link_req_r;
+  logic [LINK_COUNT_WIDTH-1:0] link_wb_r;
+  logic [LINK_COUNT_WIDTH-1:0] link_snp_dat_r;
+  logic [RSP_COUNT_WIDTH-1:0] link_rsp_r;
+  logic [SNP_COUNT_WIDTH-1:0] link_snp_r;
+  logic link_dat_wb;
+  logic link_dat_snp;
+
+  assign link_dat_wb  = o_l2_dat_valid && (o_l2_dat.op == L2_DAT_WB);
+  assign link_dat_snp = o_l2_dat_valid && (o_l2_dat.op != L2_DAT_WB);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_req_r <= '0;
+      link_wb_r <= '0;
+      link_snp_dat_r <= '0;
+      link_rsp_r <= '0;
+      link_snp_r <= '0;
+    end else begin
+      link_req_r <= link_req_r + LINK_COUNT_WIDTH'(i_l2_req_credit) -
+          LINK_COUNT_WIDTH'(o_l2_req_valid);
+      link_wb_r <= link_wb_r + LINK_COUNT_WIDTH'(i_l2_dat_wb_credit) -
+          LINK_COUNT_WIDTH'(link_dat_wb);
+      link_snp_dat_r <= link_snp_dat_r + LINK_COUNT_WIDTH'(i_l2_dat_snp_credit) -
+          LINK_COUNT_WIDTH'(link_dat_snp);
+      link_rsp_r <= link_rsp_r + RSP_COUNT_WIDTH'(o_l2_rsp_credit) -
+          RSP_COUNT_WIDTH'(i_l2_rsp_valid);
+      link_snp_r <= link_snp_r + SNP_COUNT_WIDTH'(o_l2_snp_credit) -
+          SNP_COUNT_WIDTH'(i_l2_snp_valid);
+    end
+  end
+
+  // Checks
+  logic sent_with_credit;
+  logic spend_counts_match;
+  logic credits_returned_in_range;
+  logic rsp_counts_match;
+  logic snp_counts_match;
+
+  assign sent_with_credit = !(o_l2_req_valid && (link_req_r == '0)) &&
+      !(link_dat_wb && (link_wb_r == '0)) && !(link_dat_snp && (link_snp_dat_r == '0));
+  assign spend_counts_match =
+      (link_req_r == LINK_COUNT_WIDTH'(req_credit_r) + LINK_COUNT_WIDTH'(o_l2_req_valid)) &&
+      (link_wb_r == LINK_COUNT_WIDTH'(wb_credit_r) + LINK_COUNT_WIDTH'(link_dat_wb)) &&
+      (link_snp_dat_r == LINK_COUNT_WIDTH'(snp_dat_credit_r) + LINK_COUNT_WIDTH'(link_dat_snp));
+  assign credits_returned_in_range = (32'(link_rsp_r) <= L1_RSP_CREDITS) &&
+      (32'(link_snp_r) <= L1_SNP_CREDITS);
+  assign rsp_counts_match = (32'(rsp_owed_r) + 32'(o_l2_rsp_credit) + 32'(rsp_held_r) +
+      32'(rsp_valid_r) == L1_RSP_CREDITS) && (link_rsp_r == rsp_held_r);
+  assign snp_counts_match = (32'(snp_owed_r) + 32'(o_l2_snp_credit) + 32'(snp_held_r) +
+      32'(snp_count) == L1_SNP_CREDITS) && (link_snp_r == snp_held_r);
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      f_sent_with_credit : assert (sent_with_credit);
+      f_spend_counts : assert (spend_counts_match);
+      f_returned_in_range : assert (credits_returned_in_range);
+      f_rsp_counts : assert (rsp_counts_match);
+      f_snp_counts : assert (snp_counts_match);
+      f_no_link_fault : assert (!protocol_err_nxt);
+    end
+  end
+`else
   a_no_link_fault :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !protocol_err_nxt);
   a_req_credit :
@@ -221,14 +290,17 @@ module gl_l2if
   a_dat_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dat_send |-> (dat_is_wb ? wb_credit_r : snp_dat_credit_r) != '0);
-  a_rsp_credits_conserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(rsp_owed_r) + 32'(o_l2_rsp_credit) + 32'(rsp_held_r) + 32'(rsp_valid_r) ==
-        L1_RSP_CREDITS);
-  a_snp_credits_conserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(snp_owed_r) + 32'(o_l2_snp_credit) + 32'(snp_held_r) + 32'(snp_count) ==
-        L1_SNP_CREDITS);
+  a_sent_with_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_with_credit);
+  a_spend_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spend_counts_match);
+  a_returned_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_returned_in_range);
+  a_rsp_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_counts_match);
+  a_snp_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_counts_match);
+`endif
 `endif
 
 endmodule

@@ -175,6 +175,104 @@ module gl_mshr_wbb
   end
 
 `ifndef SYNTHESIS
+  // Tracked entry, from its allocation to its WriteBackAck. Simulation
+  // follows the next allocation whenever no entry is followed, and the
+  // formal run lets the solver pick any allocation.
+  logic track_pick;  // driven by the formal environment in formal runs
+  logic track_start;
+  logic track_valid_r;
+  wbb_id_t track_id_r;
+  dc_set_t track_set_r;
+  logic track_known_r;
+  line_addr_t track_line_r;
+  line_data_t track_data_r;
+  logic track_req_r;
+  logic [1:0] track_beats_r;
+
+`ifndef FORMAL
+  assign track_pick = 1'b1;
+`endif
+
+  logic track_data_in;
+  logic track_req_taken;
+  logic track_beat_taken;
+  logic track_freed;
+
+  assign track_start = i_new.valid && track_pick && !track_valid_r;
+  assign track_data_in = track_valid_r && i_victim_data_valid &&
+      (i_victim_data_wbb_id == track_id_r);
+  assign track_req_taken = track_valid_r && o_req_valid && i_req_taken && (o_req_id == track_id_r);
+  assign track_beat_taken = track_valid_r && o_beat_valid && i_beat_taken &&
+      (o_beat_id == track_id_r);
+  assign track_freed = track_valid_r && o_freed && (i_ack_id == track_id_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_valid_r <= 1'b0;
+    end else if (track_start) begin
+      track_valid_r <= 1'b1;
+      track_id_r <= i_new.id;
+      track_set_r <= i_new.set;
+      track_known_r <= 1'b0;
+      track_req_r <= 1'b0;
+      track_beats_r <= '0;
+    end else if (track_freed) begin
+      track_valid_r <= 1'b0;
+    end else begin
+      if (track_data_in) begin
+        track_known_r <= 1'b1;
+        track_line_r  <= {i_victim_data_tag, track_set_r[SET_LINE_BITS-1:0]};
+        track_data_r  <= i_victim_data;
+      end
+      if (track_req_taken) begin
+        track_req_r <= 1'b1;
+      end
+      if (track_beat_taken) begin
+        track_beats_r <= track_beats_r + 1'b1;
+      end
+    end
+  end
+
+  // The entry keeps its line and data until it is freed, sends one request
+  // once the data is in, then beat 0 and beat 1 of that data, and is freed
+  // only after both beats. A step that is due is always offered.
+  logic track_held;
+  logic track_request_once;
+  logic track_beats_in_order;
+  logic track_freed_complete;
+  logic track_offered;
+  beat_data_t track_beat_data;
+
+  assign track_beat_data = track_beats_r[0] ? track_data_r[L2_DATA_WIDTH+:L2_DATA_WIDTH] :
+      track_data_r[L2_DATA_WIDTH-1:0];
+  assign track_held = !track_valid_r || (valid_r[track_id_r] && (set_r[track_id_r] == track_set_r) &&
+      (data_valid_r[track_id_r] == track_known_r) && (req_sent_r[track_id_r] == track_req_r) &&
+      ({beat1_sent_r[track_id_r], beat0_sent_r[track_id_r]} ==
+       {track_beats_r[1], track_beats_r != '0}) && (track_beats_r != 2'd3) &&
+      ((track_beats_r == '0) || track_req_r) && (!track_req_r || track_known_r) &&
+      (!track_known_r || ((line[track_id_r] == track_line_r) &&
+                          (data_r[track_id_r] == track_data_r))));
+  assign track_request_once = !track_req_taken ||
+      (track_known_r && !track_req_r && (o_req_line == track_line_r));
+  assign track_beats_in_order = !track_beat_taken ||
+      (track_req_r && (track_beats_r != 2'd2) && (o_beat == track_beats_r[0]) &&
+       (o_beat_data == track_beat_data));
+  assign track_freed_complete = !track_freed || (track_req_r && (track_beats_r == 2'd2));
+  assign track_offered = !track_valid_r ||
+      (!(track_known_r && !track_req_r && !o_req_valid) &&
+       !(track_req_r && (track_beats_r != 2'd2) && !o_beat_valid));
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      f_track_held : assert (track_held);
+      f_request_once : assert (track_request_once);
+      f_beats_in_order : assert (track_beats_in_order);
+      f_freed_complete : assert (track_freed_complete);
+      f_offered : assert (track_offered);
+    end
+  end
+`else
   a_new_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new.valid |-> !valid_r[i_new.id]);
   a_victim_data_expected :
@@ -192,6 +290,18 @@ module gl_mshr_wbb
         !(valid_r[j] && valid_r[i] && data_valid_r[j] && data_valid_r[i] && (line[j] == line[i])));
     end
   end
+
+  a_track_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_held);
+  a_request_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_request_once);
+  a_beats_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_beats_in_order);
+  a_freed_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_freed_complete);
+  a_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_offered);
+`endif
 `endif
 
 endmodule

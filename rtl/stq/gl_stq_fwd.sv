@@ -169,15 +169,48 @@ module gl_stq_fwd
     end
   end
 
+  // Every byte comes from exactly one writer, the nearest one below the
+  // load's boundary counted back around the ring, which is the youngest older store
+  localparam int DISTANCE_WIDTH = STQ_IDX_WIDTH + 1;
+
+  logic [DISTANCE_WIDTH-1:0] back_distance[STQ_DEPTH];
+  logic [DW_BYTES-1:0] pick_youngest;
+
+  always_comb begin
+    for (int entry = 0; entry < STQ_DEPTH; entry++) begin
+      if (STQ_IDX_WIDTH'(entry) < boundary_r.idx) begin
+        back_distance[entry] = DISTANCE_WIDTH'(boundary_r.idx) - DISTANCE_WIDTH'(entry);
+      end else begin
+        back_distance[entry] = DISTANCE_WIDTH'(boundary_r.idx) + DISTANCE_WIDTH'(STQ_DEPTH) -
+            DISTANCE_WIDTH'(entry);
+      end
+    end
+    for (int b = 0; b < DW_BYTES; b++) begin
+      logic [DISTANCE_WIDTH-1:0] picked;
+      picked = '0;
+      for (int entry = 0; entry < STQ_DEPTH; entry++) begin
+        picked |= ls2_pick[b][entry] ? back_distance[entry] : '0;
+      end
+      pick_youngest[b] = ((ls2_pick[b] & (ls2_pick[b] - 1'b1)) == '0) &&
+          ((ls2_pick[b] & ~ls2_writers[b]) == '0) && ((ls2_pick[b] != '0) == (ls2_writers[b] != '0));
+      for (int entry = 0; entry < STQ_DEPTH; entry++) begin
+        pick_youngest[b] &= !(ls2_writers[b][entry] && (back_distance[entry] < picked));
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      f_pick_youngest : assert (pick_youngest == '1);
+    end
+  end
+`else
   a_no_younger_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ls2_picked_any & ls2_not_older) == '0);
-
-  for (genvar b = 0; b < DW_BYTES; b++) begin : g_byte_checks
-    a_pick_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ls2_pick[b]));
-    a_pick_is_writer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (ls2_pick[b] & ~ls2_writers[b]) == '0);
-  end
+  a_pick_youngest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_youngest == '1);
+`endif
 `endif
 
 endmodule

@@ -1003,13 +1003,12 @@ asserts reset in the first cycle, leaves later resets free, and constrains the i
 ``doc/interface.rst``, the specification or a neighbouring unit's own assertion allows. Every other input
 is free in every cycle. Units with parameters run at small sizes, and the others at their product sizes.
 
-Every property sits twice in the unit's assertion section. An immediate assertion inside ```ifdef
-FORMAL`` is what Yosys reads, because it takes neither implications nor sequences. The same check as a
-concurrent assertion sits in the other branch, so every Verilator run of ``make test`` checks it as
+Every property sits twice in the unit's assertion section. An immediate assertion inside an ``ifdef
+FORMAL`` block is what Yosys reads, because it takes neither implications nor sequences. The same check
+as a concurrent assertion sits in the other branch, so every Verilator run of ``make test`` checks it as
 well. Where a check needs more than one expression, both forms read the same helper signals. For the
-tracked-entry
-checks the environment decides, through a free input, which push or allocation to follow. In
-simulation the unit follows the next one whenever it follows none.
+tracked-entry checks the environment decides, through a free input, which push or allocation to follow.
+In simulation the unit follows the next one whenever it follows none.
 
 Every run uses Yices through ``smtbmc`` in ``prove`` mode, which is k-induction, so each result below
 holds for every trace and no run is bounded. The depth is the induction length. ``make formal`` runs two
@@ -1034,13 +1033,13 @@ empty.
        Three and four entries, four-bit data.
      - 8, 10
      - pass
-     - 3 s, 3 s
+     - 1 s, 1 s
    * - ``gl_rr_arb:n4``, ``gl_rr_arb:n5``
      - At most one grant, only to a requester. A held request is passed over by at most N-1 advancing
        grants and is granted when it is next in turn. Four and five requesters.
      - 4
      - pass
-     - 2 s, 3 s
+     - 1 s, 1 s
    * - ``gl_dc_arb``
      - Every bank has one user: two loads share a bank only on one row, and the drain, a fill beat and
        a line-engine read never meet a load or each other on a bank (fill and engine only on different
@@ -1049,7 +1048,7 @@ empty.
        urgent drain leave. A value prefetch yields to the drain and to a load on the other pipe.
      - 2
      - pass
-     - 2 s
+     - 1 s
    * - ``gl_l2if:pool15``, ``gl_l2if:pool1``
      - No request or data message goes out without a credit, and the LSU's counters equal the credits
        counted from the link's own events, so none wraps. The L2 never holds more than 4 response or 2
@@ -1058,7 +1057,7 @@ empty.
        inside this proof too.
      - 8
      - pass
-     - 7 s, 7 s
+     - 2 s, 3 s
    * - ``gl_mshr_wbb``
      - A tracked entry keeps its set, line and data until it is freed. It sends one WriteBack request,
        only after its data is in and with its line, then beat 0 and beat 1 with the right halves of its
@@ -1066,28 +1065,32 @@ empty.
        512-bit lines.
      - 6
      - pass
-     - 130 s
+     - 34 s
    * - ``gl_dc_state:encoding``
      - A line is dirty only under E or M, and E or M only while valid. The proof watches one set that the
        solver chooses and holds, because the same invariant over all 256 sets at once did not close in
        600 seconds. Simulation checks all sets in every cycle.
      - 1
      - pass
-     - 88 s
+     - 35 s
    * - ``gl_dc_state:victim``
      - A proposed victim is never a way pinned by the store buffer or reserved by an MSHR.
      - 1
      - pass
-     - 82 s
+     - 30 s
    * - ``gl_stq_fwd``
      - Each forwarded byte comes from exactly one store that writes it, the nearest one below the load's
        boundary counted back around the ring, which is the youngest older store. 48 entries.
      - 3
      - pass
-     - 151 s
+     - 55 s
 
-The times were measured by ``make formal`` on eight cores shared with other jobs (load about 16), and
-the whole target took about four minutes. The environments assume the following:
+The times were measured by ``make formal`` on eight cores shared with other jobs (load average about
+8), and the whole target took 95 seconds. With the machine at a load of about 20 the same run took 403
+seconds. ``make ci`` runs ``make formal`` after ``make test``. SymbiYosys, Yosys and the solvers are
+expected on ``PATH`` like the other Yosys tools, so ``.ci/run`` installs nothing for it.
+
+The environments assume the following:
 
 .. list-table::
    :header-rows: 1

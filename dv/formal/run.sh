@@ -81,7 +81,7 @@ printf '%s\n' "${rows[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 known=$here/known_failures.txt
 passed=0
 failed=0
-printf '%-28s %-6s %5s %-8s %6s\n' "run" "mode" "depth" "result" "time"
+printf '%-28s %-6s %5s %-12s %6s\n' "run" "mode" "depth" "result" "time"
 for row in "${rows[@]}"; do
   line=$(cat "$build/${row/:/_}.row" 2> /dev/null || echo "$row ? ? ERROR 0")
   read -r _ mode depth result seconds <<< "$line"
@@ -96,7 +96,7 @@ for row in "${rows[@]}"; do
   else
     failed=$((failed + 1))
   fi
-  printf '%-28s %-6s %5s %-8s %5ss\n' "$row" "$mode" "$depth" "$shown" "$seconds"
+  printf '%-28s %-6s %5s %-12s %5ss\n' "$row" "$mode" "$depth" "$shown" "$seconds"
   if [ "$result" != PASS ] && [ $listed -eq 0 ]; then
     echo "  log: $build/${row/:/_}.log"
   fi

@@ -121,19 +121,6 @@ module gl_dc_arb
   assign o_lookup_grant = i_rst_n && i_lookup_valid && !write_tag_busy;
 
 `ifndef SYNTHESIS
-  logic fill_load_clash;
-  logic engine_fill_clash;
-
-  always_comb begin
-    fill_load_clash = 1'b0;
-    for (int p = 0; p < LD_PIPES; p++) begin
-      if (o_load_grant[p] && i_fill_data && i_ls0_req[p].bank[DC_BANK_WIDTH-1] == i_fill_beat) begin
-        fill_load_clash = 1'b1;
-      end
-    end
-    engine_fill_clash = i_fill_data && o_op_half_grant[i_fill_beat] && i_op_way == i_fill_way;
-  end
-
   // Users of every bank. A load reads all ways of its bank and the drain holds
   // its bank, while a fill beat or an engine read takes one way of it.
   logic [DC_BANKS-1:0] fill_bank;
@@ -165,9 +152,9 @@ module gl_dc_arb
   // The last fill beat takes every tag port but the engine's other ways
   logic tag_write_alone;
 
-  assign tag_write_alone = !i_tag_write || ((o_load_grant == '0) && (o_load_tag_grant == '0) &&
-      !o_snp_ready &&
-      !o_lookup_grant && !(o_op_tag_grant && (i_op_way == i_fill_way)));
+  assign tag_write_alone = !i_tag_write ||
+      ((o_load_grant == '0) && (o_load_tag_grant == '0) && !o_snp_ready && !o_lookup_grant &&
+       !(o_op_tag_grant && (i_op_way == i_fill_way)));
 
   // An urgent drain gets any bank the fill and engine leave, and a demand
   // load on pipe 0 any bank that they and an urgent drain leave
@@ -204,35 +191,12 @@ module gl_dc_arb
     end
   end
 `else
-  a_fill_load_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_load_clash);
-  a_engine_fill_macro :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !engine_fill_clash);
-  for (genvar p = 0; p < LD_PIPES; p++) begin : g_prefetch_assert
-    a_prefetch_after_drain :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_load_grant[p] && i_ls0_prefetch[p] && i_drain_valid |-> i_ls0_req[p].bank != i_drain_bank);
-  end
-  a_prefetch_after_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_load_grant[0] && i_ls0_prefetch[0] && bank_clash |-> !load_free[1] || i_ls0_prefetch[1]);
   a_load_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load_grant & ~load_req) == '0);
   a_load_grant_has_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load_grant & ~o_load_tag_grant) == '0);
-  a_load_tag_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag_write |-> o_load_grant == '0);
   a_drain_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain_grant |-> i_drain_valid);
-  a_drain_bank_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_drain_grant |-> !bank_busy[i_drain_bank]);
-  a_drain_load_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_drain_grant && o_load_grant[0] |-> i_ls0_req[0].bank != i_drain_bank);
-  a_drain_load1_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_drain_grant && o_load_grant[1] |-> i_ls0_req[1].bank != i_drain_bank);
   a_lookup_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_grant |-> i_lookup_valid);
   a_engine_grant_requested :
@@ -252,6 +216,8 @@ module gl_dc_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) urgent_drain_served);
   a_load0_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load0_served);
+  a_prefetch_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prefetch_yields);
 `endif
 `endif
 

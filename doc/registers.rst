@@ -95,9 +95,9 @@ Access
 
 A transfer happens in a cycle in which ``i_reg_valid`` and ``o_reg_ready`` are both high. A write takes
 effect at the end of that cycle. A read returns ``o_reg_rvalid`` and ``o_reg_rdata`` in the next cycle,
-with the register's value at the start of the cycle of the read. For a counter that is the count of the
-events of every earlier cycle, so an event in the cycle of the read is not included. Every transfer is
-answered in this way, and the port never holds one back.
+with the register's value at the start of the cycle of the read. A counter lags its events by one cycle
+(below), so a read sees the events of every cycle up to two cycles before the cycle of the read and
+misses those of the last two. Every transfer is answered in this way, and the port never holds one back.
 
 ``o_reg_ready`` is low in every cycle in which ``i_rst_n`` is low and high in every other cycle. The
 register block is reset by ``i_rst_n`` alone and has no state that takes longer to clear, so an access
@@ -158,10 +158,15 @@ and cleared in the same cycle, it ends set. ``o_err_irq`` is high while either b
 Event counters
 --------------
 
-Each counter adds the number of its events in a cycle at the end of that cycle and wraps at 2\ :sup:`64`.
-A write sets the counter to the written value, and the events of the cycle of the write are lost. Reset
-clears every counter, and no event is counted in a cycle in which ``i_rst_n`` is low. Counters of a
-feature that the build lacks read 0.
+The events of a cycle are registered at the end of that cycle and added to the counter at the end of
+the next one. We pay this cycle of lag because several events are only known late in their cycle, and
+the 64-bit add would not fit behind them. A counter wraps at 2\ :sup:`64`. A write sets the counter to
+the written value, and the events of the cycle before the write are lost. Reset clears every counter,
+and no event is counted in a cycle in which ``i_rst_n`` is low.
+Counters of a feature that the build lacks read 0.
+
+Once the events stop, every counter is exact two cycles later. For example, a load committed in cycle 10
+is in the LOADS counter from cycle 12, and a read taken in cycle 12 returns it in cycle 13.
 
 Port events can be counted by a monitor on the ports alone. Internal events are defined by the load
 pipeline stages of ``spec_pipeline.rst``. A load-pipe pass is one trip of a load, a replay of a load or

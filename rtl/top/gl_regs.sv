@@ -85,8 +85,19 @@ module gl_regs
     end
   end
 
-  // Counters
+  // Counters. Events are registered before the add, because several of them
+  // come late in the cycle from the allocator and the prefetch engine.
+  logic [EVENT_COUNT_WIDTH-1:0] event_r[EVENTS];
+
   for (genvar event_index = 0; event_index < EVENTS; event_index++) begin : g_counter
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        event_r[event_index] <= '0;
+      end else begin
+        event_r[event_index] <= i_event[event_index];
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         counter_r[event_index] <= '0;
@@ -94,7 +105,7 @@ module gl_regs
                    (counter_word == (REG_ADDR_WIDTH - 3)'(event_index))) begin
         counter_r[event_index] <= i_reg_wdata;
       end else begin
-        counter_r[event_index] <= counter_r[event_index] + XLEN'(i_event[event_index]);
+        counter_r[event_index] <= counter_r[event_index] + XLEN'(event_r[event_index]);
       end
     end
   end

@@ -359,7 +359,9 @@ and the core ignores them. The freed slots are dispatched again in order once th
 That is from c+1 for the LDQ and from c+3 for the STQ. A store address issued in cycle c reaches the STQ two
 cycles later, and ``o_disp_st_ready`` stays low until then, so that the result of a squashed store is
 dropped before its slot is given to a new store. Committed stores in the store buffer are never flushed.
-Walks, fills and prefetches in flight continue, and a fill for a squashed load is still installed. A flush
+Walks, fills and prefetches in flight continue, and a fill for a squashed load is still installed. So is
+the fill of an ownership request that an atomic at the head made in cycle c (``spec_store.rst``), which
+brings its line in E or M without writing it. A flush
 request is answered by the core some cycles later, and the LSU may repeat it until the flush arrives. The
 request is a level that names the oldest load found so far. It is replaced only by an older load and drops
 when that load is squashed or committed. In a cycle in which it names a load, the core must not commit that

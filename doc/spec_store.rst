@@ -280,3 +280,15 @@ completes. The engine's bank operations go ahead of loads like an urgent drain, 
 be polling its bank. The lookup answers are told apart by who was granted, so a late answer to a
 cancelled lookup never reaches a line. An atomic's STQ entry leaves at commit without entering the store
 buffer.
+
+A flush that squashes the access at the head cancels its engine state in the cycle of the flush, as long
+as the access has not started. The engine's ownership request is the exception. It is driven from the
+engine's state register alone and is not withdrawn in the flush cycle, because the flush compare and the
+allocator do not both fit in one cycle. If the allocator takes the request in that cycle, the MSHR sends its
+ReadUnique or Upgrade and installs the line in E or M like any other fill, and nothing waits for it. This is
+harmless, because fetching a line with ownership writes nothing. An error on that fill is logged as an
+imprecise ownership error, as for any ownership request. When the atomic comes back to the head, its
+request finds the line owned, or merges with the MSHR while the fill is still on its way. For example, an
+AMO in the ownership state in cycle c meets an inclusive flush of its ROB id in c. The allocator grants the
+request in c, the engine goes idle in c+1, and the line arrives in M some 35 cycles later with no access
+behind it.

@@ -605,7 +605,11 @@ module gl_sbuf_amo
   assign o_lookup_line = line;
   assign o_lookup_colour = colour_r;
 
-  assign o_own_valid = (state_r == HEAD_OWN) && !cancel;
+  // The request leaves straight from the state register. A flush in the
+  // request cycle does not withdraw it, because the flush compare does not fit
+  // in front of the allocator, and a grant taken then fetches the line as a
+  // plain fill for a squashed access.
+  assign o_own_valid = (state_r == HEAD_OWN);
   assign o_own_line = line;
   assign o_own_colour = colour_r;
   assign o_own_upgrade = upgrade_r;

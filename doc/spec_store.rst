@@ -162,8 +162,8 @@ index order.
 #. The line is freed as described above, one cycle after its last byte is written.
 
 A pin is released in the cycle after the line's Upgrade is accepted, because the MSHR's reservation of the
-way takes over, and after a line-left event for the pinned set and way, after a refused write, and when
-the line is freed.
+way takes over, after a line-left event for the pinned set and way, in the cycle after a refused write,
+and when the line is freed.
 
 Every write re-checks the line state in its own cycle. It is performed only if the state flops show E or M
 for that set and way in that cycle and no snoop to that set is taken in that cycle or is in its compare
@@ -172,7 +172,11 @@ bytes cleared are those that the line's mask holds for that doubleword in the wr
 joins the doubleword in the same cycle keeps its bytes, and bytes that joined between the read and the
 write of a partial doubleword are merged into the write. Any refused write leaves its bytes in the line
 and sends the line back to lookup, so the store buffer asks for ownership again if the line has left the
-cache.
+cache. The line goes back one cycle after the refusal, because the refusal comes late in its cycle from
+the line-state flops and we register it before the line state and the drain hold use it. A bank
+operation of the line in the cycle between is re-checked like any other. For example, when a write of
+doubleword 0 is refused in cycle c, the drain may still present doubleword 1 of the same line in c+1, and
+the line is in the lookup state from c+2.
 
 A lookup can go stale before its ownership request is taken. Apart from the withdrawals above, the MSHR
 allocator checks every request, and if it finds the request stale it accepts it without sending anything
@@ -205,10 +209,14 @@ held then, but a later lookup that finds it in E or M can start a hold for it.
 
 The hold ends at the end of the first cycle in which one of these holds:
 
-* the line has no bytes left,
-* the line leaves the path to the banks, that is a write is refused, the line gets a line-left event, a
-  lookup answer is stale or the lookup finds the line without ownership,
+* the line had no bytes left at the start of the cycle, so the hold outlasts the line's last write by one
+  cycle,
+* the line leaves the path to the banks, that is a write was refused in the cycle before, the line gets a
+  line-left event, a lookup answer is stale or the lookup finds the line without ownership,
 * the hold has lasted 32 cycles.
+
+The first two rules look at the write of a cycle only from the next cycle on, because the write's outcome
+comes too late in its cycle for the hold register.
 
 The first held cycle is the one after the fill or the lookup answer, so a snoop waits at most 32 cycles
 for a drain hold. A hold does not start on a line while a snoop to that line is in the check stage, so a

@@ -385,7 +385,7 @@ module gl_sbuf
   );
 
   assign o_own_next_valid = own_next_valid;
-  assign o_own_next_set = line_set[own_next_line];
+  assign o_own_next_set   = line_set[own_next_line];
 
   logic head_own_valid;
   line_addr_t head_own_line;
@@ -413,6 +413,20 @@ module gl_sbuf
       tag_written[line] = i_tag_write_valid && (i_tag_write_line == line_addr_r[line]);
       fill_hit[line] = i_fill_done.valid && valid_r[line] && (state_r[line] == DRAIN_WAIT) &&
           (mshr_r[line] == i_fill_done.mshr_id);
+    end
+  end
+
+  // A refused write sends its line back to the lookup a cycle later. The
+  // refusal comes late from the cache's line state, and a line state or hold
+  // decided from it in the same cycle misses timing. A write that the line
+  // tries in the cycle between is checked by the cache like any other.
+  sbuf_vec_t refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= '0;
+    end else begin
+      refused_r <= refused_valid ? (SBUF_LINES'(1) << refused_line) : '0;
     end
   end
 
@@ -473,7 +487,7 @@ module gl_sbuf
           end
         end
         DRAIN_READY: begin
-          if (left_pin[line] || (refused_valid && (refused_line == SBUF_ID_WIDTH'(line)))) begin
+          if (left_pin[line] || refused_r[line]) begin
             state_nxt[line] = DRAIN_IDLE;
           end
         end
@@ -614,7 +628,9 @@ module gl_sbuf
   assign hold_first = hold_snooped_r ? drain_hold_onehot : '0;
 
   // Drain hold. It starts with a clean ownership fill or a lookup that finds
-  // the line owned, and lasts while the line is on its way to the banks.
+  // the line owned, and lasts while the line is on its way to the banks. We
+  // look at the bytes left before this cycle's write, which is known too late,
+  // so a hold outlasts the last write of its line by one cycle.
   sbuf_vec_t hold_start;
   sbuf_vec_t hold_keep;
 
@@ -622,7 +638,7 @@ module gl_sbuf
     for (int line = 0; line < SBUF_LINES; line++) begin
       hold_start[line] = (fill_hit[line] && !i_fill_done.error) ||
           (line_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line)) && !rsp_stale && rsp_owned);
-      hold_keep[line] = valid_nxt[line] && !alloc_onehot[line] && (mask_nxt[line] != '0) &&
+      hold_keep[line] = valid_nxt[line] && !alloc_onehot[line] &&
           !left_line[line] && (state_nxt[line] inside {DRAIN_IDLE, DRAIN_LOOKUP, DRAIN_READY}) &&
           !((state_r[line] != DRAIN_IDLE) && (state_nxt[line] == DRAIN_IDLE));
     end
@@ -926,6 +942,11 @@ module gl_sbuf
     a_clear_only_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (mask_r[line] & ~mask_nxt[line] & ~cleared[line]) == '0);
+    // A refused line goes back to the lookup, and out of the hold, one cycle late
+    a_refused_line_leaves :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        refused_valid && (refused_line == SBUF_ID_WIDTH'(line)) |-> ##2
+            (state_r[line] != DRAIN_READY) && !drain_hold_onehot[line]);
     a_busy_line_has_bytes :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         valid_r[line] && (state_r[line] inside {DRAIN_LOOKUP, DRAIN_OWN, DRAIN_WAIT}) |->

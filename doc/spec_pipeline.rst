@@ -296,10 +296,13 @@ A load that does not write back in LS3 raises ``o_wb_cancel`` if it raised a wak
 raises its own wakeup in the LS1 of its replay and writes back on the pipe it replays in.
 
 A flush kills by marking. Every stage marks its operation killed when the flush squashes its slot, and a
-killed operation never writes back, completes, parks or writes its LDQ entry. Two signals ignore a flush
+killed operation never writes back, completes, parks or writes its LDQ entry. Some signals ignore a flush
 in their own cycle, to keep the ROB id compare off their paths. The writeback and completion outputs of
-LS3 may still name a load squashed in that cycle, which ``interface.rst`` allows for the flush cycle, and
-the miss request that LS3 registers for the MSHR allocator is sent for it.
+LS3 may still name a load squashed in that cycle, which ``interface.rst`` allows for the flush cycle, the
+miss request that LS3 registers for the MSHR allocator is sent for it, and so is its demand fill of the
+value table (``spec_predictor.rst``). Likewise the ownership request of an atomic at the ROB head stands
+in the cycle of the flush that squashes it (``spec_store.rst``). The allocator therefore never sees
+``i_flush_valid``, ``i_flush_rob_id`` or ``i_rob_head`` in the cycle it decides.
 
 LS4 outcome
 ~~~~~~~~~~~

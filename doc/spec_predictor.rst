@@ -385,7 +385,9 @@ engine or while the engine is disabled in CTRL, demand loads. A demand fill come
 load that hit the L1D, whose address the AT predicted at confidence 7 with a zero stride, whose own
 prediction did not hit the VT, and whose store-buffer forwarding mask is empty. It carries the cache
 doubleword before any STQ byte is merged in. Without this source nothing would ever fill the VT in that
-build.
+build. A load squashed by a flush in its LS3 cycle still makes its demand fill, because the flush compare
+does not fit in front of the allocation port in that cycle. The doubleword is the cache's, so such a fill
+is as good as a prefetch return, and one squashed in an earlier cycle makes none.
 
 Every allocation first looks for the same physical doubleword in its set and overwrites that way, so a
 doubleword never has two entries. Otherwise it takes the lowest invalid way, and otherwise the way named

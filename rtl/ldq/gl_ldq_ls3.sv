@@ -263,9 +263,11 @@ module gl_ldq_ls3
   assign o_cmpl_flush_younger = present && take_data && info_r.pred_used &&
       (value != info_r.pred_value);
 
-  // The value table takes the cache doubleword as it was before any store byte
+  // The value table takes the cache doubleword as it was before any store
+  // byte. A load squashed in this cycle still fills, like a prefetch return,
+  // because the flush compare does not fit in front of the table's allocation.
   assign o_from_stq = i_stq_fwd.any_from_stq;
-  assign o_vt_fill.valid = live && take_data && hit && demand_fill_r && (i_sbuf_fwd.mask == '0);
+  assign o_vt_fill.valid = present && take_data && hit && demand_fill_r && (i_sbuf_fwd.mask == '0);
   assign o_vt_fill.va = va_r;
   assign o_vt_fill.dw = dw_r;
   assign o_vt_fill.data = i_dc.data;

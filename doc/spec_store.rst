@@ -296,7 +296,7 @@ allocator do not both fit in one cycle. If the allocator takes the request in th
 ReadUnique or Upgrade and installs the line in E or M like any other fill, and nothing waits for it. This is
 harmless, because fetching a line with ownership writes nothing. An error on that fill is logged as an
 imprecise ownership error, as for any ownership request. When the atomic comes back to the head, its
-request finds the line owned, or merges with the MSHR while the fill is still on its way. For example, an
+lookup finds the line owned, or its request waits on that MSHR while the fill is still on its way. For example, an
 AMO in the ownership state in cycle c meets an inclusive flush of its ROB id in c. The allocator grants the
-request in c, the engine goes idle in c+1, and the line arrives in M some 35 cycles later with no access
-behind it.
+request in c, the engine goes idle in c+1, and the line arrives later in E or M with no access behind
+it.

@@ -392,11 +392,19 @@ doubleword never has two entries. Otherwise it takes the lowest invalid way, and
 by the set's round-robin pointer, which then moves on. For example, a loop-invariant load that fills the
 VT on every instance keeps rewriting one way, and a store to its doubleword updates that one copy.
 
+An allocation shares one data write bus with the update record described below, and the allocation has
+priority. Every entry therefore takes at most one data write per cycle, and each data bit needs only a
+two-way choice between its own value and the bus. In a cycle with both, the update record invalidates the
+entry it matches instead of writing its bytes. The update's doubleword is never the allocation's own,
+because the fill guard drops an allocation whose doubleword is updated in its LS3 cycle. An allocation
+also takes its way over every invalidation of that way in the same cycle, since it replaces the way's
+contents.
+
 Coherence
 ~~~~~~~~~
 
-An entry is valid only while its line is in the L1D, and it never holds data older than the last
-committed store, atomic or snoop to its doubleword.
+An entry is valid only while its line is in the L1D (and for one cycle after an eviction), and it never
+holds data older than the last committed store, atomic or snoop to its doubleword.
 
 .. list-table::
    :header-rows: 1
@@ -405,17 +413,17 @@ committed store, atomic or snoop to its doubleword.
    * - Event
      - Effect on entries
    * - Store entering the store buffer (``o_vt_update``)
-     - The written bytes of the matching entry are updated in the same cycle.
+     - The written bytes of the matching entry are updated in the same cycle. If an allocation is
+       written in that cycle, the matching entry is invalidated instead.
    * - AMO or successful SC writing the L1D
-     - The same, from a second update record.
-   * - Both updates to one doubleword in one cycle
-     - The entry is invalidated.
+     - The same as a store, in a cycle without a store entering the store buffer. In a cycle with one,
+       every way of the AMO's or SC's own VT set (PA[6:3]) is invalidated.
    * - SnpInvalid accepted by the cache
      - Every entry whose colour and PA[11:6] name the snooped set is invalidated, in the cycle the cache
        accepts the snoop.
    * - Eviction at MSHR allocation
-     - The entry whose colour, PA[11:6] and way name the evicted location is invalidated, in the
-       allocation cycle.
+     - The entry whose colour, PA[11:6] and way name the evicted location is invalidated, one cycle
+       after the allocation cycle.
    * - SnpShared
      - None.
    * - satp write, SFENCE.VMA, privilege change
@@ -425,11 +433,24 @@ committed store, atomic or snoop to its doubleword.
 
 The cache reports a line leaving by its line-left event, 3 or 4 cycles after the line became invalid and
 later still when evictions queue up for the read engine. We do not use it. The VT acts on the two events
-that make the line invalid, the snoop's acceptance and the allocation's eviction, and both come no later
-than the state change. A snoop matches by cache set because the way is known only inside the cache, so it
+that make the line invalid, the snoop's acceptance, which comes no later than the state change, and the
+allocation's eviction, one cycle after the state change. A snoop matches by cache set because the way is known only inside the cache, so it
 can also invalidate entries of up to three other lines of that set. Snoops are rare enough that this costs
 little, and it saves 64 line-address comparators. An ownership error clears the whole table for the same
 reason. It means that bytes already written into the VT will not reach memory, and it is rare.
+
+The VT takes one update record per cycle, so every entry needs one doubleword comparator rather than
+two. The store buffer's update has the record, and an AMO or SC write uses it only in a cycle without
+one. When both come in one cycle, the AMO or SC invalidates its whole VT set without an address compare,
+which can only lose valid entries.
+
+The eviction is registered inside the VT and invalidates its entry one cycle after the MSHR allocation,
+which keeps the allocator's decision off the entries' next-state logic. In that cycle the entry can
+still hit a lookup, and its data is still the committed value. Stores update the VT by physical address
+whether or not the line is in the L1D, and a snoop of the set invalidates the entry at its acceptance as
+before. Another hart cannot write the line within one cycle of the eviction, because that needs a
+request to the L2 and a response from it. The fill guard treats the eviction as touching the set in the
+allocation cycle and in the cycle after, as described below.
 
 Fill guard
 ~~~~~~~~~~
@@ -449,6 +470,10 @@ in the read's LS1 cycle. A store that entered the store buffer before the read's
 read's store-buffer forwarding mask instead, and the fill is not offered at all. Both fill sources go
 through the guard, which finds the pipe by the fill's doubleword and takes the way from that pipe's cache
 result.
+
+The eviction reaches the entries one cycle after the allocation, so no fill that read the evicted line
+may be written after it. A read whose LS2 or LS3 cycle is the allocation cycle, or whose LS2 follows it,
+is poisoned, and a read with a later LS2 misses in the cache.
 
 Value prefetch engine
 ---------------------

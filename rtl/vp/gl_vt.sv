@@ -1,9 +1,9 @@
 // Value table: 64 doublewords in 16 sets of 4 ways, held in flops. Lookups match a
 // hash of the virtual tag, while every coherence event matches the physical
-// doubleword or the cache location the entry was read from. A fill is taken from
-// a load pipe's LS3 only if no store, atomic, snoop, eviction or context change
-// touched its doubleword since the pipe read it, which the guard below tracks
-// from LS2.
+// doubleword or the cache location the entry was read from. Entries take at most one
+// data write a cycle, an allocation or one update record, and a write that loses the
+// bus invalidates its entry instead. A fill is taken from a load pipe's LS3 only if
+// nothing touched its doubleword since the pipe read it, which the guard tracks.
 module gl_vt
   import gl_pkg::*;
   import gl_vt_pkg::*;
@@ -72,33 +72,33 @@ module gl_vt
   vt_entry_t [ENTRIES-1:0] entry_r;
   vt_way_t victim_r[VT_SETS];
 
+  // Ways of the address's set whose hashed tag matches
+  function automatic logic [VT_WAYS-1:0] way_hits(input va_dw_t dw);
+    vt_set_t  set;
+    vt_hash_t hash;
+    set  = dw[VT_SET_WIDTH-1:0];
+    hash = vt_hash(dw[VA_WIDTH-DW_OFFSET_WIDTH-1:VT_SET_WIDTH]);
+    for (int w = 0; w < VT_WAYS; w++) begin
+      way_hits[w] = valid_r[entry_index(set, vt_way_t'(w))] &&
+          (entry_r[entry_index(set, vt_way_t'(w))].hash == hash);
+    end
+  endfunction
+
   // Lookups and probes
   always_comb begin
     for (int l = 0; l < DEC_LOADS; l++) begin
       vt_set_t set;
-      vt_hash_t hash;
       logic [VT_WAYS-1:0] ways;
       set = i_lookup_va[l][VT_TAG_LSB-1:VT_SET_LSB];
-      hash = vt_hash(i_lookup_va[l][VA_WIDTH-1:VT_TAG_LSB]);
-      ways = '0;
+      ways = way_hits(i_lookup_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]);
       o_lookup_data[l] = '0;
       for (int w = VT_WAYS - 1; w >= 0; w--) begin
-        ways[w] = valid_r[entry_index(set, vt_way_t'(w))] &&
-            (entry_r[entry_index(set, vt_way_t'(w))].hash == hash);
         if (ways[w]) begin
           o_lookup_data[l] = entry_r[entry_index(set, vt_way_t'(w))].data;
         end
       end
       o_lookup_hit[l] = i_lookup_valid[l] && (ways != '0) && !i_clear;
-
-      set = i_probe_va[l][VT_TAG_LSB-1:VT_SET_LSB];
-      hash = vt_hash(i_probe_va[l][VA_WIDTH-1:VT_TAG_LSB]);
-      ways = '0;
-      for (int w = 0; w < VT_WAYS; w++) begin
-        ways[w] = valid_r[entry_index(set, vt_way_t'(w))] &&
-            (entry_r[entry_index(set, vt_way_t'(w))].hash == hash);
-      end
-      o_probe_hit[l] = (ways != '0);
+      o_probe_hit[l]  = (way_hits(i_probe_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]) != '0);
     end
   end
 
@@ -109,22 +109,27 @@ module gl_vt
   dw_addr_t update_amo_dw_prev_r;
   logic snoop_prev_r;
   dc_set_t snoop_set_prev_r;
-  logic evict_prev_r;
-  dc_set_t evict_set_prev_r;
   logic clear_prev_r;
+
+  // The eviction acts on the table one cycle late, to keep the MSHR allocation off the
+  // entries' next state. The line is gone from the L1D by then, but its data is still
+  // the committed value, because stores update the table by physical address.
+  logic evict_r;
+  dc_set_t evict_set_r;
+  dc_way_t evict_way_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       update_prev_r <= 1'b0;
       update_amo_prev_r <= 1'b0;
       snoop_prev_r <= 1'b0;
-      evict_prev_r <= 1'b0;
+      evict_r <= 1'b0;
       clear_prev_r <= 1'b0;
     end else begin
       update_prev_r <= i_update.valid;
       update_amo_prev_r <= i_update_amo.valid;
       snoop_prev_r <= i_snoop_valid;
-      evict_prev_r <= i_evict_valid;
+      evict_r <= i_evict_valid;
       clear_prev_r <= i_clear;
     end
   end
@@ -133,7 +138,8 @@ module gl_vt
     update_dw_prev_r <= i_update.dw;
     update_amo_dw_prev_r <= i_update_amo.dw;
     snoop_set_prev_r <= i_snoop_set;
-    evict_set_prev_r <= i_evict_set;
+    evict_set_r <= i_evict_set;
+    evict_way_r <= i_evict_way;
   end
 
   function automatic logic touched(
@@ -181,8 +187,8 @@ module gl_vt
         update_amo_dw_prev_r,
         snoop_prev_r,
         snoop_set_prev_r,
-        evict_prev_r,
-        evict_set_prev_r,
+        evict_r,
+        evict_set_r,
         clear_prev_r
       );
       ls3_poisoned[p] = ls3_poison_r[p] || touched(
@@ -254,7 +260,8 @@ module gl_vt
   logic [VT_WAYS-1:0] alloc_free;
   vt_way_t alloc_way;
   logic alloc_by_victim;
-  vt_entry_t alloc_entry;
+  vt_hash_t alloc_hash;
+  colour_t alloc_colour;
 
   assign alloc_set = fill.dw[VT_SET_WIDTH-1:0];
   assign alloc_pa  = fill.dw[DW_ADDR_WIDTH-1:VT_SET_WIDTH];
@@ -281,13 +288,8 @@ module gl_vt
       end
     end
 
-    alloc_entry = '{
-        hash: vt_hash(fill.va[VA_WIDTH-1:VT_TAG_LSB]),
-        pa: alloc_pa,
-        colour: fill.va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH],
-        way: fill_way,
-        data: fill.data
-    };
+    alloc_hash   = vt_hash(fill.va[VA_WIDTH-1:VT_TAG_LSB]);
+    alloc_colour = fill.va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
   end
 
   always_ff @(posedge i_clk) begin
@@ -300,9 +302,48 @@ module gl_vt
     end
   end
 
-  // Entry next state: invalidations, then store bytes, then allocation
+  // Update record: the store buffer's, else an AMO or SC write. An AMO or SC that
+  // meets a store-buffer update has no record and invalidates its whole set instead.
+  vt_update_t update;
+  vt_pa_t update_pa;
+  logic amo_set_clear;
+  vt_set_t amo_set;
+
+  assign update = i_update.valid ? i_update : i_update_amo;
+  assign update_pa = update.dw[DW_ADDR_WIDTH-1:VT_SET_WIDTH];
+  assign amo_set_clear = i_update.valid && i_update_amo.valid;
+  assign amo_set = i_update_amo.dw[VT_SET_WIDTH-1:0];
+
+  // Write bus: an allocation, else the update record's bytes
+  xlen_t write_data;
+  byte_mask_t write_mask;
+
+  assign write_data = fill_clean ? fill.data : update.data;
+  assign write_mask = fill_clean ? '1 : update.mask;
+
+  // Set and way decodes
+  logic [VT_SETS-1:0] update_set_hit;
+  logic [VT_SETS-1:0] amo_set_hit;
+  logic [VT_SETS-1:0] alloc_set_hit;
+  logic [VT_WAYS-1:0] alloc_way_hit;
+
+  always_comb begin
+    for (int s = 0; s < VT_SETS; s++) begin
+      update_set_hit[s] = update.valid && (update.dw[VT_SET_WIDTH-1:0] == vt_set_t'(s));
+      amo_set_hit[s] = amo_set_clear && (amo_set == vt_set_t'(s));
+      alloc_set_hit[s] = fill_clean && (alloc_set == vt_set_t'(s));
+    end
+    for (int w = 0; w < VT_WAYS; w++) begin
+      alloc_way_hit[w] = (alloc_way == vt_way_t'(w));
+    end
+  end
+
+  // Entry next state. An update that meets an allocation invalidates its entry, and the
+  // allocation wins over every invalidation of the entry it writes.
   logic [ENTRIES-1:0] valid_nxt;
   vt_entry_t [ENTRIES-1:0] entry_nxt;
+  logic [ENTRIES-1:0] alloc_write;
+  logic [ENTRIES-1:0] update_write;
 
   always_comb begin
     for (int s = 0; s < VT_SETS; s++) begin
@@ -310,37 +351,31 @@ module gl_vt
         vt_index_t e;
         dc_set_t cache_set;
         logic update_hit;
-        logic update_amo_hit;
+        logic lost;
         e = entry_index(vt_set_t'(s), vt_way_t'(w));
         cache_set =
             entry_cache_set(entry_r[e].colour, entry_r[e].pa[SET_LOW_WIDTH-2:0], vt_set_t'(s));
-        valid_nxt[e] = valid_r[e];
+
+        update_hit = update_set_hit[s] && (entry_r[e].pa == update_pa);
+        alloc_write[e] = alloc_set_hit[s] && alloc_way_hit[w];
+        update_write[e] = update_hit && !fill_clean;
+
+        lost = i_clear || (i_snoop_valid && (i_snoop_set == cache_set)) ||
+            (evict_r && (evict_set_r == cache_set) && (evict_way_r == entry_r[e].way)) ||
+            amo_set_hit[s] || (update_hit && fill_clean);
+        valid_nxt[e] = alloc_write[e] || (valid_r[e] && !lost);
+
         entry_nxt[e] = entry_r[e];
-
-        if (i_clear || (i_snoop_valid && (i_snoop_set == cache_set)) ||
-            (i_evict_valid && (i_evict_set == cache_set) && (i_evict_way == entry_r[e].way))) begin
-          valid_nxt[e] = 1'b0;
+        if (alloc_write[e]) begin
+          entry_nxt[e].hash = alloc_hash;
+          entry_nxt[e].pa = alloc_pa;
+          entry_nxt[e].colour = alloc_colour;
+          entry_nxt[e].way = fill_way;
         end
-
-        update_hit = i_update.valid && (i_update.dw == {entry_r[e].pa, vt_set_t'(s)});
-        update_amo_hit = i_update_amo.valid && (i_update_amo.dw == {entry_r[e].pa, vt_set_t'(s)});
-        if (update_hit && update_amo_hit) begin
-          // Two writes to one doubleword in a cycle have no order we can trust
-          valid_nxt[e] = 1'b0;
-        end else begin
-          for (int b = 0; b < DW_BYTES; b++) begin
-            if (update_hit && i_update.mask[b]) begin
-              entry_nxt[e].data[b*BYTE_BITS+:BYTE_BITS] = i_update.data[b*BYTE_BITS+:BYTE_BITS];
-            end
-            if (update_amo_hit && i_update_amo.mask[b]) begin
-              entry_nxt[e].data[b*BYTE_BITS+:BYTE_BITS] = i_update_amo.data[b*BYTE_BITS+:BYTE_BITS];
-            end
+        for (int b = 0; b < DW_BYTES; b++) begin
+          if ((alloc_write[e] || update_write[e]) && write_mask[b]) begin
+            entry_nxt[e].data[b*BYTE_BITS+:BYTE_BITS] = write_data[b*BYTE_BITS+:BYTE_BITS];
           end
-        end
-
-        if (fill_clean && (alloc_set == vt_set_t'(s)) && (alloc_way == vt_way_t'(w))) begin
-          valid_nxt[e] = 1'b1;
-          entry_nxt[e] = alloc_entry;
         end
       end
     end
@@ -404,6 +439,83 @@ module gl_vt
       !(i_pf_fill.valid && i_demand_fill.valid && i_demand_enable));
   a_cleared_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_prev_r |-> valid_r == '0);
+
+  // One data write bus
+  a_one_write_per_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_write & update_write) == '0);
+  a_one_entry_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(alloc_write));
+  a_update_entry_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(update_write & valid_r));
+
+  // Lost writes leave no entry of their doubleword
+  function automatic logic dw_held(input dw_addr_t dw);
+    logic held;
+    held = 1'b0;
+    for (int w = 0; w < VT_WAYS; w++) begin
+      vt_index_t e;
+      e = entry_index(dw[VT_SET_WIDTH-1:0], vt_way_t'(w));
+      if (valid_r[e] && (entry_r[e].pa == dw[DW_ADDR_WIDTH-1:VT_SET_WIDTH])) begin
+        held = 1'b1;
+      end
+    end
+    return held;
+  endfunction
+
+  logic collision_r;
+  dw_addr_t collision_dw_r;
+
+  always_ff @(posedge i_clk) begin
+    collision_r <= i_rst_n && fill_clean && update.valid;
+    collision_dw_r <= update.dw;
+  end
+
+  logic amo_dw_held;
+  logic collision_dw_held;
+
+  assign amo_dw_held = dw_held(update_amo_dw_prev_r);
+  assign collision_dw_held = dw_held(collision_dw_r);
+
+  a_amo_beside_store_leaves_no_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_prev_r && update_amo_prev_r |-> !amo_dw_held);
+  a_update_beside_fill_leaves_no_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) collision_r |-> !collision_dw_held);
+
+  // The guard keeps every fill off a set in its eviction cycle and the one after
+  dc_set_t fill_cache_set;
+
+  assign fill_cache_set = entry_cache_set(alloc_colour, alloc_pa[SET_LOW_WIDTH-2:0], alloc_set);
+
+  a_no_fill_beside_eviction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_clean |-> !(i_evict_valid && (i_evict_set == fill_cache_set)) &&
+      !(evict_r && (evict_set_r == fill_cache_set)));
+
+  logic evicted_r;
+  dc_set_t evicted_set_r;
+  dc_way_t evicted_way_r;
+  logic evicted_held;
+
+  always_ff @(posedge i_clk) begin
+    evicted_r <= i_rst_n && evict_r;
+    evicted_set_r <= evict_set_r;
+    evicted_way_r <= evict_way_r;
+  end
+
+  always_comb begin
+    evicted_held = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid_r[e] && (entry_r[e].way == evicted_way_r) && (entry_cache_set(
+              entry_r[e].colour, entry_r[e].pa[SET_LOW_WIDTH-2:0], vt_set_t'(e >> VT_WAY_WIDTH)
+          ) == evicted_set_r)) begin
+        evicted_held = 1'b1;
+      end
+    end
+  end
+
+  a_evicted_entry_invalid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evicted_r |-> !evicted_held);
 `endif
 
 endmodule

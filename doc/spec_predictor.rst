@@ -575,7 +575,7 @@ allocator, and with small models of the cache, store buffer and MSHRs. The cache
 allocator's victim requests as gl_dc does: it proposes a way for the LS3 set, registers it, and in LS4
 withdraws it if a tag write lands in that way, and its fills reach the allocator as installs. After every
 cycle the bench checks that each valid VT entry lies on a line the cache model holds at the entry's
-location and carries the committed value, and that no eviction takes a way that another MSHR will fill.
+location, or on the location evicted in the cycle before, and carries the committed value, and that no eviction takes a way that another MSHR will fill.
 Its directed tests are:
 
 .. list-table::

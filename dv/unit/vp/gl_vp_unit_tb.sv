@@ -643,7 +643,19 @@ module gl_vp_unit_tb;
     $display("[%0t] ERROR %s", $time, message);
   endtask
 
-  // Every valid entry sits on a line the cache holds and carries the committed value
+  // The table drops an evicted entry one cycle after the allocation
+  logic evict_late_r;
+  dc_set_t evict_set_late_r;
+  dc_way_t evict_way_late_r;
+
+  always_ff @(posedge clk) begin
+    evict_late_r <= rst_n && alloc_valid;
+    evict_set_late_r <= alloc_set;
+    evict_way_late_r <= alloc_way;
+  end
+
+  // Every valid entry sits on a line the cache holds, or was evicted in the cycle before, and
+  // carries the committed value
   always @(negedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < VT_ENTRIES; e++) begin
@@ -654,8 +666,10 @@ module gl_vp_unit_tb;
           dw   = {u_vt.entry_r[e].pa, vt_set_t'(e / VT_WAYS)};
           line = dw[DW_ADDR_WIDTH-1:LINE_OFFSET_WIDTH-DW_OFFSET_WIDTH];
           set  = line_set_of(line, u_vt.entry_r[e].colour);
-          if (!cache_valid[set][u_vt.entry_r[e].way] ||
-              cache_line[set][u_vt.entry_r[e].way] != line) begin
+          if ((!cache_valid[set][u_vt.entry_r[e].way] ||
+               cache_line[set][u_vt.entry_r[e].way] != line) &&
+              !(evict_late_r && (set == evict_set_late_r) &&
+                (u_vt.entry_r[e].way == evict_way_late_r))) begin
             fail($sformatf("entry %0d holds dw %h of a line the cache does not hold there", e, dw));
           end
           if (u_vt.entry_r[e].data != committed(dw)) begin

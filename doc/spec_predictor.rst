@@ -429,8 +429,7 @@ holds data older than the last committed store, atomic or snoop to its doublewor
      - The written bytes of the matching entry are updated in the same cycle. If an allocation is
        written in that cycle, the matching entry is invalidated instead.
    * - AMO or successful SC writing the L1D
-     - The same as a store, in a cycle without a store entering the store buffer. In a cycle with one,
-       every way of the AMO's or SC's own VT set (PA[6:3]) is invalidated.
+     - The same as a store, one cycle after the write.
    * - SnpInvalid accepted by the cache
      - Every entry whose colour and PA[11:6] name the snooped set is invalidated, in the cycle the cache
        accepts the snoop.
@@ -453,9 +452,13 @@ little, and it saves 64 line-address comparators. An ownership error clears the 
 reason. It means that bytes already written into the VT will not reach memory, and it is rare.
 
 The VT takes one update record per cycle, so every entry needs one doubleword comparator rather than
-two. The store buffer's update has the record, and an AMO or SC write uses it only in a cycle without
-one. When both come in one cycle, the AMO or SC invalidates its whole VT set without an address compare,
-which can only lose valid entries.
+two. A store entering the store buffer and an atomic's write never meet, because an atomic starts with
+the store buffer empty and no younger store commits before the atomic completes. The assertion
+``a_one_update_source`` checks this. The atomic's record reaches the VT one cycle after its cache write,
+which keeps the cache's bank grant off the entries. Every prediction is withheld while an atomic is in the
+STQ, and the atomic stays there until after its completion, so no lookup reads the old bytes in that
+cycle. The assertion ``a_vt_update_before_completion`` in gl_sbuf_amo checks that the record comes before
+the completion.
 
 The eviction is registered inside the VT and invalidates its entry one cycle after the MSHR allocation,
 which keeps the allocator's decision off the entries' next-state logic. In that cycle the entry can
@@ -463,7 +466,7 @@ still hit a lookup, and its data is still the committed value. Stores update the
 whether or not the line is in the L1D, and a snoop of the set invalidates the entry at its acceptance as
 before. Another hart cannot write the line within one cycle of the eviction, because that needs a
 request to the L2 and a response from it. The fill guard treats the eviction as touching the set in the
-allocation cycle and in the cycle after, as described below.
+cycle after the allocation, as described below.
 
 Fill guard
 ~~~~~~~~~~
@@ -478,15 +481,17 @@ these, in the read's LS2 or LS3 cycle or in the cycle before its LS2:
 * a context change or ownership error.
 
 The cycle before LS2 matters for snoops, which change the line state one cycle after acceptance, so a
-read in LS2 in the cycle after the acceptance still hits. It also matters for an AMO write, which can land
-in the read's LS1 cycle. A store that entered the store buffer before the read's LS2 cycle shows up in the
+read in LS2 in the cycle after the acceptance still hits. An atomic's record comes a cycle after its cache
+write, so a read whose LS1 or LS2 is the write cycle sees the record in its LS2 or LS3 cycle. A store that entered the store buffer before the read's LS2 cycle shows up in the
 read's store-buffer forwarding mask instead, and the fill is not offered at all. Both fill sources go
 through the guard, which finds the pipe by the fill's doubleword and takes the way from that pipe's cache
 result.
 
-The eviction reaches the entries one cycle after the allocation, so no fill that read the evicted line
-may be written after it. A read whose LS2 or LS3 cycle is the allocation cycle, or whose LS2 follows it,
-is poisoned, and a read with a later LS2 misses in the cache.
+The guard sees the eviction only from the VT's own register, one cycle after the allocation, so the
+allocator stays off the write bus too. A read whose LS3 or LS2 is the cycle after the allocation is
+poisoned, and a read with a later LS2 misses in the cache. A fill written in the allocation cycle itself
+goes in, and the late invalidation removes it in the next cycle with the rest of the evicted location,
+because the fill's way is the way its pipe hit.
 
 Value prefetch engine
 ---------------------

@@ -644,11 +644,35 @@ module gl_sbuf_amo
   assign o_done_atomic = cmpl_fire && (kind_r != KIND_IO);
   assign o_done_ldq_idx = ldq_idx_r;
 
+  // The value-table update leaves a cycle after the write, to keep the bank grant off
+  // the table's entries. Predictions are withheld while an atomic is in the STQ, and
+  // it stays there until after its completion, so no lookup sees the old bytes.
+  logic vt_update_valid_r;
+  dw_addr_t vt_update_dw_r;
+  byte_mask_t vt_update_mask_r;
+  xlen_t vt_update_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vt_update_valid_r <= 1'b0;
+    end else begin
+      vt_update_valid_r <= write_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_done) begin
+      vt_update_dw_r   <= pa_r[PA_WIDTH-1:DW_OFFSET_WIDTH];
+      vt_update_mask_r <= size_mask(size_r, offset);
+      vt_update_data_r <= wdata_r;
+    end
+  end
+
   always_comb begin
-    o_vt_update.valid = write_done;
-    o_vt_update.dw = pa_r[PA_WIDTH-1:DW_OFFSET_WIDTH];
-    o_vt_update.mask = size_mask(size_r, offset);
-    o_vt_update.data = wdata_r;
+    o_vt_update.valid = vt_update_valid_r;
+    o_vt_update.dw = vt_update_dw_r;
+    o_vt_update.mask = vt_update_mask_r;
+    o_vt_update.data = vt_update_data_r;
   end
 
   // Uncached port: the head's ReadNC, else the oldest queued I/O store
@@ -693,6 +717,10 @@ module gl_sbuf_amo
   assign unused_inputs = ^{i_head_st.size};
 
 `ifndef SYNTHESIS
+  // The late value-table update lands before the atomic can complete and leave the STQ
+  a_vt_update_before_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vt_update_valid_r |-> state_r == HEAD_DONE);
   a_started_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_started |-> !started_r);
   a_no_flush_after_start :

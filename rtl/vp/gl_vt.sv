@@ -152,7 +152,8 @@ module gl_vt
 
   // Fill guard, per load pipe. A read is poisoned by an event in its LS2 or LS3 cycle,
   // or in the cycle before its LS2, because a snoop changes the line state one cycle
-  // after it is accepted and an AMO write can land in the read's LS1 cycle.
+  // after it is accepted. The eviction and an atomic's update record reach us a
+  // cycle after the cache changed, and the same window still covers them.
   logic [LD_PIPES-1:0] ls3_valid_r;
   dw_addr_t ls3_dw_r[LD_PIPES];
   dc_set_t ls3_set_r[LD_PIPES];
@@ -175,8 +176,8 @@ module gl_vt
         i_update_amo.dw,
         i_snoop_valid,
         i_snoop_set,
-        i_evict_valid,
-        i_evict_set,
+        evict_r,
+        evict_set_r,
         i_clear
       ) || touched(
         dw,
@@ -187,7 +188,7 @@ module gl_vt
         update_amo_dw_prev_r,
         snoop_prev_r,
         snoop_set_prev_r,
-        evict_r,
+        1'b0,
         evict_set_r,
         clear_prev_r
       );
@@ -200,8 +201,8 @@ module gl_vt
         i_update_amo.dw,
         i_snoop_valid,
         i_snoop_set,
-        i_evict_valid,
-        i_evict_set,
+        evict_r,
+        evict_set_r,
         i_clear
       );
     end
@@ -302,17 +303,14 @@ module gl_vt
     end
   end
 
-  // Update record: the store buffer's, else an AMO or SC write. An AMO or SC that
-  // meets a store-buffer update has no record and invalidates its whole set instead.
+  // Update record: the store buffer's or an AMO or SC write. The two never meet,
+  // because an atomic starts with the store buffer empty and no younger store
+  // commits before it completes.
   vt_update_t update;
   vt_pa_t update_pa;
-  logic amo_set_clear;
-  vt_set_t amo_set;
 
   assign update = i_update.valid ? i_update : i_update_amo;
   assign update_pa = update.dw[DW_ADDR_WIDTH-1:VT_SET_WIDTH];
-  assign amo_set_clear = i_update.valid && i_update_amo.valid;
-  assign amo_set = i_update_amo.dw[VT_SET_WIDTH-1:0];
 
   // Write bus: an allocation, else the update record's bytes
   xlen_t write_data;
@@ -323,15 +321,13 @@ module gl_vt
 
   // Set and way decodes
   logic [VT_SETS-1:0] update_set_hit;
-  logic [VT_SETS-1:0] amo_set_hit;
   logic [VT_SETS-1:0] alloc_set_hit;
   logic [VT_WAYS-1:0] alloc_way_hit;
 
   always_comb begin
     for (int s = 0; s < VT_SETS; s++) begin
       update_set_hit[s] = update.valid && (update.dw[VT_SET_WIDTH-1:0] == vt_set_t'(s));
-      amo_set_hit[s] = amo_set_clear && (amo_set == vt_set_t'(s));
-      alloc_set_hit[s] = fill_clean && (alloc_set == vt_set_t'(s));
+      alloc_set_hit[s]  = fill_clean && (alloc_set == vt_set_t'(s));
     end
     for (int w = 0; w < VT_WAYS; w++) begin
       alloc_way_hit[w] = (alloc_way == vt_way_t'(w));
@@ -362,7 +358,7 @@ module gl_vt
 
         lost = i_clear || (i_snoop_valid && (i_snoop_set == cache_set)) ||
             (evict_r && (evict_set_r == cache_set) && (evict_way_r == entry_r[e].way)) ||
-            amo_set_hit[s] || (update_hit && fill_clean);
+            (update_hit && fill_clean);
         valid_nxt[e] = alloc_write[e] || (valid_r[e] && !lost);
 
         entry_nxt[e] = entry_r[e];
@@ -470,27 +466,24 @@ module gl_vt
     collision_dw_r <= update.dw;
   end
 
-  logic amo_dw_held;
   logic collision_dw_held;
 
-  assign amo_dw_held = dw_held(update_amo_dw_prev_r);
   assign collision_dw_held = dw_held(collision_dw_r);
 
-  a_amo_beside_store_leaves_no_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_prev_r && update_amo_prev_r |-> !amo_dw_held);
+  a_one_update_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_update.valid && i_update_amo.valid));
   a_update_beside_fill_leaves_no_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) collision_r |-> !collision_dw_held);
 
-  // The guard keeps every fill off a set in its eviction cycle and the one after
+  // A fill in the eviction cycle goes in and leaves with the late invalidation, and the
+  // guard keeps every fill off the set in the cycle after
   dc_set_t fill_cache_set;
 
   assign fill_cache_set = entry_cache_set(alloc_colour, alloc_pa[SET_LOW_WIDTH-2:0], alloc_set);
 
   a_no_fill_beside_eviction :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_clean |-> !(i_evict_valid && (i_evict_set == fill_cache_set)) &&
-      !(evict_r && (evict_set_r == fill_cache_set)));
+      fill_clean |-> !(evict_r && (evict_set_r == fill_cache_set)));
 
   logic evicted_r;
   dc_set_t evicted_set_r;

@@ -295,3 +295,78 @@ address table's use rule and is handled in the predictor.
      - Unit bench ``train_flush`` (a flush in the search cycle and in the report cycle, both slots
        dispatched again at once), and the gl_ldq assertion ``a_violation_names_queued_load`` in every
        top-level test. All pass (``make unit-mdp``, ``make tb-tests``).
+
+Fourth round: value-table write bus and registered flush routes
+---------------------------------------------------------------
+
+The second synthesis left the predictor at 14.1% of the LSU and setup 769 ps short, so the value table was
+given one update record and one data write bus, its eviction was registered, and the head atomic's
+ownership request, the drain refusal and the counter events were taken from registers. A reviewer with
+only the requirements, the plan, the specification and the two change proposals worked cases through
+them by hand. The table gives what was built for each finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR-1
+     - A store's update loses the write bus to a prefetch fill of another doubleword. If the fill guard
+       and the use rule watched the bus, a prefetch of the stored doubleword read before the store
+       would be written with the old bytes, and a lookup in that cycle would not be withheld.
+     - high
+     - As built, the guard and the use rule in gl_at take the update records (store buffer and atomic)
+       whether they write bytes or invalidate. The bus carries data only.
+     - The assertion ``a_update_beside_fill_leaves_no_entry`` and the harness's check of every value the
+       VT returns against the committed memory image, in every top-level run. No directed test sweeps
+       the store around the fill.
+   * - AR-2
+     - With the eviction registered, an entry is still valid in the cycle after its line left the
+       L1D, which breaks the stated invariant and the unit bench's check.
+     - medium
+     - The invariant now reads "in the L1D, or evicted in the cycle before" (``spec_predictor.rst``),
+       with the timing argument: no other hart can write the line within a cycle of its eviction. The
+       message model keeps the eviction atomic.
+     - Unit bench check after every cycle (``make unit-vp``), the assertion ``a_evicted_entry_invalid``
+       two cycles after each eviction. ``make model`` was not run again.
+   * - AR-3
+     - The allocator takes the head atomic's ownership request in the cycle of a flush that squashes
+       the atomic. If the engine kept the grant, it would write the line for a squashed AMO, which then
+       runs a second time.
+     - high
+     - The engine still sees the flush and goes idle. Only the request to the allocator is not
+       withdrawn, and its fill is installed with nothing waiting (``spec_store.rst``).
+     - ``prog_lrsc_interrupt`` (three grants taken in a flush cycle, counted by a probe build),
+       ``prog_amo_interrupt`` and the atomics tests. All pass (``make tb-tests``).
+   * - AR-4
+     - Deciding the drain refusal a cycle early misses a snoop taken in the write's own cycle, and the
+       written bytes are lost.
+     - high
+     - The registered form was built. The write's own refusal stays in its cycle, and only the return
+       of the line to lookup and the end of the drain hold come a cycle later.
+     - The assertion ``a_refused_line_leaves``, ``unit-dc`` and the drain and ownership tests. No
+       directed sweep of snoops around a drain write was added.
+   * - AR-5
+     - Registered events change what a counter write and a read include, and an event register left
+       out of reset would count an event of the last reset cycle.
+     - low
+     - ``registers.rst`` gives the cycles a read and a write include. The event registers are reset.
+     - ``reg_reset_*`` and ``ctrl_*``. No test writes a counter in mid-traffic.
+   * - AR-6
+     - A store's update and an atomic's write never meet, because an atomic starts with the store
+       buffer empty, so the proposed set invalidation for that case could never run.
+     - low
+     - Dropped. The assertion ``a_one_update_source`` checks that the two never meet.
+     - The assertion in every top-level run.
+   * - AR-7
+     - An update that loses the bus to an allocation turns into an invalidation, which could cost a
+       loop-invariant load several predictions after each store.
+     - low
+     - The allocation keeps the bus, because strided kernels fill the VT in most cycles and their
+       stores rarely hit a live entry. An update that hits a live entry in a fill cycle invalidates it.
+     - The coverage and accuracy figures of ``make test`` (``vp_stride_*``, ``vp_invariant_store``).
+       No separate count of updates turned into invalidations.

@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test model synth pnr clean
+.PHONY: all ci lint elab test coverage model synth pnr clean
 all: lint elab test
 
 # Verilator -Wall and slang on every build; waivers sit beside the code they cover
@@ -31,12 +31,16 @@ $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@YOSYS=$(YOSYS) syn/elab.sh rtl/builds/gl_lsu_$*.f $(BUILD_DIR)/elab/$*.log
 
+# Plusargs that the unit benches add to every test, with which make coverage names each test's data file
+UNIT_PLUSARGS ?=
+
 include dv/tests/programs.mk
 include dv/harness/harness.mk
 include dv/unit/dc/unit.mk
 include dv/unit/mdp/unit.mk
 include dv/unit/vp/unit.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 # Self-checking unit and top-level tests, then the measured targets
 test: vp-model-check unit-dc unit-mdp unit-vp tb-tests
@@ -48,6 +52,11 @@ ci:
 	$(MAKE) elab
 	$(MAKE) test
 	$(MAKE) mutants
+
+# Line and branch coverage of rtl/ over the top-level tests, against the 90% of the requirements.
+# The report runs after the tests, so it covers only tests that passed
+coverage: cov-tests
+	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) cov-report
 
 model:
 	model/run.sh $(BUILD_DIR)/model

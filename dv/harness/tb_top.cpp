@@ -30,6 +30,9 @@
 #include "tlb_model.h"
 #include "trace.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #include "vp_model.h"
 
 using namespace gl;
@@ -2392,6 +2395,9 @@ int main(int argc, char **argv) {
   }
   bool err_irq = dut->o_err_irq;
   dut->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   // End-of-run checks: memory, I/O order, then the error log and counters
   std::string counter_line;

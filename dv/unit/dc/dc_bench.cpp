@@ -6,6 +6,10 @@
 #include <cstdlib>
 #include <sstream>
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace dcu {
 
 namespace {
@@ -75,7 +79,12 @@ Bench::Bench(const BenchConfig &config, int argc, char **argv)
   reset(8, false);
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+#if VM_COVERAGE
+  ctx_->coveragep()->write();
+#endif
+}
 
 void Bench::fail(const std::string &m) {
   if (failures_.size() < 12) printf("  [cycle %llu] FAIL: %s\n", (unsigned long long)cycle_, m.c_str());

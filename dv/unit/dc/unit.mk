@@ -88,5 +88,5 @@ $(DCU_BIN): $(DCU_SOURCES) $(DCU_HEADERS) $(DCU_DIR)/gl_dc_cluster_tb.sv $(addpr
 unit-dc: $(DCU_BIN)
 	@for t in $(DCU_TESTS); do \
 	  name=$${t%%:*}; seed=$${t##*:}; \
-	  echo "$$t $(DCU_BIN) --test $$name --seed $$seed +verilator+rand+reset+2 +verilator+seed+$$seed"; \
+	  echo "$$t $(DCU_BIN) --test $$name --seed $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(UNIT_PLUSARGS)"; \
 	done | sh $(DCU_TESTS_DIR)/run_tests.sh unit-dc $(DCU_BUILD)/logs $(KNOWN_FAILURES) $(DCU_JOBS) $(DCU_TIMEOUT)

@@ -13,6 +13,9 @@
 #include "Vgl_mdp.h"
 #include "mdp_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef MDP_CLEAR_PERIOD
 #error "MDP_CLEAR_PERIOD must match the CLEAR_PERIOD the bench was built with"
@@ -36,7 +39,12 @@ class Bench {
     dut_ = std::make_unique<Vgl_mdp>(&context_);
   }
 
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+#if VM_COVERAGE
+    context_.coveragep()->write(Verilated::defaultContextp()->coverageFilename());
+#endif
+  }
 
   Inputs in;
   Outputs out;

@@ -61,5 +61,5 @@ $(MDU_BIN): $(MDU_SOURCES) $(MDU_HEADERS) $(MDU_DIR)/unit.mk $(addprefix $(MDU_R
 unit-mdp: $(MDU_BIN)
 	@for t in $(MDU_TESTS); do \
 	  name=$${t%%:*}; seed=$${t##*:}; \
-	  echo "$$t $(MDU_BIN) --test $$name --seed $$seed +verilator+rand+reset+2 +verilator+seed+$$seed"; \
+	  echo "$$t $(MDU_BIN) --test $$name --seed $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(UNIT_PLUSARGS)"; \
 	done | sh $(MDU_TESTS_DIR)/run_tests.sh unit-mdp $(MDU_BUILD)/logs $(KNOWN_FAILURES) $(MDU_JOBS) $(MDU_TIMEOUT)

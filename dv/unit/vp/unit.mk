@@ -49,5 +49,5 @@ $(VPU_BIN): $(VPU_DIR)/gl_vp_unit_tb.sv $(addprefix $(VPU_ROOT)/,$(VPU_RTL))
 unit-vp: $(VPU_BIN)
 	@for t in $(VPU_TESTS); do \
 	  name=$${t%%:*}; seed=$${t##*:}; \
-	  echo "vp_$$t $(VPU_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed"; \
+	  echo "vp_$$t $(VPU_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(UNIT_PLUSARGS)"; \
 	done | sh $(VPU_TESTS_DIR)/run_tests.sh unit-vp $(VPU_BUILD)/logs $(KNOWN_FAILURES) $(VPU_JOBS) $(VPU_TIMEOUT)

@@ -53,8 +53,8 @@ ci:
 	$(MAKE) test
 	$(MAKE) mutants
 
-# Line and branch coverage of rtl/ over the top-level tests, against the 90% of the requirements.
-# The report runs after the tests, so it covers only tests that passed
+# Line and branch coverage of rtl/ against the 90% of the requirements, outside make ci. The report is a
+# make of its own so that it runs after the tests under make -j too
 coverage: cov-tests
 	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) cov-report
 

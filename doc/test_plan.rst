@@ -568,6 +568,113 @@ The tests that end in ``_mdp0`` run on the harness built from
 (``TB_CLEAR_PERIOD`` in ``dv/harness/harness.mk``), because the product period of 2\ :sup:`20` cycles
 takes minutes in the harness. No test runs that period.
 
+Code coverage
+-------------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator's own coverage points. It
+builds the nine top-level harnesses and the three unit benches again under ``$(BUILD_DIR)/cov`` with
+``--coverage-line``, runs ``dv/tests/tests.list`` and the unit test lists through the same runner as
+``make test``, two tests at a time (``COV_JOBS``), and merges the data files of the tests that passed with
+``verilator_coverage``. Expected failures add nothing. Verilator gives each block of statements, each arm
+of an ``if``/``else if`` chain and each ``case`` item a line point, and the two arms of every other
+``if`` and of every ``?:`` in a procedural block a branch point each. It keeps a point for every instance and parameter set of a module,
+so ``dv/coverage/report.awk`` merges the points by their place in the source, and a place counts as hit
+when any instance in any bench hit it. Only files under ``rtl/`` are counted, so the harness and the
+testbench modules stay out of the figure.
+
+Code that synthesis leaves out is excluded through ``dv/coverage/exclusions.txt``, where every rule
+carries its reason. It holds one rule: the ```ifndef SYNTHESIS`` region at the end of each module, with
+the assertions, their helper state and the simulation statistics. The RAM wrappers need no rule, because
+their macro branch is not elaborated without ``GL_ASAP7_MACROS``, and Verilator gives a branch that only
+calls ``$error`` no point.
+
+The target prints the share of places hit for each file, each unit folder and the whole RTL. It fails
+when the line or the branch total is below 90%, when a test fails, or when a bench left no results. The
+annotated sources are written to ``$(BUILD_DIR)/cov/annotated``, where ``%000000`` marks a point that no
+test reached. ``make coverage COV_RUN=unit-dc`` runs one bench again and reports over the data that the
+others left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measured by ``make coverage``
+     - Lines
+     - Branches
+   * - ``rtl/agu``
+     - 100.0% (79 of 79)
+     - 97.7% (84 of 86)
+   * - ``rtl/common``
+     - 100.0% (7 of 7)
+     - 100.0% (22 of 22)
+   * - ``rtl/dc``
+     - 100.0% (92 of 92)
+     - 100.0% (104 of 104)
+   * - ``rtl/l2if``
+     - 100.0% (8 of 8)
+     - 100.0% (20 of 20)
+   * - ``rtl/ldq``
+     - 94.2% (130 of 138)
+     - 100.0% (82 of 82)
+   * - ``rtl/mdp``
+     - 100.0% (63 of 63)
+     - 100.0% (78 of 78)
+   * - ``rtl/mshr``
+     - 99.2% (119 of 120)
+     - 99.4% (157 of 158)
+   * - ``rtl/sbuf``
+     - 99.4% (175 of 176)
+     - 97.9% (229 of 234)
+   * - ``rtl/stq``
+     - 98.4% (62 of 63)
+     - 100.0% (68 of 68)
+   * - ``rtl/top``
+     - 100.0% (22 of 22)
+     - 91.7% (33 of 36)
+   * - ``rtl/vp``
+     - 99.0% (191 of 193)
+     - 99.3% (133 of 134)
+   * - All of ``rtl/``
+     - 98.6% (948 of 961)
+     - 98.8% (1,010 of 1,022)
+
+The figures come from the whole list on the nine harnesses (192 passing tests and the 10 expected
+failures, which add nothing) and the 79 tests of the unit benches, in two runs of the target. The second
+run (``COV_RUN="unit-dc unit-mdp unit-vp"``) added the unit benches to the data of the first. The places that no test reaches are
+listed below, so that tests can be written for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Not reached
+   * - ``gl_regs.sv``
+     - A write that clears ERR_STATUS (its valid bit and its protocol bit), and a protocol error
+   * - ``gl_sbuf_amo.sv``
+     - An atomic whose ownership request ends in a fill error, a line or pin event while the ownership
+       request waits in HEAD_OWN, and a pin event in HEAD_READ
+   * - ``gl_agu_check.sv``
+     - A translated access whose walk ends in an access fault
+   * - ``gl_agu_dtlb.sv``
+     - An SFENCE.VMA and a TLB install in one cycle
+   * - ``gl_mshr.sv``
+     - An uncached request that waits in NC_SEND, and the default arm of the uncached state machine,
+       which no state encoding reaches
+   * - ``gl_vt.sv``
+     - A store and an AMO that update one doubleword in one cycle
+   * - ``gl_stq.sv``
+     - An LR that takes a page fault (its cause turned into a load page fault)
+
+Two kinds of miss are not the tests' fault. Verilator 5.052 never counts a ``case`` item whose statement
+is a ``return``, so the eight items of ``wait_met`` in ``gl_ldq_replay.sv`` read 0 although every wakeup
+passes through them (a ``case`` that assigns a variable and returns it afterwards is counted). The
+constant function ``csa_levels`` in ``gl_at.sv`` runs only at elaboration. Both stay in the figure as
+misses.
+
+The cover points below are not measured by ``make coverage``. The RTL has no cover properties, so each
+point rests on the tests that its row names, and on a counter or a target where the row says so.
+
 Cover points
 ------------
 

@@ -17,8 +17,10 @@ COV_LIST := $(COV_BUILD)/tests.list
 COV_DATA := $(COV_BUILD)/data
 COV_MERGED := $(COV_BUILD)/merged.dat
 
-# Each bench with the folder of its runner's results and the prefix that the runner gives its test names
+# Each bench with the folder of its runner's results and the prefix that the runner gives its test names.
+# COV_RUN can name fewer benches to run again, and the report still merges the data of all of them
 COV_BENCHES := tb-tests unit-dc unit-mdp unit-vp
+COV_RUN ?= $(COV_BENCHES)
 COV_RESULTS_tb-tests := tests
 COV_RESULTS_unit-dc := unit_dc/logs
 COV_RESULTS_unit-mdp := unit_mdp/logs
@@ -45,13 +47,13 @@ cov-control:
 # A bench with a failing test still leaves the others to run and be reported, and fails the target
 # at the end
 cov-tests: cov-control
-	@rm -rf $(COV_DATA) $(COV_BUILD)/failed
-	@mkdir -p $(addprefix $(COV_DATA)/,$(COV_BENCHES))
 	@awk -v data=$(COV_DATA)/tb-tests '/^#/ || NF < 3 { print; next } \
 	  { print $$0 " +verilator+coverage+file+" data "/" $$1 ".dat" }' $(TB_LIST) > $(COV_LIST)
-	@for bench in $(COV_BENCHES); do \
+	@for bench in $(COV_RUN); do \
+	  rm -rf $(COV_DATA)/$$bench $(COV_BUILD)/failed-$$bench; \
+	  mkdir -p $(COV_DATA)/$$bench; \
 	  $(COV_MAKE) $$bench UNIT_PLUSARGS="+verilator+coverage+file+$(COV_DATA)/$$bench/\$$\$$t.dat" || \
-	    echo $$bench >> $(COV_BUILD)/failed; \
+	    touch $(COV_BUILD)/failed-$$bench; \
 	done
 
 # Passing tests only, so that a run that went wrong adds nothing to the figure
@@ -64,4 +66,5 @@ cov-report:
 	  rm -rf $(COV_BUILD)/annotated; \
 	  $(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null; \
 	  awk -v target=$(COV_TARGET) -f $(COV_DIR)/report.awk $(COV_MERGED); \
-	  if [ -f $(COV_BUILD)/failed ]; then echo "coverage: tests failed in" $$(cat $(COV_BUILD)/failed); exit 1; fi
+	  failed=$$(cd $(COV_BUILD) && ls failed-* 2>/dev/null | sed 's/^failed-//'); \
+	  if [ -n "$$failed" ]; then echo "coverage: tests failed in" $$failed; exit 1; fi

@@ -1,5 +1,7 @@
 # Sums the line and branch points of a merged coverage data file for each file under rtl/, each unit
-# (folder) and the whole RTL, and fails when either total is below the target
+# (folder) and the whole RTL, and fails when either total is below the target. Verilator keeps a point
+# for every instance and parameter set of a module, so points are first merged by their place in the
+# source, and a place counts as hit when any instance in any bench hit it
 
 BEGIN {
   FS = "\001"
@@ -12,27 +14,27 @@ BEGIN {
 /^C '/ {
   file = ""
   type = ""
+  line = ""
+  column = ""
+  kind = ""
   for (i = 2; i <= NF; i++) {
     split($i, pair, "\002")
     if (pair[1] == "f") file = pair[2]
     else if (pair[1] == "t") type = pair[2]
+    else if (pair[1] == "l") line = pair[2]
+    else if (pair[1] == "n") column = pair[2]
+    else if (pair[1] == "o") kind = pair[2]
   }
   count = $NF
   sub(/^.*' /, "", count)
   if (file !~ /^rtl\// || (type != "line" && type != "branch")) next
 
-  unit = file
-  sub(/\/[^\/]*$/, "", unit)
-  files[file] = 1
-  units[unit] = 1
-  points[file, type]++
-  points[unit, type]++
-  points["total", type]++
-  if (count + 0 > 0) {
-    hit[file, type]++
-    hit[unit, type]++
-    hit["total", type]++
+  place = file SUBSEP type SUBSEP line SUBSEP column SUBSEP kind
+  if (!(place in taken)) {
+    taken[place] = 0
+    placed[++places] = place
   }
+  if (count + 0 > 0) taken[place] = 1
 }
 
 function share(name, type) {
@@ -46,6 +48,23 @@ function row(name) {
 
 END {
   if (target == "") exit 2
+  for (i = 1; i <= places; i++) {
+    split(placed[i], field, SUBSEP)
+    file = field[1]
+    type = field[2]
+    unit = file
+    sub(/\/[^\/]*$/, "", unit)
+    files[file] = 1
+    units[unit] = 1
+    points[file, type]++
+    points[unit, type]++
+    points["total", type]++
+    if (taken[placed[i]]) {
+      hit[file, type]++
+      hit[unit, type]++
+      hit["total", type]++
+    }
+  }
   if (points["total", "line"] == 0) {
     print "coverage: no line points of rtl/ in the data"
     exit 1

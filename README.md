@@ -87,6 +87,7 @@ and eqy for `make mutants`.
 | `make synth` | ASAP7 synthesis and timing before placement, with the area of each unit (outside CI) |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
 | `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time |
+| `make coverage` | Line and branch coverage of `rtl/` over the top-level list and the three unit benches, built again with Verilator's coverage points, against 90% (outside CI) |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -143,6 +144,16 @@ and the exact counter checks, gave the figures below. Neither tree carries the s
 `make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
 
+`make coverage` reached 98.6% of the line points (948 of 961) and 98.8% of the branch points (1,010 of
+1,022) of `rtl/`, against the 90% of the requirements, with every file and unit in `doc/test_plan.rst`.
+The only exclusion is the assertion and statistics code under `` `ifndef SYNTHESIS ``
+(`dv/coverage/exclusions.txt`). The figure comes from two runs of the target, the second of which
+(`COV_RUN="unit-dc unit-mdp unit-vp"`) added the unit benches to the top-level data of the first. The
+target is not part of `make ci`, because it has not been timed on eight cores. At two jobs
+(`COV_JOBS=2`) on a machine shared with other builds, its parts took about 70 minutes from an empty
+build folder: 38 to build the nine harnesses again, 24 to run the top-level list and 7 for the unit
+benches.
+
 `make mutants`, the last stage of `make ci`, runs the 38 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 33, proved 3 equivalent with eqy and left m48 and the waived
 m51 (`dv/mutants/README.md`). `.ci/run` took 39 minutes on eight cores with a synthesis running beside
@@ -192,7 +203,9 @@ it, 23 of them in the mutant stage.
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
 - An ownership error on an atomic under translation reports the physical address as its exception
   value, because the STQ keeps no virtual address.
-- Coverage and formal runs do not exist yet, and `make pnr` has not been run. At this size the layout
+- `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
+  tests named there, because the RTL has no cover properties to count.
+- Formal runs do not exist yet, and `make pnr` has not been run. At this size the layout
   will have to go unit by unit.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

@@ -45,16 +45,15 @@ cov-control:
 	  else mv $(COV_CONTROL).tmp $(COV_CONTROL); rm -f $(COV_BUILD)/tb*/tb_top $(COV_BUILD)/unit_*/*_tb; fi
 
 # A bench with a failing test still leaves the others to run and be reported, and fails the target
-# at the end
+# at the end. Old results go first, so that a bench that stops early leaves none to be merged
 cov-tests: cov-control
 	@awk -v data=$(COV_DATA)/tb-tests '/^#/ || NF < 3 { print; next } \
 	  { print $$0 " +verilator+coverage+file+" data "/" $$1 ".dat" }' $(TB_LIST) > $(COV_LIST)
-	@for bench in $(COV_RUN); do \
-	  rm -rf $(COV_DATA)/$$bench $(COV_BUILD)/failed-$$bench; \
-	  mkdir -p $(COV_DATA)/$$bench; \
-	  $(COV_MAKE) $$bench UNIT_PLUSARGS="+verilator+coverage+file+$(COV_DATA)/$$bench/\$$\$$t.dat" || \
-	    touch $(COV_BUILD)/failed-$$bench; \
-	done
+	@$(foreach bench,$(COV_RUN), \
+	  rm -rf $(COV_DATA)/$(bench) $(COV_BUILD)/failed-$(bench) $(COV_BUILD)/$(COV_RESULTS_$(bench))/results.txt; \
+	  mkdir -p $(COV_DATA)/$(bench); \
+	  $(COV_MAKE) $(bench) UNIT_PLUSARGS='+verilator+coverage+file+$(COV_DATA)/$(bench)/$$$$t.dat' || \
+	    touch $(COV_BUILD)/failed-$(bench);)
 
 # Passing tests only, so that a run that went wrong adds nothing to the figure
 cov-report:

@@ -577,9 +577,9 @@ builds the nine top-level harnesses and the three unit benches again under ``$(B
 ``make test``, two tests at a time (``COV_JOBS``), and merges the data files of the tests that passed with
 ``verilator_coverage``. Expected failures add nothing. Verilator gives each block of statements, each arm
 of an ``if``/``else if`` chain and each ``case`` item a line point, and the two arms of every other
-``if`` and of every ``?:`` in a procedural block a branch point each. It keeps a point for every instance and parameter set of a module,
-so ``dv/coverage/report.awk`` merges the points by their place in the source, and a place counts as hit
-when any instance in any bench hit it. Only files under ``rtl/`` are counted, so the harness and the
+``if`` and of every ``?:`` in a procedural block a branch point each. It keeps a point for every instance
+and parameter set of a module, so ``dv/coverage/report.awk`` merges the points by their place in the
+source, and a place counts as hit when any instance in any bench hit it. Only files under ``rtl/`` are counted, so the harness and the
 testbench modules stay out of the figure.
 
 Code that synthesis leaves out is excluded through ``dv/coverage/exclusions.txt``, where every rule
@@ -638,10 +638,9 @@ others left.
      - 98.6% (948 of 961)
      - 98.8% (1,010 of 1,022)
 
-The figures come from the whole list on the nine harnesses (192 passing tests and the 10 expected
-failures, which add nothing) and the 79 tests of the unit benches, in two runs of the target. The second
-run (``COV_RUN="unit-dc unit-mdp unit-vp"``) added the unit benches to the data of the first. The places that no test reaches are
-listed below, so that tests can be written for them.
+The figures come from one run of ``make coverage``: the whole list on the nine harnesses (192 passing
+tests and the 10 expected failures, which add nothing) and the 79 tests of the unit benches. The places
+that no test reaches are listed below, so that tests can be written for them.
 
 .. list-table::
    :header-rows: 1

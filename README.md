@@ -147,12 +147,10 @@ longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_mod
 `make coverage` reached 98.6% of the line points (948 of 961) and 98.8% of the branch points (1,010 of
 1,022) of `rtl/`, against the 90% of the requirements, with every file and unit in `doc/test_plan.rst`.
 The only exclusion is the assertion and statistics code under `` `ifndef SYNTHESIS ``
-(`dv/coverage/exclusions.txt`). The figure comes from two runs of the target, the second of which
-(`COV_RUN="unit-dc unit-mdp unit-vp"`) added the unit benches to the top-level data of the first. The
-target is not part of `make ci`, because it has not been timed on eight cores. At two jobs
-(`COV_JOBS=2`) on a machine shared with other builds, its parts took about 70 minutes from an empty
-build folder: 38 to build the nine harnesses again, 24 to run the top-level list and 7 for the unit
-benches.
+(`dv/coverage/exclusions.txt`). The target is not part of `make ci`, because it has not been timed on
+eight cores. At two jobs (`COV_JOBS=2`) on a machine shared with other builds, the run that gave the
+figure took 16 minutes with the benches already built. Building the nine harnesses again with coverage
+took another 38 minutes at two jobs, and the unit benches about 6.
 
 `make mutants`, the last stage of `make ci`, runs the 38 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 33, proved 3 equivalent with eqy and left m48 and the waived

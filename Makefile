@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test formal model synth pnr clean
+.PHONY: all ci lint elab test formal coverage model synth pnr clean
 all: lint elab test
 
 # Verilator -Wall and slang on every build; waivers sit beside the code they cover
@@ -31,12 +31,16 @@ $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@YOSYS=$(YOSYS) syn/elab.sh rtl/builds/gl_lsu_$*.f $(BUILD_DIR)/elab/$*.log
 
+# Plusargs that the unit benches add to every test, with which make coverage names each test's data file
+UNIT_PLUSARGS ?=
+
 include dv/tests/programs.mk
 include dv/harness/harness.mk
 include dv/unit/dc/unit.mk
 include dv/unit/mdp/unit.mk
 include dv/unit/vp/unit.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 # Self-checking unit and top-level tests, then the measured targets
 test: vp-model-check unit-dc unit-mdp unit-vp tb-tests
@@ -54,6 +58,11 @@ ci:
 FORMAL_JOBS ?= 2
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh $(BUILD_DIR)/formal
+
+# Line and branch coverage of rtl/ against the 90% of the requirements, outside make ci. The report is a
+# make of its own so that it runs after the tests under make -j too
+coverage: cov-tests
+	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) cov-report
 
 model:
 	model/run.sh $(BUILD_DIR)/model

@@ -517,7 +517,7 @@ void L2Model::finish_writeback(uint8_t id) {
     for (Snoop &snoop : snoop_queue_)
       if (snoop.line == writeback.line) snoop.wb_during = true;
   } else if (entry.wb_drop_expected) {
-    if (memory_.line(writeback.line) != writeback.data)
+    if (entry.snooped != writeback.data)
       fail(what + ": dropped WriteBack data differs from the snoop response that took the line");
     entry.wb_drop_expected = false;
     stats_.dropped_writebacks++;
@@ -613,6 +613,7 @@ void L2Model::finish_snoop(uint8_t id) {
           // The data may have come from the write-back buffer, whose WriteBack is then dropped. The
           // state reported for such a hit is not fixed, so any data response arms the drop
           entry.wb_drop_expected = true;
+          entry.snooped = snoop.data;
         }
       }
       break;

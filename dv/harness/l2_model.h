@@ -319,6 +319,7 @@ class L2Model {
     bool busy = false;            // a request, snoop or agent hold owns the line
     bool agent_held = false;
     bool wb_drop_expected = false;  // a snoop took the data from the write-back buffer
+    PhysMemory::Line snooped{};  // what that snoop returned, which the agent may since have overwritten
     int wb_id = -1;               // WriteBack in flight for the line
     uint64_t grant_cycle = 0;
   };

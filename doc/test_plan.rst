@@ -166,6 +166,14 @@ own count of the same thing, the counter must match that as well, or must not be
 model sees only committed instructions. An internal event cannot be seen from outside, so the ports only
 bound it. A counter that breaks its rule fails the run.
 
+With ``--reg-traffic`` the testbench also reads every register in the background while the program
+runs. A read of LOADS, STORES, MISSES, PRED_MADE, PRED_USED or PRED_WRONG taken in cycle t must lie
+between the monitor's count up to the end of cycle t-3 and its count up to the end of cycle t-1. The
+window lets a read miss the events of the two cycles before it, so the check holds for counters that
+take their events from a register, and it still catches an event that is lost or counted twice. Reads in
+the power-on sequence are left out, because it writes the counters. A run with ``--reg-traffic`` in which
+no read was checked this way fails.
+
 The build comes from ``--build-bits``, and a run without it is on the full build, so the zero counters
 of a build without a feature are never taken from BUILD. Counters are written only in the power-on
 sequence of ``--reg-traffic``, before the core starts, so no event is lost to a write.
@@ -929,6 +937,77 @@ cycles once every older store up to that one has an address.
      - ``random``, ``random_reset``
    * - A load that violates once and then waits, at the top level, and a build without ``MDP_EN``
      - ``ss_once``, ``ss_merge``, ``ss_late_*``, ``ss_once_mdp0``, ``ss_late_mdp0``
+
+Value-table writes and head timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive the places where two writes of the value table meet in one cycle, where an eviction
+meets a lookup of the evicted doubleword, and where a flush meets an ownership request or a miss
+allocation. None of these meetings shows at a port, so each test carries floors on figures that show its
+traffic was there, and the checks that find a wrong outcome are the ones every trace run has: the value
+of every used prediction against the committed image, every committed load value, the RVWMO checker where
+an agent writes, the final memory compare and the exact counters.
+
+An AMO or SC starts only when the store buffer and its input stage are empty, and no younger store
+commits before it completes (``interface.rst``). Its value-table write can therefore meet a store-buffer
+update only if the write comes two or more cycles after its completion. The tests put a store right behind
+each atomic to reach that case if it exists, and nothing at the ports shows whether the two met.
+
+The figures come from the core model, the predictor model and the link:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Figure
+     - Count
+   * - ``vp_used_written``
+     - Committed loads with a used prediction whose doubleword was written by a store, an atomic or the
+       agent in the 256 cycles before the load committed. The value table must have taken that write or
+       dropped its entry, or the prediction check fails.
+   * - ``stores``, ``atomics``
+     - Stores and atomics that the core model committed.
+   * - ``flushes``, ``interrupts``
+     - Flushes the core model sent for any cause, and those that interrupted an access at the ROB head.
+   * - ``agent_writes``
+     - Doubleword writes of the writing agent.
+   * - ``refetches``
+     - ReadShared and ReadUnique requests for a line that was requested before since reset, that is, a
+       line that was evicted or snooped out and fetched again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Tests
+   * - A store entering the store buffer while a prefetch fill writes the value table, the store's
+       doubleword already prefetched, and AMOs and LR/SC to doublewords of the same value-table sets
+     - ``vt_store_stream`` (flushes, backpressure and background register reads),
+       ``vt_store_stream_agent`` (snooping agent). A strided loop writes the element 12 ahead of its load,
+       which the prefetch has usually fetched, and adds to the element 16 further on, which shares its
+       set. Every eighth iteration puts an AMO and every 32nd an LR/SC pair between plain stores.
+   * - A store to a doubleword of the value table while a demand fill or a prefetch fill of another
+       doubleword of the same set is written, and an AMO with a store right behind it
+     - ``vt_set_churn`` (prefetch fills), ``vt_set_churn_demand`` (prefetch engine off in CTRL),
+       ``vt_set_churn_vpf0`` (build without the engine). Four loop-invariant loads share one set, a fifth
+       load of the set displaces one of them every eighth iteration, and stores and AMOs rewrite them.
+   * - An eviction at MSHR allocation and a lookup of the evicted doubleword, with the agent writing the
+       line once it has left the L1
+     - ``vt_evict_agent``, ``vt_evict_agent_flush``. Four predicted loop-invariant loads sit on lines that
+       a store makes dirty, so their eviction is a WriteBack and the L2 sends no snoop before the agent
+       writes them, and four other lines of the same cache set evict them every fourth iteration.
+   * - A flush of the atomic at the ROB head before, in and after the cycle of its ownership request,
+       with the line evicted or taken by the agent
+     - ``head_atomic_interrupt``, ``head_atomic_interrupt_agent``, and ``head_atomic_agent`` without
+       interrupts. The AMO's line is evicted by four other lines of its set and the store before it
+       keeps the store buffer busy, so most AMOs wait for the drain and then send a ReadUnique. The sweep
+       interrupts the n-th head access n mod 48 (or 32) cycles after it reached the head. The LR/SC line
+       is in a set of its own, because an eviction of it would fail the SC without a sign on the link.
+   * - A flush squashing loads that miss in LS4, and counters read in mid-traffic and across a one-cycle
+       reset
+     - ``ls4_miss_flush`` (every load a new line), ``ls4_miss_flush_reset`` (pointer chase, reset at
+       cycle 20,000 for one cycle), both with background register reads
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~

@@ -3,6 +3,7 @@
 #define GL_COUNTER_CHECK_H
 
 #include <cstdint>
+#include <set>
 #include <string>
 
 #include "core_model.h"
@@ -36,6 +37,8 @@ struct PortCounts {
   uint64_t error_beats = 0;
   uint64_t unexpected_beats = 0;
   uint64_t snoop_invalidations = 0;
+  // ReadShared and ReadUnique of a line that was requested before, after an eviction or a snoop
+  uint64_t refetches = 0;
 
   uint64_t allocations() const { return read_shared + read_unique + upgrades; }
 };
@@ -89,6 +92,8 @@ class PortMonitor {
       else if (link.req_op == REQ_UPGRADE) c.upgrades++;
       else allocates = false;
       if (allocates) fills_[link.req_id] = Fill{true, false};
+      if (link.req_op == REQ_READ_SHARED || link.req_op == REQ_READ_UNIQUE)
+        if (!requested_.insert(link.req_addr >> LINE_SHIFT).second) c.refetches++;
     }
 
     // GrantData beats by MSHR id. The second beat after an error on the first writes nothing,
@@ -121,11 +126,25 @@ class PortMonitor {
   }
 
   PortCounts counts_;
+  std::set<uint64_t> requested_;
   Fill fills_[256] = {};
   bool wakeup_[LD_PIPES][2] = {};
   bool request_valid_ = false;
   uint8_t request_rob_ = 0;
 };
+
+// Count of a counter's port event, for the counters that the monitor sees exactly in every cycle
+inline bool port_event_count(unsigned counter, const PortCounts &c, uint64_t &count) {
+  switch (counter) {
+    case CNT_LOADS: count = c.loads_committed; return true;
+    case CNT_STORES: count = c.stores_committed; return true;
+    case CNT_MISSES: count = c.allocations(); return true;
+    case CNT_PRED_MADE: count = c.predictions; return true;
+    case CNT_PRED_USED: count = c.used_dispatched; return true;
+    case CNT_PRED_WRONG: count = c.flush_younger; return true;
+    default: return false;
+  }
+}
 
 // What the core model or directed driver and the predictor model committed since the end of the
 // last reset
@@ -219,6 +238,7 @@ inline std::string check_counters(const uint64_t (&value)[COUNTERS], uint64_t bu
           text(ports.error_beats) + "+" + text(ports.unexpected_beats) + " SnpInvalid=" +
           text(ports.snoop_invalidations) + " store_addresses=" + text(ports.store_addresses) +
           " flush_requests=" + text(ports.flush_requests) + " pipe_writebacks=" + text(ports.pipe_writebacks) +
+          " refetches=" + text(ports.refetches) +
           "; committed: loads=" + text(committed.loads) + " stores=" + text(committed.stores) +
           " used=" + text(committed.used) + " wrong=" + text(committed.wrong);
   return line;

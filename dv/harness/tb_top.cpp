@@ -165,7 +165,8 @@ struct Options {
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
                "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
-               "          of the predictor model)\n");
+               "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
+               "          refetches)\n");
   std::exit(2);
 }
 
@@ -1525,6 +1526,19 @@ double figure(const std::string &name, double cycles, double loads, double fill_
   return 0;
 }
 
+// Counts of a trace run that show that a test reached its case
+bool run_count(const std::string &name, const CoreStats &core, const RvwmoStats &agent, double &value) {
+  if (name == "stores") value = double(core.committed_stores);
+  else if (name == "atomics") value = double(core.committed_atomics);
+  else if (name == "flushes")
+    value = double(core.flushes_branch + core.flushes_lsu_request + core.flushes_wrong_prediction +
+                   core.flushes_exception + core.flushes_interrupt);
+  else if (name == "interrupts") value = double(core.flushes_interrupt);
+  else if (name == "agent_writes") value = double(agent.agent_writes);
+  else return false;
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2020,6 +2034,12 @@ int main(int argc, char **argv) {
   uint64_t mdp_off_loads = 0;
 
   PortMonitor ports;
+  // Monitor counts at the end of each recent cycle. A counter read in the run must lie between the
+  // events of every cycle before the read and those that end READ_LAG cycles earlier, because the
+  // counters take their events from a register
+  constexpr uint64_t READ_LAG = 2;
+  std::deque<std::pair<uint64_t, PortCounts>> port_history;
+  uint64_t counter_reads_checked = 0;
   CommittedCounts at_reset;
   auto committed_now = [&]() {
     CommittedCounts now;
@@ -2046,6 +2066,22 @@ int main(int argc, char **argv) {
         failures.fail(cycle, "registers", std::string(counter_name(counter)) + " counter fell from " +
                                               std::to_string(floors[counter]) + " to " + std::to_string(value));
       floors[counter] = value;
+
+      auto count_at = [&](uint64_t when, uint64_t &count) {
+        for (const auto &snapshot : port_history)
+          if (snapshot.first == when) return port_event_count(counter, snapshot.second, count);
+        return false;
+      };
+      uint64_t newest = 0;
+      uint64_t oldest = 0;
+      if (!holding && taken > READ_LAG + 1 && count_at(taken - 1, newest) && count_at(taken - 1 - READ_LAG, oldest)) {
+        counter_reads_checked++;
+        if (value > newest || value < oldest)
+          failures.fail(cycle, "registers", std::string(counter_name(counter)) + " counter reads " +
+                                                std::to_string(value) + " in cycle " + std::to_string(taken) +
+                                                ", expected " + std::to_string(oldest) + " to " +
+                                                std::to_string(newest) + " from the port events");
+      }
     }
     values[addr] = value;
   };
@@ -2163,6 +2199,7 @@ int main(int argc, char **argv) {
       driver->reset();
       if (vp) vp->reset();
       ports.restart();
+      port_history.clear();
       port.clear();
       ctrl_before_reset = ctrl;
       ctrl = ctrl_queued = CTRL_RESET;
@@ -2288,7 +2325,11 @@ int main(int argc, char **argv) {
     }
     if (core_running) chain.clock(cycle, in, settled);
     if (vp && core_running) vp->clock(cycle, in, settled);
-    if (!in_reset) ports.clock(in, settled, link, from_l2);
+    if (!in_reset) {
+      ports.clock(in, settled, link, from_l2);
+      port_history.push_back({cycle, ports.counts()});
+      if (port_history.size() > 2 * READ_LAG + 2) port_history.pop_front();
+    }
 
     // Run-time enables
     if (!in_reset && cycle >= pred_quiet_from)
@@ -2464,6 +2505,8 @@ int main(int argc, char **argv) {
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
   if (options.tlb_answer_at_reset && mid_reset_done && tlb.stats().answered_at_reset == 0)
     failures.fail(cycle, "tlb", "no walk was in flight to answer at the mid-run reset");
+  if (options.reg_traffic && counter_reads_checked == 0)
+    failures.fail(cycle, "registers", "no counter read in the run was checked against the port events");
   if (options.reg_traffic && options.reset_at && port.answered_in_reset() == 0)
     failures.fail(cycle, "reset", "no register read was in flight when the mid-run reset came");
   if (!switches.empty()) failures.fail(cycle, "switch", "the run ended before the switch after " + hex(switches.front().pc));
@@ -2503,6 +2546,11 @@ int main(int argc, char **argv) {
               : target.figure == "exposed"  ? double(driver->exposed())
                                             : double(checker.stats().agent_values);
     }
+    if (!known && core_model) known = run_count(target.figure, core_model->stats(), checker.stats(), value);
+    if (target.figure == "refetches") {
+      known = true;
+      value = double(ports.counts().refetches);
+    }
     if (!known && (target.figure.rfind("vp_", 0) == 0 || target.figure == "pred_latency"))
       known = vp && vp->figure(target.figure, value);
     if (!known) {
@@ -2530,8 +2578,9 @@ int main(int argc, char **argv) {
               scoreboard.stats().lines_compared, scoreboard.stats().store_path_checks);
   if (!counter_line.empty()) std::printf("%s\n", counter_line.c_str());
   if (options.reg_traffic)
-    std::printf("register port: %" PRIu64 " accesses, %" PRIu64 " reads answered in the first cycle of a reset\n",
-                port.accepted(), port.answered_in_reset());
+    std::printf("register port: %" PRIu64 " accesses, %" PRIu64 " reads answered in the first cycle of a reset, %" PRIu64
+                " counter reads checked against the port events\n",
+                port.accepted(), port.answered_in_reset(), counter_reads_checked);
   char text[400];
   std::string windows;
   if (lpc_window > 0) {

@@ -68,6 +68,7 @@ void VpModel::reset() {
   pcs_.clear();
   aliased_.clear();
   written_.clear();
+  last_write_.clear();
   recent_.clear();
   head_write_.reset();
   last_load_pc_ = 0;
@@ -125,6 +126,13 @@ std::optional<uint64_t> VpModel::read_at(uint64_t va, unsigned size, uint64_t th
   return value;
 }
 
+bool VpModel::written_recently(uint64_t va) const {
+  std::optional<uint64_t> pa = translate ? translate(va & ~uint64_t{7}) : std::optional<uint64_t>(va & ~uint64_t{7});
+  if (!pa) return false;
+  auto found = last_write_.find(*pa);
+  return found != last_write_.end() && found->second + RECENT_CYCLES >= cycle_;
+}
+
 // Stores of this hart are kept by physical address, so that a write of the second hart to the same
 // bytes replaces them and a change of translation finds them under the new mapping's pages
 void VpModel::write(uint64_t va, unsigned size, uint64_t value) {
@@ -136,6 +144,7 @@ void VpModel::write(uint64_t va, unsigned size, uint64_t value) {
     }
     uint64_t old_byte = byte_now(va + i).value_or(0);
     written_[*pa] = uint8_t(value >> (8 * i));
+    last_write_[*pa & ~uint64_t{7}] = cycle_;
     recent_.push_back({cycle_, *pa, 1, old_byte});
   }
 }
@@ -145,6 +154,7 @@ void VpModel::write_physical(uint64_t pa, unsigned size, uint64_t value) {
     auto found = written_.find(pa + i);
     uint8_t old_byte = found != written_.end() ? found->second : physical ? physical(pa + i) : 0;
     written_[pa + i] = uint8_t(value >> (8 * i));
+    last_write_[(pa + i) & ~uint64_t{7}] = cycle_;
     recent_.push_back({cycle_, pa + i, 1, old_byte});
   }
 }
@@ -385,6 +395,7 @@ void VpModel::commit(const LsuInputs &in) {
     stats_.loads++;
     if (load.pred_used) {
       stats_.used++;
+      if (written_recently(load.va)) stats_.used_written++;
       if (load.wb_seen && load.wb_value == load.pred_value) stats_.correct++;
       else if (load.store_in_flight) stats_.wrong_store_in_flight++;
     }
@@ -552,6 +563,7 @@ bool VpModel::figure(const std::string &name, double &value) const {
   else if (name == "vp_wrong_store_in_flight") value = double(s.wrong_store_in_flight);
   else if (name == "vp_used_faulted") value = double(s.used_faulted);
   else if (name == "vp_used_crossing") value = double(s.used_crossing);
+  else if (name == "vp_used_written") value = double(s.used_written);
   else if (name == "vp_flush_splits") value = double(s.flush_splits);
   else if (name == "vp_mode_changes") value = double(s.mode_changes);
   else if (name == "vp_atomic_writes") value = double(s.atomic_writes);
@@ -580,7 +592,7 @@ std::string VpModel::figures() const {
 
 std::string VpModel::summary() const {
   const VpStats &s = stats_;
-  char text[900];
+  char text[1000];
   std::snprintf(text, sizeof text,
                 "vp model: %" PRIu64 " lookups, %" PRIu64 " at model confidence 7 (%" PRIu64 " of them not predicted), %" PRIu64
                 " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share an entry or key),"
@@ -588,11 +600,12 @@ std::string VpModel::summary() const {
                 " used %" PRIu64 " correct %" PRIu64 " (%" PRIu64 " of the wrong ones with an older store to the"
                 " doubleword in flight at lookup); store races %" PRIu64 ", used and faulted %" PRIu64
                 ", used and crossing %" PRIu64 ", flushes splitting a load's instances %" PRIu64
-                ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64 ", second-hart writes %" PRIu64,
+                ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64 ", second-hart writes %" PRIu64
+                ", used on a doubleword written in the %" PRIu64 " cycles before %" PRIu64,
                 s.lookups, s.confident_lookups, s.confident_unpredicted, s.predictions, s.older_version, s.aliased_skipped,
                 s.aliased_pcs, s.max_in_flight,
                 s.loads, s.used, s.correct, s.wrong_store_in_flight, s.store_races, s.used_faulted, s.used_crossing, s.flush_splits,
-                s.mode_changes, s.atomic_writes, s.agent_writes);
+                s.mode_changes, s.atomic_writes, s.agent_writes, RECENT_CYCLES, s.used_written);
   return text;
 }
 

@@ -40,6 +40,9 @@ struct VpStats {
   uint64_t wrong_store_in_flight = 0;
   uint64_t used_faulted = 0;
   uint64_t used_crossing = 0;
+  // used on a doubleword that a store, an atomic or the second hart wrote shortly before the
+  // load committed, so the value table must have taken the write or dropped the old value
+  uint64_t used_written = 0;
   uint64_t flush_splits = 0;
   uint64_t mode_changes = 0;
   uint64_t atomic_writes = 0;
@@ -76,6 +79,7 @@ class VpModel {
 
  private:
   static constexpr unsigned HISTORY = 64;
+  static constexpr uint64_t RECENT_CYCLES = 256;
   static constexpr uint64_t VA_MASK = (uint64_t{1} << 48) - 1;
 
   struct Version {
@@ -170,6 +174,7 @@ class VpModel {
   std::optional<uint64_t> amo_value(const Store &store) const;
 
   std::optional<uint8_t> byte_now(uint64_t va) const;
+  bool written_recently(uint64_t va) const;
   std::optional<uint64_t> read_at(uint64_t va, unsigned size, uint64_t through_cycle) const;
   void write(uint64_t va, unsigned size, uint64_t value);
   void write_physical(uint64_t pa, unsigned size, uint64_t value);
@@ -191,6 +196,7 @@ class VpModel {
   std::deque<Store> stores_;
 
   std::unordered_map<uint64_t, uint8_t> written_;  // by physical address
+  std::unordered_map<uint64_t, uint64_t> last_write_;  // cycle, by physical doubleword
   std::deque<Write> recent_;
   std::optional<HeadWrite> head_write_;
   VpStats stats_;

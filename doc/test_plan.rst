@@ -968,7 +968,7 @@ The figures come from the core model, the predictor model and the link:
    * - ``stores``, ``atomics``
      - Stores and atomics that the core model committed.
    * - ``flushes``, ``interrupts``
-     - Flushes the core model sent for any cause, and those that interrupted an access at the ROB head.
+     - Flushes the core model sent for any cause, and those for an interrupt at the ROB head.
    * - ``agent_writes``
      - Doubleword writes of the writing agent.
    * - ``refetches``
@@ -984,7 +984,8 @@ The figures come from the core model, the predictor model and the link:
    * - A store entering the store buffer while a prefetch fill writes the value table, the store's
        doubleword already prefetched, and AMOs and LR/SC to doublewords of the same value-table sets
      - ``vt_store_stream`` (flushes, backpressure and background register reads),
-       ``vt_store_stream_agent`` (snooping agent). A strided loop writes the element 12 ahead of its load,
+       ``vt_store_stream_agent`` (an agent that snoops the written lines every 8 cycles on average, so
+       that snoops also meet the drain's writes and refuse them). A strided loop writes the element 12 ahead of its load,
        which the prefetch has usually fetched, and adds to the element 16 further on, which shares its
        set. Every eighth iteration puts an AMO and every 32nd an LR/SC pair between plain stores.
    * - A store to a doubleword of the value table while a demand fill or a prefetch fill of another

@@ -974,6 +974,9 @@ The figures come from the core model, the predictor model and the link:
    * - ``refetches``
      - ReadShared and ReadUnique requests for a line that was requested before since reset, that is, a
        line that was evicted or snooped out and fetched again.
+   * - ``head_flush_requests``
+     - Pairs of an interrupt that flushes an atomic at the ROB head before its ``o_head_started`` and a
+       ReadUnique or Upgrade of the atomic's line, at most 4 cycles apart in either order.
 
 .. list-table::
    :header-rows: 1
@@ -1002,9 +1005,11 @@ The figures come from the core model, the predictor model and the link:
        with the line evicted or taken by the agent
      - ``head_atomic_interrupt``, ``head_atomic_interrupt_agent``, and ``head_atomic_agent`` without
        interrupts. The AMO's line is evicted by four other lines of its set and the store before it
-       keeps the store buffer busy, so most AMOs wait for the drain and then send a ReadUnique. The sweep
-       interrupts the n-th head access n mod 48 (or 32) cycles after it reached the head. The LR/SC line
-       is in a set of its own, because an eviction of it would fail the SC without a sign on the link.
+       keeps the store buffer busy, so the AMO waits for the drain. A younger load usually fetches the
+       line again before the AMO starts, and with ``--grant-shared 0.7`` it mostly comes back in S, so
+       the AMO sends an Upgrade. The sweep interrupts the n-th head access n mod 48 (or 32) cycles after
+       it reached the head. The LR/SC line is in a set of its own, because an eviction of it would fail
+       the SC without a sign on the link.
    * - A flush squashing loads that miss in LS4, and counters read in mid-traffic and across a one-cycle
        reset
      - ``ls4_miss_flush`` (every load a new line), ``ls4_miss_flush_reset`` (pointer chase, reset at

@@ -520,6 +520,7 @@ bool CoreModel::interrupt_head() {
   stats_.interrupts_before_start++;
   interrupt_cycle_ = cycle_;
   interrupt_rob_ = head.rob_id;
+  if (head.kind == Kind::trace && on_head_interrupt) on_head_interrupt(head.rec);
   return true;
 }
 

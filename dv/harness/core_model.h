@@ -292,6 +292,8 @@ class CoreModel {
   std::function<bool(size_t trace_index, const TraceRecord &record, unsigned cause, uint64_t tval)> expected_fault;
   // o_head_started for an instruction that stays in the ROB, and a FENCE that commits
   std::function<void(size_t trace_index, const TraceRecord &record)> on_head_started;
+  // An interrupt flushes an atomic or I/O load at the head before its o_head_started
+  std::function<void(const TraceRecord &record)> on_head_interrupt;
   std::function<void(size_t trace_index)> on_fence;
 
   // Empty when the interrupt sweep reached the head accesses before, in and after their start

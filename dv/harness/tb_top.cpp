@@ -166,7 +166,7 @@ struct Options {
                "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
-               "          refetches)\n");
+               "          refetches, head_flush_requests)\n");
   std::exit(2);
 }
 
@@ -1526,6 +1526,30 @@ double figure(const std::string &name, double cycles, double loads, double fill_
   return 0;
 }
 
+// Interrupts of an atomic at the ROB head and ownership requests for its line within a few cycles of
+// each other, which is where a flush meets the head's ownership request
+class HeadFlushMonitor {
+ public:
+  void interrupt(uint64_t cycle, uint64_t line) { note(interrupts_, requests_, cycle, line); }
+  void request(uint64_t cycle, uint64_t line) { note(requests_, interrupts_, cycle, line); }
+  uint64_t meetings() const { return meetings_; }
+
+ private:
+  using Events = std::deque<std::pair<uint64_t, uint64_t>>;
+  static constexpr uint64_t WINDOW = 4;
+
+  void note(Events &own, const Events &other, uint64_t cycle, uint64_t line) {
+    for (const auto &event : other)
+      if (event.second == line && event.first + WINDOW >= cycle) meetings_++;
+    own.push_back({cycle, line});
+    while (own.front().first + WINDOW < cycle) own.pop_front();
+  }
+
+  Events interrupts_;
+  Events requests_;
+  uint64_t meetings_ = 0;
+};
+
 // Counts of a trace run that show that a test reached its case
 bool run_count(const std::string &name, const CoreStats &core, const RvwmoStats &agent, double &value) {
   if (name == "stores") value = double(core.committed_stores);
@@ -1795,6 +1819,7 @@ int main(int argc, char **argv) {
 
   std::unique_ptr<Driver> driver;
   CoreModel *core_model = nullptr;
+  HeadFlushMonitor head_flushes;
   try {
     if (traced) {
 #ifdef GL_HAVE_CORE_MODEL
@@ -1889,6 +1914,9 @@ int main(int argc, char **argv) {
             state != LineState::M)
           failures.fail(l2.cycle(), "core", "atomic at pc " + hex(record.pc) + " started while the L2 lists its line as " +
                                                 state_name(state));
+      };
+      core->core().on_head_interrupt = [&head_flushes, &l2, pa_of](const TraceRecord &record) {
+        head_flushes.interrupt(l2.cycle(), line_of(pa_of(record.addr).pa));
       };
       core->core().on_fence = [&scoreboard](size_t index) {
         scoreboard.check_store_path(index, "FENCE at trace record " + std::to_string(index) + " committed");
@@ -2286,6 +2314,9 @@ int main(int argc, char **argv) {
     LsuToTlb walk_port{};
     read_link(*dut, link, walk_port);
 
+    if (!in_reset && link.req_valid && (link.req_op == REQ_READ_UNIQUE || link.req_op == REQ_UPGRADE))
+      head_flushes.request(l2.cycle(), link.req_addr >> LINE_SHIFT);
+
     // A ReadNC goes out at least one cycle after the o_head_started of its I/O load, one per start
     if (traced && !in_reset && link.req_valid && link.req_op == REQ_READ_NC) {
       if (io_starts == 0) failures.fail(cycle, "io", "ReadNC of " + hex(link.req_addr) + " without an earlier o_head_started");
@@ -2547,6 +2578,10 @@ int main(int argc, char **argv) {
                                             : double(checker.stats().agent_values);
     }
     if (!known && core_model) known = run_count(target.figure, core_model->stats(), checker.stats(), value);
+    if (target.figure == "head_flush_requests") {
+      known = core_model != nullptr;
+      value = double(head_flushes.meetings());
+    }
     if (target.figure == "refetches") {
       known = true;
       value = double(ports.counts().refetches);
@@ -2567,6 +2602,9 @@ int main(int argc, char **argv) {
   std::printf("%s\n", l2.summary().c_str());
   if (vp) std::printf("%s\n", vp->summary().c_str());
   if (options.check_holdoff) std::printf("%s\n", holdoff.summary().c_str());
+  if (options.interrupt_sweep)
+    std::printf("head interrupts within 4 cycles of an ownership request for the line: %" PRIu64 "\n",
+                head_flushes.meetings());
   if (device.pops()) std::printf("device FIFO reads %" PRIu64 "\n", device.pops());
   if (core_model) std::printf("%s\n", checker.summary().c_str());
   if (!options.ctrl_writes.empty())

@@ -977,6 +977,9 @@ The figures come from the core model, the predictor model and the link:
    * - ``head_flush_requests``
      - Pairs of an interrupt that flushes an atomic at the ROB head before its ``o_head_started`` and a
        ReadUnique or Upgrade of the atomic's line, at most 4 cycles apart in either order.
+   * - ``flush_misses``
+     - ReadShared requests sent in the 3 cycles after a flush, whose allocation in LS4 met the flush or
+       came right after it.
 
 .. list-table::
    :header-rows: 1
@@ -1013,7 +1016,8 @@ The figures come from the core model, the predictor model and the link:
    * - A flush squashing loads that miss in LS4, and counters read in mid-traffic and across a one-cycle
        reset
      - ``ls4_miss_flush`` (every load a new line), ``ls4_miss_flush_reset`` (pointer chase, reset at
-       cycle 20,000 for one cycle), both with background register reads
+       cycle 20,000 for one cycle), both with background register reads, and ``dir_random_miss_flush``
+       (directed accesses over 1,024 lines with a flush in 8% of the cycles)
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~

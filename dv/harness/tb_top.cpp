@@ -166,7 +166,7 @@ struct Options {
                "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
-               "          refetches, head_flush_requests)\n");
+               "          refetches, head_flush_requests, flush_misses)\n");
   std::exit(2);
 }
 
@@ -1820,6 +1820,10 @@ int main(int argc, char **argv) {
   std::unique_ptr<Driver> driver;
   CoreModel *core_model = nullptr;
   HeadFlushMonitor head_flushes;
+  // ReadShared requests in the 3 cycles after a flush, whose allocation in LS4 met the flush or came
+  // right after it
+  uint64_t last_flush = UINT64_MAX;
+  uint64_t flush_misses = 0;
   try {
     if (traced) {
 #ifdef GL_HAVE_CORE_MODEL
@@ -2316,6 +2320,10 @@ int main(int argc, char **argv) {
 
     if (!in_reset && link.req_valid && (link.req_op == REQ_READ_UNIQUE || link.req_op == REQ_UPGRADE))
       head_flushes.request(l2.cycle(), link.req_addr >> LINE_SHIFT);
+    if (!in_reset && in.flush_valid) last_flush = cycle;
+    if (!in_reset && link.req_valid && link.req_op == REQ_READ_SHARED && last_flush != UINT64_MAX &&
+        cycle - last_flush <= 3)
+      flush_misses++;
 
     // A ReadNC goes out at least one cycle after the o_head_started of its I/O load, one per start
     if (traced && !in_reset && link.req_valid && link.req_op == REQ_READ_NC) {
@@ -2578,6 +2586,10 @@ int main(int argc, char **argv) {
                                             : double(checker.stats().agent_values);
     }
     if (!known && core_model) known = run_count(target.figure, core_model->stats(), checker.stats(), value);
+    if (target.figure == "flush_misses") {
+      known = true;
+      value = double(flush_misses);
+    }
     if (target.figure == "head_flush_requests") {
       known = core_model != nullptr;
       value = double(head_flushes.meetings());
@@ -2605,6 +2617,8 @@ int main(int argc, char **argv) {
   if (options.interrupt_sweep)
     std::printf("head interrupts within 4 cycles of an ownership request for the line: %" PRIu64 "\n",
                 head_flushes.meetings());
+  if (options.flush_rate > 0)
+    std::printf("ReadShared requests in the 3 cycles after a flush: %" PRIu64 "\n", flush_misses);
   if (device.pops()) std::printf("device FIFO reads %" PRIu64 "\n", device.pops());
   if (core_model) std::printf("%s\n", checker.summary().c_str());
   if (!options.ctrl_writes.empty())

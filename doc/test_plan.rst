@@ -991,9 +991,10 @@ The figures come from the core model, the predictor model and the link:
        doubleword already prefetched, and AMOs and LR/SC to doublewords of the same value-table sets
      - ``vt_store_stream`` (flushes, backpressure and background register reads),
        ``vt_store_stream_agent`` (an agent that snoops the written lines every 8 cycles on average, so
-       that snoops also meet the drain's writes and refuse them). A strided loop writes the element 12 ahead of its load,
-       which the prefetch has usually fetched, and adds to the element 16 further on, which shares its
-       set. Every eighth iteration puts an AMO and every 32nd an LR/SC pair between plain stores.
+       that snoops also meet the drain's writes and refuse them). A strided loop writes the element 12
+       ahead of its load, which the prefetch has usually fetched, and adds to the element 16 further on,
+       which shares its set. Every eighth iteration puts an AMO and every 32nd an LR/SC pair between
+       plain stores.
    * - A store to a doubleword of the value table while a demand fill or a prefetch fill of another
        doubleword of the same set is written, and an AMO with a store right behind it
      - ``vt_set_churn`` (prefetch fills), ``vt_set_churn_demand`` (prefetch engine off in CTRL),
@@ -1018,6 +1019,10 @@ The figures come from the core model, the predictor model and the link:
      - ``ls4_miss_flush`` (every load a new line), ``ls4_miss_flush_reset`` (pointer chase, reset at
        cycle 20,000 for one cycle), both with background register reads, and ``dir_random_miss_flush``
        (directed accesses over 1,024 lines with a flush in 8% of the cycles)
+
+In ``make tb-tests`` every one of these tests passes except ``head_atomic_interrupt`` and
+``head_atomic_interrupt_agent``, in which the assertion ``a_lookup_held`` of gl_sbuf_amo fails after
+interrupts of AMOs at the ROB head (``known_failures.txt``).
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~

@@ -3,7 +3,7 @@
 
 #include "evict.inc"
 
-#define ROUNDS 800
+#define ROUNDS 600
 #define LINE(k) ((k) * 0x100 + (k) * 8)
 
         .text

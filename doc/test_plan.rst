@@ -59,6 +59,12 @@ trace run prints both counts (``violations=``, ``exposed=``), and ``--target vio
 these events are checked against the flush requests seen at the port (`Counters and registers`_). The
 core model's split between the two is a guess from the port timing, so only their sum is compared.
 
+An SC that fails where QEMU's succeeded runs the LR/SC loop again from its LR. The core model accepts
+this only if the L2 model saw a snoop or WriteBack of the SC's line, or a fill of another line into the
+same L1 set ({colour, PA[11:6]}), since 128 cycles before the LR. The fill stands for a clean eviction,
+which clears the reservation and has no message of its own. The figure ``sc_retries`` counts the loops
+run again.
+
 The page-fault handler of the core model maps the page and then executes SFENCE.VMA for the faulting
 address, once the store path is empty, before it executes the instruction again. The LSU may keep the fault
 of a walk until an SFENCE.VMA, as the RISC-V privileged specification allows without Svvptc. A page that
@@ -1012,17 +1018,20 @@ The figures come from the core model, the predictor model and the link:
        keeps the store buffer busy, so the AMO waits for the drain. A younger load usually fetches the
        line again before the AMO starts, and with ``--grant-shared 0.7`` it mostly comes back in S, so
        the AMO sends an Upgrade. The sweep interrupts the n-th head access n mod 48 (or 32) cycles after
-       it reached the head. The LR/SC line is in a set of its own, because an eviction of it would fail
-       the SC without a sign on the link.
+       it reached the head. The LR/SC line is in a set of its own, so that only the agent takes it
+       away.
+   * - LR/SC loops whose reservation an eviction by younger loads clears, with and without interrupts
+     - ``lrsc_evict``, ``lrsc_evict_interrupt``. The four loads behind each SC, issued early, evict the
+       SC's line from its set, so that some SCs fail and their loops run again (``sc_retries``).
    * - A flush squashing loads that miss in LS4, and counters read in mid-traffic and across a one-cycle
        reset
      - ``ls4_miss_flush`` (every load a new line), ``ls4_miss_flush_reset`` (pointer chase, reset at
        cycle 20,000 for one cycle), both with background register reads, and ``dir_random_miss_flush``
        (directed accesses over 1,024 lines with a flush in 8% of the cycles)
 
-In ``make tb-tests`` every one of these tests passes except ``head_atomic_interrupt`` and
-``head_atomic_interrupt_agent``, in which the assertion ``a_lookup_held`` of gl_sbuf_amo fails after
-interrupts of AMOs at the ROB head (``known_failures.txt``).
+In ``make tb-tests`` every one of these tests passes except ``head_atomic_interrupt``,
+``head_atomic_interrupt_agent`` and ``lrsc_evict_interrupt``, in which the assertion ``a_lookup_held`` of
+gl_sbuf_amo fails after interrupts of atomics at the ROB head (``known_failures.txt``).
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~

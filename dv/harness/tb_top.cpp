@@ -166,7 +166,7 @@ struct Options {
                "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
-               "          refetches, head_flush_requests, flush_misses)\n");
+               "          refetches, head_flush_requests, flush_misses, sc_retries)\n");
   std::exit(2);
 }
 
@@ -1559,6 +1559,7 @@ bool run_count(const std::string &name, const CoreStats &core, const RvwmoStats 
                    core.flushes_exception + core.flushes_interrupt);
   else if (name == "interrupts") value = double(core.flushes_interrupt);
   else if (name == "agent_writes") value = double(agent.agent_writes);
+  else if (name == "sc_retries") value = double(core.sc_retries);
   else return false;
   return true;
 }
@@ -1820,6 +1821,14 @@ int main(int argc, char **argv) {
   std::unique_ptr<Driver> driver;
   CoreModel *core_model = nullptr;
   HeadFlushMonitor head_flushes;
+  // Recent line fetches by L1 set ({colour, PA[11:6]}). A fill evicts a line of its set without a
+  // sign on the link when that line is clean, and the eviction clears an LR reservation on it
+  struct Fetch {
+    uint64_t cycle;
+    uint64_t line;
+    unsigned set;
+  };
+  std::deque<Fetch> fetches;
   // ReadShared requests in the 3 cycles after a flush, whose allocation in LS4 met the flush or came
   // right after it
   uint64_t last_flush = UINT64_MAX;
@@ -1895,14 +1904,20 @@ int main(int argc, char **argv) {
           return false;
         return release->older_value(pa_of(record.addr).pa, record.size, raw, l2_cycle_of(since), l2.cycle());
       };
-      core->core().reservation_lost = [pa_of, l2_cycle_of, &l2, &failures](const TraceRecord &record, uint64_t since) {
-        uint64_t line = line_of(pa_of(record.addr).pa);
+      core->core().reservation_lost = [pa_of, l2_cycle_of, &l2, &failures, &fetches](const TraceRecord &record,
+                                                                                    uint64_t since) {
+        uint64_t pa = pa_of(record.addr).pa;
+        uint64_t line = line_of(pa);
+        unsigned set = unsigned(((record.addr >> 12) & 3) << 6 | ((pa >> LINE_SHIFT) & 63));
         uint64_t from = l2_cycle_of(since);
         from -= std::min<uint64_t>(from, 128);
         for (const LineEvent &event : l2.line_events())
           if (event.line == line && event.answered >= from) return true;
+        for (const Fetch &fetch : fetches)
+          if (fetch.set == set && fetch.line != line && fetch.cycle >= from) return true;
         failures.fail(l2.cycle(), "core", "SC at pc " + hex(record.pc) +
-                                              " failed with no snoop or write-back of its line since its LR");
+                                              " failed with no snoop or write-back of its line and no fill in its set"
+                                              " since its LR");
         return false;
       };
       core->core().on_head_started = [&, pa_of](size_t index, const TraceRecord &record) {
@@ -2320,6 +2335,11 @@ int main(int argc, char **argv) {
 
     if (!in_reset && link.req_valid && (link.req_op == REQ_READ_UNIQUE || link.req_op == REQ_UPGRADE))
       head_flushes.request(l2.cycle(), link.req_addr >> LINE_SHIFT);
+    if (!in_reset && link.req_valid && (link.req_op == REQ_READ_SHARED || link.req_op == REQ_READ_UNIQUE)) {
+      fetches.push_back({l2.cycle(), link.req_addr >> LINE_SHIFT,
+                         unsigned((link.req_colour & 3) << 6 | ((link.req_addr >> LINE_SHIFT) & 63))});
+      if (fetches.size() > 4096) fetches.pop_front();
+    }
     if (!in_reset && in.flush_valid) last_flush = cycle;
     if (!in_reset && link.req_valid && link.req_op == REQ_READ_SHARED && last_flush != UINT64_MAX &&
         cycle - last_flush <= 3)

@@ -30,8 +30,8 @@ main:
         amoxor.w t0, a1, (t4)
 3:      add     s0, s0, t0
 
-        # An LR/SC increment every fourth round. Its line is in a set of its own, because an
-        # eviction by the loads behind it would clear the reservation without a sign on the link
+        # An LR/SC increment every fourth round, on a line in a set of its own, so that only the
+        # agent takes it away (lrsc_evict has the evictions)
         andi    t4, a1, 3
         bnez    t4, 5f
         srli    t6, a1, 2

@@ -1006,6 +1006,8 @@ The figures come from the core model, the predictor model and the link:
      - ``vt_set_churn`` (prefetch fills), ``vt_set_churn_demand`` (prefetch engine off in CTRL),
        ``vt_set_churn_vpf0`` (build without the engine). Four loop-invariant loads share one set, a fifth
        load of the set displaces one of them every eighth iteration, and stores and AMOs rewrite them.
+       The two runs with demand fills flush in 5% of the cycles, so that some loads are squashed in the
+       LS3 cycle of their fill.
    * - An eviction at MSHR allocation and a lookup of the evicted doubleword, with the agent writing the
        line once it has left the L1
      - ``vt_evict_agent``, ``vt_evict_agent_flush``. Four predicted loop-invariant loads sit on lines that

@@ -396,18 +396,28 @@ engine or while the engine is disabled in CTRL, demand loads. A demand fill come
 load that hit the L1D, whose address the AT predicted at confidence 7 with a zero stride, whose own
 prediction did not hit the VT, and whose store-buffer forwarding mask is empty. It carries the cache
 doubleword before any STQ byte is merged in. Without this source nothing would ever fill the VT in that
-build.
+build. A load squashed by a flush in its LS3 cycle still makes its demand fill, because the flush compare
+does not fit in front of the allocation port in that cycle. The doubleword is the cache's, so such a fill
+is as good as a prefetch return, and one squashed in an earlier cycle makes none.
 
 Every allocation first looks for the same physical doubleword in its set and overwrites that way, so a
 doubleword never has two entries. Otherwise it takes the lowest invalid way, and otherwise the way named
 by the set's round-robin pointer, which then moves on. For example, a loop-invariant load that fills the
 VT on every instance keeps rewriting one way, and a store to its doubleword updates that one copy.
 
+An allocation shares one data write bus with the update record described below, and the allocation has
+priority. Every entry therefore takes at most one data write per cycle, and each data bit needs only a
+two-way choice between its own value and the bus. In a cycle with both, the update record invalidates the
+entry it matches instead of writing its bytes. The update's doubleword is never the allocation's own,
+because the fill guard drops an allocation whose doubleword is updated in its LS3 cycle. An allocation
+also takes its way over every invalidation of that way in the same cycle, since it replaces the way's
+contents.
+
 Coherence
 ~~~~~~~~~
 
-An entry is valid only while its line is in the L1D, and it never holds data older than the last
-committed store, atomic or snoop to its doubleword.
+An entry is valid only while its line is in the L1D (and for one cycle after an eviction), and it never
+holds data older than the last committed store, atomic or snoop to its doubleword.
 
 .. list-table::
    :header-rows: 1
@@ -416,17 +426,16 @@ committed store, atomic or snoop to its doubleword.
    * - Event
      - Effect on entries
    * - Store entering the store buffer (``o_vt_update``)
-     - The written bytes of the matching entry are updated in the same cycle.
+     - The written bytes of the matching entry are updated in the same cycle. If an allocation is
+       written in that cycle, the matching entry is invalidated instead.
    * - AMO or successful SC writing the L1D
-     - The same, from a second update record.
-   * - Both updates to one doubleword in one cycle
-     - The entry is invalidated.
+     - The same as a store, one cycle after the write.
    * - SnpInvalid accepted by the cache
      - Every entry whose colour and PA[11:6] name the snooped set is invalidated, in the cycle the cache
        accepts the snoop.
    * - Eviction at MSHR allocation
-     - The entry whose colour, PA[11:6] and way name the evicted location is invalidated, in the
-       allocation cycle.
+     - The entry whose colour, PA[11:6] and way name the evicted location is invalidated, one cycle
+       after the allocation cycle.
    * - SnpShared
      - None.
    * - satp write, SFENCE.VMA, privilege change
@@ -436,11 +445,28 @@ committed store, atomic or snoop to its doubleword.
 
 The cache reports a line leaving by its line-left event, 3 or 4 cycles after the line became invalid and
 later still when evictions queue up for the read engine. We do not use it. The VT acts on the two events
-that make the line invalid, the snoop's acceptance and the allocation's eviction, and both come no later
-than the state change. A snoop matches by cache set because the way is known only inside the cache, so it
+that make the line invalid, the snoop's acceptance, which comes no later than the state change, and the
+allocation's eviction, one cycle after the state change. A snoop matches by cache set because the way is known only inside the cache, so it
 can also invalidate entries of up to three other lines of that set. Snoops are rare enough that this costs
 little, and it saves 64 line-address comparators. An ownership error clears the whole table for the same
 reason. It means that bytes already written into the VT will not reach memory, and it is rare.
+
+The VT takes one update record per cycle, so every entry needs one doubleword comparator rather than
+two. A store entering the store buffer and an atomic's write never meet, because an atomic starts with
+the store buffer empty and no younger store commits before the atomic completes. The assertion
+``a_one_update_source`` checks this. The atomic's record reaches the VT one cycle after its cache write,
+which keeps the cache's bank grant off the entries. Every prediction is withheld while an atomic is in the
+STQ, and the atomic stays there until after its completion, so no lookup reads the old bytes in that
+cycle. The assertion ``a_vt_update_before_completion`` in gl_sbuf_amo checks that the record comes before
+the completion.
+
+The eviction is registered inside the VT and invalidates its entry one cycle after the MSHR allocation,
+which keeps the allocator's decision off the entries' next-state logic. In that cycle the entry can
+still hit a lookup, and its data is still the committed value. Stores update the VT by physical address
+whether or not the line is in the L1D, and a snoop of the set invalidates the entry at its acceptance as
+before. Another hart cannot write the line within one cycle of the eviction, because that needs a
+request to the L2 and a response from it. The fill guard treats the eviction as touching the set in the
+cycle after the allocation, as described below.
 
 Fill guard
 ~~~~~~~~~~
@@ -455,11 +481,17 @@ these, in the read's LS2 or LS3 cycle or in the cycle before its LS2:
 * a context change or ownership error.
 
 The cycle before LS2 matters for snoops, which change the line state one cycle after acceptance, so a
-read in LS2 in the cycle after the acceptance still hits. It also matters for an AMO write, which can land
-in the read's LS1 cycle. A store that entered the store buffer before the read's LS2 cycle shows up in the
+read in LS2 in the cycle after the acceptance still hits. An atomic's record comes a cycle after its cache
+write, so a read whose LS1 or LS2 is the write cycle sees the record in its LS2 or LS3 cycle. A store that entered the store buffer before the read's LS2 cycle shows up in the
 read's store-buffer forwarding mask instead, and the fill is not offered at all. Both fill sources go
 through the guard, which finds the pipe by the fill's doubleword and takes the way from that pipe's cache
 result.
+
+The guard sees the eviction only from the VT's own register, one cycle after the allocation, so the
+allocator stays off the write bus too. A read whose LS3 or LS2 is the cycle after the allocation is
+poisoned, and a read with a later LS2 misses in the cache. A fill written in the allocation cycle itself
+goes in, and the late invalidation removes it in the next cycle with the rest of the evicted location,
+because the fill's way is the way its pipe hit.
 
 Value prefetch engine
 ---------------------
@@ -565,7 +597,7 @@ allocator, and with small models of the cache, store buffer and MSHRs. The cache
 allocator's victim requests as gl_dc does: it proposes a way for the LS3 set, registers it, and in LS4
 withdraws it if a tag write lands in that way, and its fills reach the allocator as installs. After every
 cycle the bench checks that each valid VT entry lies on a line the cache model holds at the entry's
-location and carries the committed value, and that no eviction takes a way that another MSHR will fill.
+location, or on the location evicted in the cycle before, and carries the committed value, and that no eviction takes a way that another MSHR will fill.
 Its directed tests are:
 
 .. list-table::

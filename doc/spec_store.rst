@@ -162,8 +162,8 @@ index order.
 #. The line is freed as described above, one cycle after its last byte is written.
 
 A pin is released in the cycle after the line's Upgrade is accepted, because the MSHR's reservation of the
-way takes over, and after a line-left event for the pinned set and way, after a refused write, and when
-the line is freed.
+way takes over, after a line-left event for the pinned set and way, in the cycle after a refused write,
+and when the line is freed.
 
 Every write re-checks the line state in its own cycle. It is performed only if the state flops show E or M
 for that set and way in that cycle and no snoop to that set is taken in that cycle or is in its compare
@@ -172,7 +172,11 @@ bytes cleared are those that the line's mask holds for that doubleword in the wr
 joins the doubleword in the same cycle keeps its bytes, and bytes that joined between the read and the
 write of a partial doubleword are merged into the write. Any refused write leaves its bytes in the line
 and sends the line back to lookup, so the store buffer asks for ownership again if the line has left the
-cache.
+cache. The line goes back one cycle after the refusal, because the refusal comes late in its cycle from
+the line-state flops and we register it before the line state and the drain hold use it. A bank
+operation of the line in the cycle between is re-checked like any other. For example, when a write of
+doubleword 0 is refused in cycle c, the drain may still present doubleword 1 of the same line in c+1, and
+the line is in the lookup state from c+2.
 
 A lookup can go stale before its ownership request is taken. Apart from the withdrawals above, the MSHR
 allocator checks every request, and if it finds the request stale it accepts it without sending anything
@@ -205,10 +209,14 @@ held then, but a later lookup that finds it in E or M can start a hold for it.
 
 The hold ends at the end of the first cycle in which one of these holds:
 
-* the line has no bytes left,
-* the line leaves the path to the banks, that is a write is refused, the line gets a line-left event, a
-  lookup answer is stale or the lookup finds the line without ownership,
+* the line had no bytes left at the start of the cycle, so the hold outlasts the line's last write by one
+  cycle,
+* the line leaves the path to the banks, that is a write was refused in the cycle before, the line gets a
+  line-left event, a lookup answer is stale or the lookup finds the line without ownership,
 * the hold has lasted 32 cycles.
+
+The first two rules look at the write of a cycle only from the next cycle on, because the write's outcome
+comes too late in its cycle for the hold register.
 
 The first held cycle is the one after the fill or the lookup answer, so a snoop waits at most 32 cycles
 for a drain hold. A hold does not start on a line while a snoop to that line is in the check stage, so a
@@ -280,3 +288,15 @@ completes. The engine's bank operations go ahead of loads like an urgent drain, 
 be polling its bank. The lookup answers are told apart by who was granted, so a late answer to a
 cancelled lookup never reaches a line. An atomic's STQ entry leaves at commit without entering the store
 buffer.
+
+A flush that squashes the access at the head cancels its engine state in the cycle of the flush, as long
+as the access has not started. The engine's ownership request is the exception. It is driven from the
+engine's state register alone and is not withdrawn in the flush cycle, because the flush compare and the
+allocator do not both fit in one cycle. If the allocator takes the request in that cycle, the MSHR sends its
+ReadUnique or Upgrade and installs the line in E or M like any other fill, and nothing waits for it. This is
+harmless, because fetching a line with ownership writes nothing. An error on that fill is logged as an
+imprecise ownership error, as for any ownership request. When the atomic comes back to the head, its
+lookup finds the line owned, or its request waits on that MSHR while the fill is still on its way. For example, an
+AMO in the ownership state in cycle c meets an inclusive flush of its ROB id in c. The allocator grants the
+request in c, the engine goes idle in c+1, and the line arrives later in E or M with no access behind
+it.

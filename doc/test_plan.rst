@@ -960,10 +960,10 @@ traffic was there, and the checks that find a wrong outcome are the ones every t
 of every used prediction against the committed image, every committed load value, the RVWMO checker where
 an agent writes, the final memory compare and the exact counters.
 
-An AMO or SC starts only when the store buffer and its input stage are empty, and no younger store
-commits before it completes (``interface.rst``). Its value-table write can therefore meet a store-buffer
-update only if the write comes two or more cycles after its completion. The tests put a store right behind
-each atomic to reach that case if it exists, and nothing at the ports shows whether the two met.
+A store entering the store buffer and an atomic's value-table update never meet (``spec_predictor.rst``),
+and the RTL assertion ``a_one_update_source`` checks this in every run. The tests put a store right behind
+each atomic, so that an atomic's update that came later than specified would meet that store's update
+and fire the assertion.
 
 The figures come from the core model, the predictor model and the link:
 

@@ -59,6 +59,12 @@ trace run prints both counts (``violations=``, ``exposed=``), and ``--target vio
 these events are checked against the flush requests seen at the port (`Counters and registers`_). The
 core model's split between the two is a guess from the port timing, so only their sum is compared.
 
+An SC that fails where QEMU's succeeded runs the LR/SC loop again from its LR. The core model accepts
+this only if the L2 model saw a snoop or WriteBack of the SC's line, or a fill of another line into the
+same L1 set ({colour, PA[11:6]}), since 128 cycles before the LR. The fill stands for a clean eviction,
+which clears the reservation and has no message of its own. The figure ``sc_retries`` counts the loops
+run again.
+
 The page-fault handler of the core model maps the page and then executes SFENCE.VMA for the faulting
 address, once the store path is empty, before it executes the instruction again. The LSU may keep the fault
 of a walk until an SFENCE.VMA, as the RISC-V privileged specification allows without Svvptc. A page that
@@ -165,6 +171,14 @@ ports and must match exactly. Where the core model, the directed driver or the p
 own count of the same thing, the counter must match that as well, or must not be below it where the
 model sees only committed instructions. An internal event cannot be seen from outside, so the ports only
 bound it. A counter that breaks its rule fails the run.
+
+With ``--reg-traffic`` the testbench also reads every register in the background while the program
+runs. A read of LOADS, STORES, MISSES, PRED_MADE, PRED_USED or PRED_WRONG taken in cycle t must lie
+between the monitor's count up to the end of cycle t-3 and its count up to the end of cycle t-1. The
+window lets a read miss the events of the two cycles before it, so the check holds for counters that
+take their events from a register, and it still catches an event that is lost or counted twice. Reads in
+the power-on sequence are left out, because it writes the counters. A run with ``--reg-traffic`` in which
+no read was checked this way fails.
 
 The build comes from ``--build-bits``, and a run without it is on the full build, so the zero counters
 of a build without a feature are never taken from BUILD. Counters are written only in the power-on
@@ -1041,6 +1055,97 @@ cycles once every older store up to that one has an address.
      - ``random``, ``random_reset``
    * - A load that violates once and then waits, at the top level, and a build without ``MDP_EN``
      - ``ss_once``, ``ss_merge``, ``ss_late_*``, ``ss_once_mdp0``, ``ss_late_mdp0``
+
+Value-table writes and head timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive the places where two writes of the value table meet in one cycle, where an eviction
+meets a lookup of the evicted doubleword, and where a flush meets an ownership request or a miss
+allocation. None of these meetings shows at a port, so each test carries floors on figures that show its
+traffic was there, and the checks that find a wrong outcome are the ones every trace run has: the value
+of every used prediction against the committed image, every committed load value, the RVWMO checker where
+an agent writes, the final memory compare and the exact counters.
+
+A store entering the store buffer and an atomic's value-table update never meet (``spec_predictor.rst``),
+and the RTL assertion ``a_one_update_source`` checks this in every run. The tests put a store right behind
+each atomic, so that an atomic's update that came later than specified would meet that store's update
+and fire the assertion.
+
+The figures come from the core model, the predictor model and the link:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Figure
+     - Count
+   * - ``vp_used_written``
+     - Committed loads with a used prediction whose doubleword was written by a store, an atomic or the
+       agent in the 256 cycles before the load committed. The value table must have taken that write or
+       dropped its entry, or the prediction check fails.
+   * - ``stores``, ``atomics``
+     - Stores and atomics that the core model committed.
+   * - ``flushes``, ``interrupts``
+     - Flushes the core model sent for any cause, and those for an interrupt at the ROB head.
+   * - ``agent_writes``
+     - Doubleword writes of the writing agent.
+   * - ``refetches``
+     - ReadShared and ReadUnique requests for a line that was requested before since reset, that is, a
+       line that was evicted or snooped out and fetched again.
+   * - ``head_flush_requests``
+     - Pairs of an interrupt that flushes an atomic at the ROB head before its ``o_head_started`` and a
+       ReadUnique or Upgrade of the atomic's line, at most 4 cycles apart in either order.
+   * - ``flush_misses``
+     - ReadShared requests sent in the 3 cycles after a flush, whose allocation in LS4 met the flush or
+       came right after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Tests
+   * - A store entering the store buffer while a prefetch fill writes the value table, the store's
+       doubleword already prefetched, and AMOs and LR/SC to doublewords of the same value-table sets
+     - ``vt_store_stream`` (flushes, backpressure and background register reads),
+       ``vt_store_stream_agent`` (an agent that snoops the written lines every 8 cycles on average, so
+       that snoops also meet the drain's writes and refuse them). A strided loop writes the element 12
+       ahead of its load, which the prefetch has usually fetched, and adds to the element 16 further on,
+       which shares its set. Every eighth iteration puts an AMO and every 32nd an LR/SC pair between
+       plain stores.
+   * - A store to a doubleword of the value table while a demand fill or a prefetch fill of another
+       doubleword of the same set is written, and an AMO with a store right behind it
+     - ``vt_set_churn`` (prefetch fills), ``vt_set_churn_demand`` (prefetch engine off in CTRL),
+       ``vt_set_churn_vpf0`` (build without the engine). Four loop-invariant loads share one set, a fifth
+       load of the set displaces one of them every eighth iteration, and stores and AMOs rewrite them.
+       The two runs with demand fills flush in 5% of the cycles, so that some loads are squashed in the
+       LS3 cycle of their fill.
+   * - An eviction at MSHR allocation and a lookup of the evicted doubleword, with the agent writing the
+       line once it has left the L1
+     - ``vt_evict_agent``, ``vt_evict_agent_flush``. Four predicted loop-invariant loads sit on lines that
+       a store makes dirty, so their eviction is a WriteBack and the L2 sends no snoop before the agent
+       writes them, and four other lines of the same cache set evict them every fourth iteration.
+   * - A flush of the atomic at the ROB head before, in and after the cycle of its ownership request,
+       with the line evicted or taken by the agent
+     - ``head_atomic_interrupt``, ``head_atomic_interrupt_agent``, and ``head_atomic_agent`` without
+       interrupts. The AMO's line is evicted by four other lines of its set and the store before it
+       keeps the store buffer busy, so the AMO waits for the drain. A younger load usually fetches the
+       line again before the AMO starts, and with ``--grant-shared 0.7`` it mostly comes back in S, so
+       the AMO sends an Upgrade. The sweep interrupts the n-th head access n mod 48 (or 32) cycles after
+       it reached the head. The LR/SC line is in a set of its own, so that only the agent takes it
+       away.
+   * - LR/SC loops whose reservation an eviction by younger loads clears, with and without interrupts
+     - ``lrsc_evict``, ``lrsc_evict_interrupt``. The four loads behind each SC, issued early, evict the
+       SC's line from its set, so that some SCs fail and their loops run again (``sc_retries``).
+   * - A flush squashing loads that miss in LS4, and counters read in mid-traffic and across a one-cycle
+       reset
+     - ``ls4_miss_flush`` (every load a new line), ``ls4_miss_flush_reset`` (pointer chase, reset at
+       cycle 20,000 for one cycle), both with background register reads, and ``dir_random_miss_flush``
+       (directed accesses over 1,024 lines with a flush in 8% of the cycles)
+
+In ``make tb-tests`` every one of these tests passes except ``head_atomic_interrupt``,
+``head_atomic_interrupt_agent`` and ``lrsc_evict_interrupt``, in which the assertion ``a_lookup_held`` of
+gl_sbuf_amo fails after interrupts of atomics at the ROB head (``known_failures.txt``).
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~

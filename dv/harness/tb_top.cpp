@@ -168,7 +168,8 @@ struct Options {
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
                "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
-               "          of the predictor model)\n");
+               "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
+               "          refetches, head_flush_requests, flush_misses, sc_retries)\n");
   std::exit(2);
 }
 
@@ -1528,6 +1529,44 @@ double figure(const std::string &name, double cycles, double loads, double fill_
   return 0;
 }
 
+// Interrupts of an atomic at the ROB head and ownership requests for its line within a few cycles of
+// each other, which is where a flush meets the head's ownership request
+class HeadFlushMonitor {
+ public:
+  void interrupt(uint64_t cycle, uint64_t line) { note(interrupts_, requests_, cycle, line); }
+  void request(uint64_t cycle, uint64_t line) { note(requests_, interrupts_, cycle, line); }
+  uint64_t meetings() const { return meetings_; }
+
+ private:
+  using Events = std::deque<std::pair<uint64_t, uint64_t>>;
+  static constexpr uint64_t WINDOW = 4;
+
+  void note(Events &own, const Events &other, uint64_t cycle, uint64_t line) {
+    for (const auto &event : other)
+      if (event.second == line && event.first + WINDOW >= cycle) meetings_++;
+    own.push_back({cycle, line});
+    while (own.front().first + WINDOW < cycle) own.pop_front();
+  }
+
+  Events interrupts_;
+  Events requests_;
+  uint64_t meetings_ = 0;
+};
+
+// Counts of a trace run that show that a test reached its case
+bool run_count(const std::string &name, const CoreStats &core, const RvwmoStats &agent, double &value) {
+  if (name == "stores") value = double(core.committed_stores);
+  else if (name == "atomics") value = double(core.committed_atomics);
+  else if (name == "flushes")
+    value = double(core.flushes_branch + core.flushes_lsu_request + core.flushes_wrong_prediction +
+                   core.flushes_exception + core.flushes_interrupt);
+  else if (name == "interrupts") value = double(core.flushes_interrupt);
+  else if (name == "agent_writes") value = double(agent.agent_writes);
+  else if (name == "sc_retries") value = double(core.sc_retries);
+  else return false;
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1784,6 +1823,19 @@ int main(int argc, char **argv) {
 
   std::unique_ptr<Driver> driver;
   CoreModel *core_model = nullptr;
+  HeadFlushMonitor head_flushes;
+  // Recent line fetches by L1 set ({colour, PA[11:6]}). A fill evicts a line of its set without a
+  // sign on the link when that line is clean, and the eviction clears an LR reservation on it
+  struct Fetch {
+    uint64_t cycle;
+    uint64_t line;
+    unsigned set;
+  };
+  std::deque<Fetch> fetches;
+  // ReadShared requests in the 3 cycles after a flush, whose allocation in LS4 met the flush or came
+  // right after it
+  uint64_t last_flush = UINT64_MAX;
+  uint64_t flush_misses = 0;
   try {
     if (traced) {
 #ifdef GL_HAVE_CORE_MODEL
@@ -1855,14 +1907,20 @@ int main(int argc, char **argv) {
           return false;
         return release->older_value(pa_of(record.addr).pa, record.size, raw, l2_cycle_of(since), l2.cycle());
       };
-      core->core().reservation_lost = [pa_of, l2_cycle_of, &l2, &failures](const TraceRecord &record, uint64_t since) {
-        uint64_t line = line_of(pa_of(record.addr).pa);
+      core->core().reservation_lost = [pa_of, l2_cycle_of, &l2, &failures, &fetches](const TraceRecord &record,
+                                                                                    uint64_t since) {
+        uint64_t pa = pa_of(record.addr).pa;
+        uint64_t line = line_of(pa);
+        unsigned set = unsigned(((record.addr >> 12) & 3) << 6 | ((pa >> LINE_SHIFT) & 63));
         uint64_t from = l2_cycle_of(since);
         from -= std::min<uint64_t>(from, 128);
         for (const LineEvent &event : l2.line_events())
           if (event.line == line && event.answered >= from) return true;
+        for (const Fetch &fetch : fetches)
+          if (fetch.set == set && fetch.line != line && fetch.cycle >= from) return true;
         failures.fail(l2.cycle(), "core", "SC at pc " + hex(record.pc) +
-                                              " failed with no snoop or write-back of its line since its LR");
+                                              " failed with no snoop or write-back of its line and no fill in its set"
+                                              " since its LR");
         return false;
       };
       core->core().on_head_started = [&, pa_of](size_t index, const TraceRecord &record) {
@@ -1878,6 +1936,9 @@ int main(int argc, char **argv) {
             state != LineState::M)
           failures.fail(l2.cycle(), "core", "atomic at pc " + hex(record.pc) + " started while the L2 lists its line as " +
                                                 state_name(state));
+      };
+      core->core().on_head_interrupt = [&head_flushes, &l2, pa_of](const TraceRecord &record) {
+        head_flushes.interrupt(l2.cycle(), line_of(pa_of(record.addr).pa));
       };
       core->core().on_fence = [&scoreboard](size_t index) {
         scoreboard.check_store_path(index, "FENCE at trace record " + std::to_string(index) + " committed");
@@ -2023,6 +2084,12 @@ int main(int argc, char **argv) {
   uint64_t mdp_off_loads = 0;
 
   PortMonitor ports;
+  // Monitor counts at the end of each recent cycle. A counter read in the run must lie between the
+  // events of every cycle before the read and those that end READ_LAG cycles earlier, because the
+  // counters take their events from a register
+  constexpr uint64_t READ_LAG = 2;
+  std::deque<std::pair<uint64_t, PortCounts>> port_history;
+  uint64_t counter_reads_checked = 0;
   CommittedCounts at_reset;
   auto committed_now = [&]() {
     CommittedCounts now;
@@ -2049,6 +2116,22 @@ int main(int argc, char **argv) {
         failures.fail(cycle, "registers", std::string(counter_name(counter)) + " counter fell from " +
                                               std::to_string(floors[counter]) + " to " + std::to_string(value));
       floors[counter] = value;
+
+      auto count_at = [&](uint64_t when, uint64_t &count) {
+        for (const auto &snapshot : port_history)
+          if (snapshot.first == when) return port_event_count(counter, snapshot.second, count);
+        return false;
+      };
+      uint64_t newest = 0;
+      uint64_t oldest = 0;
+      if (!holding && taken > READ_LAG + 1 && count_at(taken - 1, newest) && count_at(taken - 1 - READ_LAG, oldest)) {
+        counter_reads_checked++;
+        if (value > newest || value < oldest)
+          failures.fail(cycle, "registers", std::string(counter_name(counter)) + " counter reads " +
+                                                std::to_string(value) + " in cycle " + std::to_string(taken) +
+                                                ", expected " + std::to_string(oldest) + " to " +
+                                                std::to_string(newest) + " from the port events");
+      }
     }
     values[addr] = value;
   };
@@ -2166,6 +2249,7 @@ int main(int argc, char **argv) {
       driver->reset();
       if (vp) vp->reset();
       ports.restart();
+      port_history.clear();
       port.clear();
       ctrl_before_reset = ctrl;
       ctrl = ctrl_queued = CTRL_RESET;
@@ -2252,6 +2336,18 @@ int main(int argc, char **argv) {
     LsuToTlb walk_port{};
     read_link(*dut, link, walk_port);
 
+    if (!in_reset && link.req_valid && (link.req_op == REQ_READ_UNIQUE || link.req_op == REQ_UPGRADE))
+      head_flushes.request(l2.cycle(), link.req_addr >> LINE_SHIFT);
+    if (!in_reset && link.req_valid && (link.req_op == REQ_READ_SHARED || link.req_op == REQ_READ_UNIQUE)) {
+      fetches.push_back({l2.cycle(), link.req_addr >> LINE_SHIFT,
+                         unsigned((link.req_colour & 3) << 6 | ((link.req_addr >> LINE_SHIFT) & 63))});
+      if (fetches.size() > 4096) fetches.pop_front();
+    }
+    if (!in_reset && in.flush_valid) last_flush = cycle;
+    if (!in_reset && link.req_valid && link.req_op == REQ_READ_SHARED && last_flush != UINT64_MAX &&
+        cycle - last_flush <= 3)
+      flush_misses++;
+
     // A ReadNC goes out at least one cycle after the o_head_started of its I/O load, one per start
     if (traced && !in_reset && link.req_valid && link.req_op == REQ_READ_NC) {
       if (io_starts == 0) failures.fail(cycle, "io", "ReadNC of " + hex(link.req_addr) + " without an earlier o_head_started");
@@ -2291,7 +2387,11 @@ int main(int argc, char **argv) {
     }
     if (core_running) chain.clock(cycle, in, settled);
     if (vp && core_running) vp->clock(cycle, in, settled);
-    if (!in_reset) ports.clock(in, settled, link, from_l2);
+    if (!in_reset) {
+      ports.clock(in, settled, link, from_l2);
+      port_history.push_back({cycle, ports.counts()});
+      if (port_history.size() > 2 * READ_LAG + 2) port_history.pop_front();
+    }
 
     // Run-time enables
     if (!in_reset && cycle >= pred_quiet_from)
@@ -2470,6 +2570,8 @@ int main(int argc, char **argv) {
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
   if (options.tlb_answer_at_reset && mid_reset_done && tlb.stats().answered_at_reset == 0)
     failures.fail(cycle, "tlb", "no walk was in flight to answer at the mid-run reset");
+  if (options.reg_traffic && counter_reads_checked == 0)
+    failures.fail(cycle, "registers", "no counter read in the run was checked against the port events");
   if (options.reg_traffic && options.reset_at && port.answered_in_reset() == 0)
     failures.fail(cycle, "reset", "no register read was in flight when the mid-run reset came");
   if (!switches.empty()) failures.fail(cycle, "switch", "the run ended before the switch after " + hex(switches.front().pc));
@@ -2509,6 +2611,19 @@ int main(int argc, char **argv) {
               : target.figure == "exposed"  ? double(driver->exposed())
                                             : double(checker.stats().agent_values);
     }
+    if (!known && core_model) known = run_count(target.figure, core_model->stats(), checker.stats(), value);
+    if (target.figure == "flush_misses") {
+      known = true;
+      value = double(flush_misses);
+    }
+    if (target.figure == "head_flush_requests") {
+      known = core_model != nullptr;
+      value = double(head_flushes.meetings());
+    }
+    if (target.figure == "refetches") {
+      known = true;
+      value = double(ports.counts().refetches);
+    }
     if (!known && (target.figure.rfind("vp_", 0) == 0 || target.figure == "pred_latency"))
       known = vp && vp->figure(target.figure, value);
     if (!known) {
@@ -2525,6 +2640,11 @@ int main(int argc, char **argv) {
   std::printf("%s\n", l2.summary().c_str());
   if (vp) std::printf("%s\n", vp->summary().c_str());
   if (options.check_holdoff) std::printf("%s\n", holdoff.summary().c_str());
+  if (options.interrupt_sweep)
+    std::printf("head interrupts within 4 cycles of an ownership request for the line: %" PRIu64 "\n",
+                head_flushes.meetings());
+  if (options.flush_rate > 0)
+    std::printf("ReadShared requests in the 3 cycles after a flush: %" PRIu64 "\n", flush_misses);
   if (device.pops()) std::printf("device FIFO reads %" PRIu64 "\n", device.pops());
   if (core_model) std::printf("%s\n", checker.summary().c_str());
   if (!options.ctrl_writes.empty())
@@ -2536,8 +2656,9 @@ int main(int argc, char **argv) {
               scoreboard.stats().lines_compared, scoreboard.stats().store_path_checks);
   if (!counter_line.empty()) std::printf("%s\n", counter_line.c_str());
   if (options.reg_traffic)
-    std::printf("register port: %" PRIu64 " accesses, %" PRIu64 " reads answered in the first cycle of a reset\n",
-                port.accepted(), port.answered_in_reset());
+    std::printf("register port: %" PRIu64 " accesses, %" PRIu64 " reads answered in the first cycle of a reset, %" PRIu64
+                " counter reads checked against the port events\n",
+                port.accepted(), port.answered_in_reset(), counter_reads_checked);
   char text[400];
   std::string windows;
   if (lpc_window > 0) {

@@ -728,11 +728,12 @@ module gl_sbuf_amo
       started_r && (state_r != HEAD_IDLE) && (state_r != HEAD_RETIRE) |-> !flush_hits(
       rob_id_r
   ));
+  // An ungranted lookup stays up unless a flush cancels the access in the next cycle
   a_lookup_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lookup_valid && !i_lookup_grant && !flush_hits(
+      o_lookup_valid && !i_lookup_grant |=> o_lookup_valid || flush_hits(
       rob_id_r
-  ) |=> o_lookup_valid);
+  ));
   a_own_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_own_valid && !i_own_ready |=> $stable(
       o_own_line

@@ -131,7 +131,8 @@ is the share of those used predictions whose value equals the value the load wro
 every prediction that arrives. Each trace run prints both on its result line, and ``make test-summary``
 reports the coverage of each ``vp_stride_`` test and of ``vp_tight_loop`` against the 40% target, and the
 accuracy over the used predictions of all trace runs against the 99.5% target. The strided-array kernels
-and ``vp_tight_loop`` also carry both targets themselves.
+and ``vp_tight_loop`` also carry both targets themselves, and ``vp_record_fields`` carries a stricter
+coverage floor (see the cover points).
 
 The model does not check the following:
 
@@ -960,6 +961,15 @@ the four-MSHR gate and the single value-table entry per doubleword of DR-18.
      - Checked on every prediction of every trace run, and measured by ``vp_latency``
    * - A one-load tight loop (DR-11)
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
+   * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)
+     - ``vp_record_fields`` (coverage and accuracy targets). Six loads of one record are trained in turn,
+       mostly two a cycle, so an update's last write is in one of the two oldest slots of the buffer
+       while U1 writes a pair. The update must then read its bank, and the RTL assertion
+       ``a_base_without_read_buffered`` checks that every update that skipped its read finds its entry
+       in the buffer in U1. The record stays in place, so the model has 24,510 of the 24,576 lookups at
+       confidence 7 and the test requires 90% coverage instead of 40%. It measures 99.54% at 100%
+       accuracy (``make tb-tests``). An update that trains on a wrong entry restarts its confidence,
+       which costs about a third of the predictions (mutant m58 in ``dv/mutants/README.md``).
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
      - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs
    * - A store commits to a predicted address between prediction and verification

@@ -8,14 +8,14 @@ We check the tests by planting one-line faults in the RTL of the units and runni
 
 The first draw covered agu, ldq, stq, sbuf, dc, mshr and l2if, which hold 30 rows between them, 15 control and 15 data. Their control and their data lines are each shuffled once by `shuf` with `seed.bin` as its random source, and the first lines of each list that take a fault become rows. seed.bin is 4,096 bytes from /dev/urandom, taken once, and is the random source of every draw.
 
-The units that landed later get a share of their own, in proportion to their logic lines against the 2,662 lines of the first units and at least one row each. Each is shuffled on its own, so adding a unit never moves the rows of another. A share of odd size gives its extra row to the class that has fewer rows among the later units so far.
+The units that landed later get a share of their own, in proportion to their logic lines against those of the first units and at least one row each. Each is shuffled on its own, so adding a unit never moves the rows of another. A share of odd size gives its extra row to the class that has fewer rows among the later units so far. The shares are worked out from the line counts of the tree being drawn, so a unit whose logic grows can gain a row and a share can change class. The table gives the counts of `draw.py` on 03224b6, where the first units hold 2,753 logic lines. At the first draw they held 2,662, at had 280 lines and three rows (two control, one data) and vt had 108 lines and one data row.
 
 | unit | files | logic lines | rows | control | data |
 | --- | --- | --- | --- | --- | --- |
-| at | rtl/vp/gl_at.sv, gl_at_count.sv, gl_at_update.sv | 280 | 3 | 2 | 1 |
-| vt | rtl/vp/gl_vt.sv | 108 | 1 | 0 | 1 |
-| vpf | rtl/vp/gl_vpf.sv | 153 | 2 | 1 | 1 |
-| mdp | rtl/mdp/gl_mdp.sv | 135 | 2 | 1 | 1 |
+| at | rtl/vp/gl_at.sv, gl_at_count.sv, gl_at_update.sv | 323 | 4 | 2 | 2 |
+| vt | rtl/vp/gl_vt.sv | 114 | 1 | 1 | 0 |
+| vpf | rtl/vp/gl_vpf.sv | 154 | 2 | 1 | 1 |
+| mdp | rtl/mdp/gl_mdp.sv | 217 | 2 | 1 | 1 |
 
 Each file has one test, chosen before the draw from the tests that pass on the unmodified tree. For the predictor files these are top-level trace runs, where the predictor model checks the timing, address and value of every prediction and most runs also hold coverage and accuracy targets. gl_mdp runs the random test of its unit bench, which compares every output with the store-set model in every cycle. Two rows of the first draw have since been given a test of their own, because the file's test could not see their fault (see Status).
 
@@ -66,7 +66,7 @@ In `.ci/run` on c7c22fb, on the 8-core machine with a synthesis running beside i
 
 ## Status
 
-The latest run of every row was the mutant stage of `make ci`, run by `.ci/run` on a clean clone of c7c22fb. Every test of the table passed on the unmodified tree. Of the 38 rows, 33 are killed, m19, m20 and m41 are proved equivalent by eqy, m51 survives with its waiver and m48 survives and is listed in dv/tests/known_failures.txt. No row was line-gone, no-build, base-fails or timeout.
+The latest run of every row but m58 and m59 was the mutant stage of `make ci`, run by `.ci/run` on a clean clone of c7c22fb. Every test of the table passed on the unmodified tree. Of the 38 rows of that run, 33 were killed, m19, m20 and m41 were proved equivalent by eqy, m51 survived with its waiver and m48 survived and is listed in dv/tests/known_failures.txt. No row was line-gone, no-build, base-fails or timeout. Since then m51 has left the table and m58 and m59 have joined it (see Rows drawn on 03224b6), so the table now holds 39 rows, of which 35 are killed, three are equivalent, m48 survives and none is waived.
 
 | id | unit | file | test | status |
 | --- | --- | --- | --- | --- |
@@ -101,13 +101,15 @@ The latest run of every row was the mutant stage of `make ci`, run by `.ci/run` 
 | m48 | at | gl_at.sv | `reg_reset_one_cycle` | survived |
 | m49 | at | gl_at_update.sv | `vp_tight_loop` | killed |
 | m50 | at | gl_at_update.sv | `vp_stride_sum2_wu8` | killed |
-| m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived |
+| m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived (line since gone) |
 | m52 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed |
 | m53 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed |
 | m54 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed |
 | m55 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed |
 | m56 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed |
 | m57 | stq | gl_stq.sv | `dir_random_flush` | killed |
+| m58 | at | gl_at_update.sv | `vp_record_fields` | killed |
+| m59 | vt | gl_vt.sv | `vp_snoop_prefetch` | killed |
 
 m48 resets `p2_valid_r` of gl_at to ones. P2's other flops have no reset, so after a reset of a single cycle P2 can still hold a confident lookup from before the reset. It then looks up the value table, which the reset has cleared, so no prediction is made, and offers the prefetch engine one stale candidate, which at most adds a prefetch that the cleared DTLB drops. No check sees that. After a longer reset P2 holds nothing confident. m48 survived both `vp_stride_scale_d8` and `reg_reset_one_cycle`, a trace run across a one-cycle reset, and no eqy proof of it has been tried.
 
@@ -145,3 +147,19 @@ The survivors of that run and m47 were run again with `MUT_JOBS=2 MUT_BUILD_JOBS
 `o_fill_next_mshr_id`, the signal of m34, is read by gl_ldq_replay at the top level, which sends the loads waiting on the announced beat's MSHR to meet that beat, so the logic is in use. The cache-cluster bench leaves the port open, so m34 is caught at the top level, where the bank stream falls to 1.997 loads per cycle in its window against the requirements' 2 (2.000 unmutated). Note that this margin is small. dir_miss_stream_fill_error puts an error on a fifth of the GrantData messages of a miss stream, and dir_random_flush_sv39 adds Sv39 translation with slow walks to the flushes and backpressure of dir_random_flush, so stores replay after DTLB misses while younger work is squashed. reset_fresh_victim fills a line, holds reset for 20 cycles and then misses to another line of the same set in the first cycle out of reset, which must allocate on its first pass because the fill is older than the 16-cycle rule.
 
 m44 survived `dir_random_sv48_2m`, because that harness ran with ASID 1, built no global pages and restored the same page tables at a mid-run reset, so the entry installed after reset never matched an access, and it would have held the right translation if it had. The harness can now run under ASID 0 or with global pages and move or invalidate pages during a mid-run reset (see the test plan's Translation across reset). `dir_reset_walk_remap_asid0` resets with a walk in flight, presents that walk's response in the first reset cycle and moves every page to a new frame. `MUT_BUILD=$PWD/build/mut MUT_JOBS=1 MUT_BUILD_JOBS=2 dv/mutants/run.sh m44` on 8a2c2d4 killed the row: the first loads after reset read the old frame through the stale entry and fail their value checks. A build of the mutant by hand on 73e860d with the same harness also fails `dir_reset_walk_remap_global`, `dir_random_reset_walk_early` and `dir_random_reset_walk_late`, and passes `dir_random_reset_walk_mid`, which runs under ASID 1 without global pages.
+
+### Rows drawn on 03224b6
+
+m51's line (`ways = '0;`) has left gl_vt.sv, so the row left the table. The shares had moved with the line counts (see Drawing), and `draw.py` drew m58 for at's fourth row and m59 for vt's single control row. m59 makes the lookup mux of gl_vt skip way 0, so a lookup that hits in way 0 returns zero as its value. Its table status, killed by `vp_snoop_prefetch`, comes from the run that drew it, which we did not repeat.
+
+m58 makes U0 of gl_at_update count the one or two oldest slots of the write-through buffer that the writes in U1 push out in the same cycle. An update whose entry is only there skips its bank read, and in U1 neither the buffer nor a read of its own holds the entry. It then trains on whatever its bank's output register holds from the last read of that bank, usually a lookup of another load. The six loads of the test share their tag (PC[25:10]), so the update takes that entry's last address, forms a wrong difference and restarts its own entry with that stride and confidence 0. When the last read was a lookup of the same entry, the training happens to be right. No port shows the skipped read, but the lost confidence shows as fewer predictions.
+
+`vp_tight_loop` never meets the case, because its single entry is always in U1 or the newest slot. `vp_record_fields` loads the six fields of one record back to back, so their banks rotate, pairs of updates leave the queue in most cycles, and each update's last write is in slot 2 or 3 when U1 writes a pair. On the unmodified tree the assertion `a_base_without_read_buffered` holds and the model's checks pass.
+
+| build | result | coverage | AT lookups confident | accuracy |
+| --- | --- | --- | --- | --- |
+| unmodified | pass | 99.54% | 24,503 of 24,576 | 100% |
+| m58 | fails `a_base_without_read_buffered` on both lanes from cycle 42 | | | |
+| m58, built with `--no-assert` | fails `vp_coverage>=90` | 66.35% | 16,322 | 100% |
+
+`MUT_BUILD=/tmp/m58run MUT_JOBS=1 MUT_BUILD_JOBS=2 dv/mutants/run.sh m58` killed the row on the assertion. The last row is a hand build of the mutant without assertions, to show that the coverage floor of the test catches the fault too. The floor of 90% sits below the 99.7% of lookups that the reference model finds at confidence 7 (24,510 of 24,576), which leaves room for the prefetch warm-up, and well above the 40% of the requirements, which the mutant still meets.

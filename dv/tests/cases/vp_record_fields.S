@@ -6,6 +6,7 @@
         .text
         .globl  main
 main:
+        # Fill the record
         la      a0, record
         li      t1, 0x9E3779B97F4A7C15
         mv      t2, t1

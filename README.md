@@ -191,8 +191,8 @@ it, 23 of them in the mutant stage.
   store-dependent. No test runs the product's clear period of 2^20 cycles. The clear is tested at 16,384
   cycles (`ss_clear`) and at 256 in the unit bench.
 - Mutant row m48 survives its tests and is listed in `dv/tests/known_failures.txt`, so it does not fail
-  `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. m51
-  is waived. The other 36 rows are killed or proved equivalent (`dv/mutants/README.md`).
+  `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. The
+  other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).
 - In a build without `VP_EN`, a prefetch that ends by a hit in the cycle in which another prefetch's
   fill ends adds one to PF_FILLED instead of two, because gl_vpf reports one filled event a cycle. Found
   by reasoning, no test produces it. Without `VP_EN` few prefetches get an MSHR (2 of 356 issued in

@@ -152,9 +152,9 @@ m44 survived `dir_random_sv48_2m`, because that harness ran with ASID 1, built n
 
 m51's line (`ways = '0;`) has left gl_vt.sv, so the row left the table. The shares had moved with the line counts (see Drawing), and `draw.py` drew m58 for at's fourth row and m59 for vt's single control row. m59 makes the lookup mux of gl_vt skip way 0, so a lookup that hits in way 0 returns zero as its value. Its table status, killed by `vp_snoop_prefetch`, comes from the run that drew it, which we did not repeat.
 
-m58 makes U0 of gl_at_update count the one or two oldest slots of the write-through buffer that the writes in U1 push out in the same cycle. An update whose entry is only there skips its bank read, and in U1 neither the buffer nor a read of its own holds the entry. It then trains on whatever its bank's output register holds from the last read of that bank, usually a lookup of another load. The six loads of the test share their tag (PC[25:10]), so the update takes that entry's last address, forms a wrong difference and restarts its own entry with that stride and confidence 0. When the last read was a lookup of the same entry, the training happens to be right. No port shows the skipped read, but the lost confidence shows as fewer predictions.
+m58 makes U0 of gl_at_update count the one or two oldest slots of the write-through buffer that the writes in U1 push out in the same cycle. An update whose entry is only there skips its bank read, and in U1 neither the buffer nor a read of its own holds the entry. It then trains on whatever its bank's output register holds from the last read of that bank, which is often a lookup of another load. The six loads of the test lie in one kilobyte of code and share their tag, so the update takes that entry's last address, forms a wrong difference and restarts its own entry with that stride and confidence 0. When the last read was a lookup of the same entry, the training happens to be right. No port shows the skipped read, but the lost confidence shows as fewer predictions.
 
-`vp_tight_loop` never meets the case, because its single entry is always in U1 or the newest slot. `vp_record_fields` loads the six fields of one record back to back, so their banks rotate, pairs of updates leave the queue in most cycles, and each update's last write is in slot 2 or 3 when U1 writes a pair. On the unmodified tree the assertion `a_base_without_read_buffered` holds and the model's checks pass.
+`vp_tight_loop` never meets the case, because its single entry is always in U1 or the newest slot. `vp_record_fields` loads the six fields of one record back to back, so their banks rotate, pairs of updates often leave the queue in consecutive cycles, and each update's last write is in slot 2 or 3 when U1 writes a pair. On the unmodified tree the assertion `a_base_without_read_buffered` holds and the model's checks pass.
 
 | build | result | coverage | AT lookups confident | accuracy |
 | --- | --- | --- | --- | --- |
@@ -162,4 +162,4 @@ m58 makes U0 of gl_at_update count the one or two oldest slots of the write-thro
 | m58 | fails `a_base_without_read_buffered` on both lanes from cycle 42 | | | |
 | m58, built with `--no-assert` | fails `vp_coverage>=90` | 66.35% | 16,322 | 100% |
 
-`MUT_BUILD=/tmp/m58run MUT_JOBS=1 MUT_BUILD_JOBS=2 dv/mutants/run.sh m58` killed the row on the assertion. The last row is a hand build of the mutant without assertions, to show that the coverage floor of the test catches the fault too. The floor of 90% sits below the 99.7% of lookups that the reference model finds at confidence 7 (24,510 of 24,576), which leaves room for the prefetch warm-up, and well above the 40% of the requirements, which the mutant still meets.
+`MUT_JOBS=1 MUT_BUILD_JOBS=2 dv/mutants/run.sh m58` on 0292a1c killed the row on the assertion, and the unmodified tree passed the test in the same run. The last row is a hand build of the mutant without assertions, to show that the coverage floor of the test catches the fault too. The floor of 90% sits below the 99.7% of lookups that the reference model finds at confidence 7 (24,510 of 24,576), which leaves room for the prefetch warm-up, and well above the 40% of the requirements, which the mutant still meets.

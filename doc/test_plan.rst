@@ -167,8 +167,9 @@ model sees only committed instructions. An internal event cannot be seen from ou
 bound it. A counter that breaks its rule fails the run.
 
 The build comes from ``--build-bits``, and a run without it is on the full build, so the zero counters
-of a build without a feature are never taken from BUILD. Counters are written only in the power-on
-sequence of ``--reg-traffic``, before the core starts, so no event is lost to a write.
+of a build without a feature are never taken from BUILD. Outside ``--counter-at`` (below), counters are
+written only in the power-on sequence of ``--reg-traffic``, before the core starts, so no event is lost to
+a write.
 
 .. list-table::
    :header-rows: 1
@@ -241,6 +242,35 @@ sequence of ``--reg-traffic``, before the core starts, so no event is lost to a 
 In a build without the value predictor the four prediction counters must read zero, and in a build
 without the prefetch engine the three prefetch counters. Directed runs make no decode lookups, so there
 the rules above hold the value-table hits and the prefetch counters at zero as well.
+
+Counter writes and reads in mid-traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``--counter-at CYCLE:NAME:VALUE`` writes LOADS, STORES, MISSES or PRED_MADE through the port at a cycle
+counted from the end of the power-on reset, while loads and stores commit. ``--counter-reads`` keeps a
+read of one of these four counters pending in every cycle of the run, queues eight more behind the CTRL
+read at the mid-run reset, and drives ``i_commit_ld_valid`` and ``i_commit_st_valid`` high in every reset cycle.
+
+The port monitor keeps its count of each of the four port events for every cycle. A read taken in cycle r
+must return the events of the cycles from the end of the last reset to r - 2. After a write of V taken in
+cycle w it must return V plus the events of w to r - 2, because ``registers.rst`` drops the events of
+w - 1 and counts those of w. Every read is compared exactly, the final ones too, and the end-of-run rules
+above see a written counter as if its write had set it to the monitor's count of w - 1. Commits offered
+during reset must not be counted, so a read in the first two cycles after the reset must return zero. A run
+fails if a planned write was not taken, if no read was checked, or, with ``--reset-at``, if no counter read
+was taken in the first three cycles after the reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it runs
+   * - ``reg_counter_write``
+     - ``mixed_sizes`` with LOADS written twice, then STORES, MISSES (to zero) and PRED_MADE, 400 cycles
+       apart.
+   * - ``reg_counter_write_reset``
+     - The ``random`` directed list with three writes before a reset at cycle 1,500 and two after it.
 
 Run-time enables
 ~~~~~~~~~~~~~~~~

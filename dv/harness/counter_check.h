@@ -2,8 +2,10 @@
 #ifndef GL_COUNTER_CHECK_H
 #define GL_COUNTER_CHECK_H
 
+#include <array>
 #include <cstdint>
 #include <string>
+#include <vector>
 
 #include "core_model.h"
 #include "l2_model.h"
@@ -125,6 +127,77 @@ class PortMonitor {
   bool wakeup_[LD_PIPES][2] = {};
   bool request_valid_ = false;
   uint8_t request_rob_ = 0;
+};
+
+// Exact value of a port counter at any read, from the monitor's count of every cycle. A read taken
+// in cycle r sees the events up to r - 2. A write of V in cycle w drops the events of w - 1 and
+// counts those of w onward, so a later read sees V plus the events of w to r - 2
+class CounterTrace {
+ public:
+  static constexpr unsigned TRACED[] = {CNT_LOADS, CNT_STORES, CNT_MISSES, CNT_PRED_MADE};
+
+  static bool traced(unsigned counter) {
+    for (unsigned each : TRACED)
+      if (each == counter) return true;
+    return false;
+  }
+
+  // Once a cycle, after the monitor has counted it
+  void record(uint64_t cycle, const PortCounts &counts) {
+    if (totals_.size() <= cycle) totals_.resize(cycle + 1);
+    std::array<uint64_t, COUNTERS> &total = totals_[cycle];
+    total[CNT_LOADS] = counts.loads_committed;
+    total[CNT_STORES] = counts.stores_committed;
+    total[CNT_MISSES] = counts.allocations();
+    total[CNT_PRED_MADE] = counts.predictions;
+  }
+
+  void reset(uint64_t cycle) { resets_.push_back(cycle); }
+  void write(uint64_t cycle, unsigned counter, uint64_t value) { writes_.push_back({cycle, counter, value}); }
+
+  uint64_t expected(unsigned counter, uint64_t taken) const {
+    uint64_t start = 0;
+    for (uint64_t begin : resets_)
+      if (begin <= taken) start = begin;
+    uint64_t seen = taken >= start + 2 ? total(taken - 2, counter) : 0;
+    const Write *last = last_write(counter, start, taken);
+    if (!last) return seen;
+    uint64_t lost = last->cycle >= start + 1 ? total(last->cycle - 1, counter) : 0;
+    return last->value + seen - lost;
+  }
+
+  // What the counter would hold had its last write set it to the monitor's count in that cycle
+  uint64_t unwritten(unsigned counter, uint64_t taken, uint64_t value) const {
+    uint64_t start = resets_.empty() ? 0 : resets_.back();
+    const Write *last = last_write(counter, start, taken);
+    if (!last) return value;
+    uint64_t lost = last->cycle >= start + 1 ? total(last->cycle - 1, counter) : 0;
+    return value - last->value + lost;
+  }
+
+  uint64_t writes() const { return writes_.size(); }
+
+ private:
+  struct Write {
+    uint64_t cycle;
+    unsigned counter;
+    uint64_t value;
+  };
+
+  uint64_t total(uint64_t cycle, unsigned counter) const {
+    return cycle < totals_.size() ? totals_[cycle][counter] : 0;
+  }
+
+  const Write *last_write(unsigned counter, uint64_t start, uint64_t taken) const {
+    const Write *last = nullptr;
+    for (const Write &write : writes_)
+      if (write.counter == counter && write.cycle >= start && write.cycle < taken) last = &write;
+    return last;
+  }
+
+  std::vector<std::array<uint64_t, COUNTERS>> totals_;
+  std::vector<uint64_t> resets_;
+  std::vector<Write> writes_;
 };
 
 // What the core model or directed driver and the predictor model committed since the end of the

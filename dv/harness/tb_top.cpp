@@ -137,6 +137,16 @@ struct Options {
   std::vector<std::pair<uint64_t, uint64_t>> ctrl_writes;
   bool reg_traffic = false;
 
+  // Counter writes at cycles counted like the CTRL writes, and reads of the port counters in the
+  // run, each checked exactly
+  struct CounterWrite {
+    uint64_t cycle;
+    unsigned counter;
+    uint64_t value;
+  };
+  std::vector<CounterWrite> counter_writes;
+  bool counter_reads = false;
+
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
   uint64_t window_to = 0;
@@ -162,7 +172,7 @@ struct Options {
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
                "          --tlb-answer-at-reset\n"
-               "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic\n"
+               "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
@@ -207,7 +217,7 @@ Options parse(int argc, char **argv) {
     bool flag_only = key == "agent" || key == "beat-gap" || key == "clear-a" || key == "clear-d" ||
                      key == "agent-written" || key == "agent-write" || key == "verbose" ||
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
-                     key == "reset-on-walk" || key == "tlb-answer-at-reset";
+                     key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -318,6 +328,17 @@ Options parse(int argc, char **argv) {
         if (colon == std::string::npos) usage("--ctrl-at needs CYCLE:VALUE");
         options.ctrl_writes.push_back({parse_number(value.substr(0, colon)), parse_number(value.substr(colon + 1))});
       } else if (key == "reg-traffic") options.reg_traffic = true;
+      else if (key == "counter-at") {
+        size_t first = value.find(':');
+        size_t second = value.rfind(':');
+        if (first == std::string::npos || second == first) usage("--counter-at needs CYCLE:NAME:VALUE");
+        std::string name = value.substr(first + 1, second - first - 1);
+        unsigned counter = 0;
+        while (counter < COUNTERS && name != counter_name(counter)) counter++;
+        if (!CounterTrace::traced(counter)) usage("--counter-at takes loads, stores, misses or pred_made");
+        options.counter_writes.push_back(
+            {parse_number(value.substr(0, first)), counter, parse_number(value.substr(second + 1))});
+      } else if (key == "counter-reads") options.counter_reads = true;
       else if (key == "ops") options.ops = unsigned(parse_number(value));
       else if (key == "lines") options.lines = unsigned(parse_number(value));
       else if (key == "target") {
@@ -349,6 +370,8 @@ Options parse(int argc, char **argv) {
     usage("--agent-write and --agent-litmus need a trace run without --reset-at");
   if (!options.ctrl_writes.empty() && (options.reg_traffic || options.reset_at))
     usage("--ctrl-at goes without --reg-traffic and --reset-at, which write or reset CTRL themselves");
+  if ((options.counter_reads || !options.counter_writes.empty()) && options.reg_traffic)
+    usage("--counter-at and --counter-reads go without --reg-traffic, which writes the counters itself");
   bool reset_translation = options.reset_remap || options.reset_invalid_pages;
   if ((reset_translation || options.reset_on_walk || options.tlb_answer_at_reset) && !options.reset_at)
     usage("--reset-remap, --reset-invalid-pages, --reset-on-walk and --tlb-answer-at-reset need --reset-at");
@@ -2023,6 +2046,11 @@ int main(int argc, char **argv) {
   uint64_t mdp_off_loads = 0;
 
   PortMonitor ports;
+  CounterTrace counter_trace;
+  size_t next_counter_write = 0;
+  unsigned next_counter_read = 0;
+  uint64_t counter_reads_checked = 0;
+  uint64_t counter_reads_after_reset = 0;
   CommittedCounts at_reset;
   auto committed_now = [&]() {
     CommittedCounts now;
@@ -2049,6 +2077,17 @@ int main(int argc, char **argv) {
         failures.fail(cycle, "registers", std::string(counter_name(counter)) + " counter fell from " +
                                               std::to_string(floors[counter]) + " to " + std::to_string(value));
       floors[counter] = value;
+    }
+    if (options.counter_reads && addr >= REG_COUNTERS && addr < counter_addr(COUNTERS) &&
+        CounterTrace::traced(unsigned(addr - REG_COUNTERS) / 8)) {
+      unsigned counter = (addr - REG_COUNTERS) / 8;
+      uint64_t expected = counter_trace.expected(counter, taken);
+      counter_reads_checked++;
+      if (reset_begin > 0 && taken >= last_reset_end && taken <= last_reset_end + 2) counter_reads_after_reset++;
+      if (value != expected)
+        failures.fail(cycle, "counters", std::string(counter_name(counter)) + " counter read in cycle " +
+                                             std::to_string(taken) + " returns " + std::to_string(value) +
+                                             ", expected " + std::to_string(expected) + " from the port events");
     }
     values[addr] = value;
   };
@@ -2174,8 +2213,12 @@ int main(int argc, char **argv) {
       prefetch_reads.clear();
       prefetch_frozen = false;
       mdp_changed = 0;
+      counter_trace.reset(cycle);
       if (options.reg_traffic) check_sequence(false);
       else read(REG_CTRL);
+      if (options.counter_reads)
+        for (unsigned round = 0; round < 2; round++)
+          for (unsigned counter : CounterTrace::TRACED) read(counter_addr(counter));
       first_ready_cycle = 0;
       std::printf("reset at cycle %" PRIu64 " for %u cycles\n", cycle, options.reset_cycles);
     }
@@ -2194,6 +2237,21 @@ int main(int argc, char **argv) {
       while (next_ctrl_write < options.ctrl_writes.size() &&
              cycle >= run_start + options.ctrl_writes[next_ctrl_write].first)
         write_ctrl(options.ctrl_writes[next_ctrl_write++].second);
+
+      // Counter writes and reads
+      while (next_counter_write < options.counter_writes.size() &&
+             cycle >= run_start + options.counter_writes[next_counter_write].cycle) {
+        Options::CounterWrite planned = options.counter_writes[next_counter_write++];
+        write(counter_addr(planned.counter), planned.value, [&counter_trace, &cycle, planned]() {
+          counter_trace.write(cycle, planned.counter, planned.value);
+          std::printf("cycle %" PRIu64 ": %s counter written with %" PRIu64 "\n", cycle,
+                      counter_name(planned.counter), planned.value);
+        });
+      }
+      if (options.counter_reads && port.queued() == 0) {
+        unsigned counters = sizeof CounterTrace::TRACED / sizeof CounterTrace::TRACED[0];
+        read(counter_addr(CounterTrace::TRACED[next_counter_read++ % counters]));
+      }
     }
     while (!prefetch_reads.empty() && cycle >= prefetch_reads.front()) {
       prefetch_reads.pop_front();
@@ -2235,6 +2293,12 @@ int main(int argc, char **argv) {
       in.st_data_valid = true;
       in.st_data_stq_idx = uint8_t(rng() % 48);
       in.st_data = rng();
+
+      // Commits offered in reset must not be counted
+      if (options.counter_reads) {
+        for (unsigned p = 0; p < LD_PIPES; p++) in.commit_ld_valid[p] = true;
+        in.commit_st_valid = true;
+      }
     }
     apply_core(*dut, in);
     L2ToLsu from_l2 = l2.outputs();
@@ -2292,6 +2356,7 @@ int main(int argc, char **argv) {
     if (core_running) chain.clock(cycle, in, settled);
     if (vp && core_running) vp->clock(cycle, in, settled);
     if (!in_reset) ports.clock(in, settled, link, from_l2);
+    counter_trace.record(cycle, ports.counts());
 
     // Run-time enables
     if (!in_reset && cycle >= pred_quiet_from)
@@ -2454,6 +2519,8 @@ int main(int argc, char **argv) {
     // Counters restart at a reset
     uint64_t counters[COUNTERS];
     for (unsigned counter = 0; counter < COUNTERS; counter++) counters[counter] = values[counter_addr(counter)];
+    for (unsigned counter : CounterTrace::TRACED)
+      counters[counter] = counter_trace.unwritten(counter, cycle, counters[counter]);
     CommittedCounts committed = committed_now();
     committed.loads -= at_reset.loads;
     committed.stores -= at_reset.stores;
@@ -2470,6 +2537,16 @@ int main(int argc, char **argv) {
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
   if (options.tlb_answer_at_reset && mid_reset_done && tlb.stats().answered_at_reset == 0)
     failures.fail(cycle, "tlb", "no walk was in flight to answer at the mid-run reset");
+  if (options.counter_reads)
+    std::printf("counter reads: %" PRIu64 " checked exactly, %" PRIu64 " in the first three cycles after the mid-run reset\n",
+                counter_reads_checked, counter_reads_after_reset);
+  if (options.counter_reads && counter_reads_checked == 0)
+    failures.fail(cycle, "counters", "no counter read was checked");
+  if (options.reset_at && options.counter_reads && counter_reads_after_reset == 0)
+    failures.fail(cycle, "counters", "no counter read came in the first three cycles after the mid-run reset");
+  if (counter_trace.writes() < options.counter_writes.size())
+    failures.fail(cycle, "counters", "only " + std::to_string(counter_trace.writes()) + " of " +
+                                         std::to_string(options.counter_writes.size()) + " counter writes were taken");
   if (options.reg_traffic && options.reset_at && port.answered_in_reset() == 0)
     failures.fail(cycle, "reset", "no register read was in flight when the mid-run reset came");
   if (!switches.empty()) failures.fail(cycle, "switch", "the run ended before the switch after " + hex(switches.front().pc));

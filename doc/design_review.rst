@@ -355,7 +355,9 @@ them by hand. The table gives what was built for each finding.
        out of reset would count an event of the last reset cycle.
      - low
      - ``registers.rst`` gives the cycles a read and a write include. The event registers are reset.
-     - ``reg_reset_*`` and ``ctrl_*``. No test writes a counter in mid-traffic.
+     - ``reg_reset_*``, ``ctrl_*``, and ``reg_counter_write`` and ``reg_counter_write_reset``, which
+       write counters in mid-traffic and check every read exactly against the port events. Both pass
+       (``make tb-tests``).
    * - AR-6
      - A store's update and an atomic's write never meet, because an atomic starts with the store
        buffer empty, so the proposed set invalidation for that case could never run.

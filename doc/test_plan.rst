@@ -249,16 +249,17 @@ Counter writes and reads in mid-traffic
 ``--counter-at CYCLE:NAME:VALUE`` writes LOADS, STORES, MISSES or PRED_MADE through the port at a cycle
 counted from the end of the power-on reset, while loads and stores commit. ``--counter-reads`` keeps a
 read of one of these four counters pending in every cycle of the run, queues eight more behind the CTRL
-read at the mid-run reset, and drives ``i_commit_ld_valid`` and ``i_commit_st_valid`` high in every reset cycle.
+read at the mid-run reset, and drives ``i_commit_ld_valid`` and ``i_commit_st_valid`` high in every reset
+cycle.
 
 The port monitor keeps its count of each of the four port events for every cycle. A read taken in cycle r
 must return the events of the cycles from the end of the last reset to r - 2. After a write of V taken in
-cycle w it must return V plus the events of w to r - 2, because ``registers.rst`` drops the events of
-w - 1 and counts those of w. Every read is compared exactly, the final ones too, and the end-of-run rules
-above see a written counter as if its write had set it to the monitor's count of w - 1. Commits offered
-during reset must not be counted, so a read in the first two cycles after the reset must return zero. A run
-fails if a planned write was not taken, if no read was checked, or, with ``--reset-at``, if no counter read
-was taken in the first three cycles after the reset.
+cycle w it must return V plus the events of w to r - 2, because ``registers.rst`` drops the events of the
+cycle before w and counts those of w. Every read is compared exactly, the final ones too, and the
+end-of-run rules above see a written counter as if its write had set it to the monitor's count up to the
+cycle before w. Commits offered during reset must not be counted, so a read in the first two cycles after
+the reset must return zero. A run fails if a planned write was not taken, if no read was checked, or,
+with ``--reset-at``, if no counter read was taken in the first three cycles after the reset.
 
 .. list-table::
    :header-rows: 1

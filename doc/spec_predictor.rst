@@ -629,6 +629,13 @@ Its directed tests are:
    * - ``demand_fill_one_entry``
      - With the engine disabled, a loop-invariant load fills the VT on every instance, with stores and
        drains in between, and the table never holds two entries for the doubleword (DR-18).
+   * - ``update_beside_fill``
+     - A store to one doubleword enters the store buffer 2 cycles before to 2 cycles after the cycle in
+       which a prefetch fill of another doubleword takes the write bus. With an entry of the stored
+       doubleword already in the VT, the entry must be invalidated when the two meet and updated
+       otherwise. With a prefetch of the stored doubleword one cycle behind the fill, it must not write
+       the old bytes. A lookup of the stored doubleword in every cycle may miss, but a hit must return
+       the committed value.
    * - ``random`` (seeds 1 to 3)
      - 6,000 cycles of random candidates on both lanes, stores and drains, snoops, core loads, bank
        denials, fill errors, context changes and engine switches over twelve lines in four cache sets.

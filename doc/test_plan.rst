@@ -960,7 +960,9 @@ Predictor and store sets
 
 The unit bench ``unit-vp`` covers a store entering the store buffer around a prefetch fill, a snoop racing
 a prefetch fill, prefetches across 40 cycles of busy pipes, a context change with prefetches outstanding,
-the four-MSHR gate and the single value-table entry per doubleword of DR-18.
+the four-MSHR gate, the single value-table entry per doubleword of DR-18, and a store update 2 cycles
+before to 2 cycles after a prefetch fill of another doubleword takes the value table's write bus
+(``update_beside_fill``, AR-1).
 
 .. list-table::
    :header-rows: 1

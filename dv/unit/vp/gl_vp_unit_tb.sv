@@ -1105,6 +1105,131 @@ module gl_vp_unit_tb;
     if (issued != 0) fail("the disabled engine issued");
   endtask
 
+  // Every lookup of the watched doubleword, on lane 1, hits only with the committed value
+  logic watch_valid;
+  vaddr_t watch_va;
+  int watch_hits;
+
+  always @(negedge clk) begin
+    if (rst_n && watch_valid) begin
+      lookup_valid[1] = 1'b1;
+      lookup_va[1] = watch_va;
+      #1;
+      if (lookup_hit[1]) begin
+        watch_hits++;
+        if (lookup_data[1] != committed(dw_of(watch_va))) begin
+          fail($sformatf("lookup of %h returned %h, memory holds %h", watch_va, lookup_data[1],
+                         committed(dw_of(watch_va))));
+        end
+      end
+    end
+  end
+
+  // Cycle of the next table write by a prefetch fill of the given doubleword
+  int fill_seen;
+
+  task automatic wait_fill(input dw_addr_t dw, input string what);
+    int waited;
+    waited = 0;
+    while (!(pf_fill.valid && pf_fill_taken && pf_fill.dw == dw) && waited < 100) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited >= 100) fail($sformatf("%s: no fill of dw %h", what, dw));
+    fill_seen = cycle;
+  endtask
+
+  // A store to D enters the store buffer at each offset from the cycle in which a prefetch fill of
+  // another doubleword takes the write bus. Either D already has an entry, which must be
+  // invalidated or updated, or a prefetch of D reads the cache around the store and must not fill
+  // the old bytes
+  task automatic test_update_beside_fill();
+    int latency;
+    int store_seen;
+    int start_allocations;
+    vaddr_t first;
+
+    // Issue-to-write latency of a prefetch that hits
+    first = BASE + 48'h30_0008;
+    install(first);
+    fork
+      candidate(first);
+      begin
+        int issued_at;
+        wait_issue("calibration");
+        issued_at = cycle;
+        wait_fill(dw_of(first), "calibration");
+        latency = fill_seen - issued_at;
+      end
+    join
+    settle("calibration");
+    $display("prefetch fill %0d cycles after issue", latency);
+
+    for (int held = 0; held < 2; held++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        vaddr_t other;
+        vaddr_t stored;
+        int slot;
+        slot = 5 * held + offset + 2;
+        other = BASE + 48'h31_0000 + 48'h40 * slot + 48'h10;
+        stored = BASE + 48'h41_0400 + 48'h40 * slot + 48'h28;
+        install(other);
+        install(stored);
+        if (held == 1) begin
+          candidate(stored);
+          settle("update_beside_fill entry");
+          expect_lookup(stored, 1'b1, "entry before the store");
+        end
+
+        start_allocations = allocations;
+        watch_va = stored;
+        watch_valid = 1'b1;
+        fork
+          begin
+            cand_valid = '1;
+            cand_va[0] = other;
+            cand_va[1] = stored;
+            cycles(1);
+            cand_valid = '0;
+          end
+          begin
+            int waited;
+            waited = 0;
+            while (!(pf_valid && pf_ready && pf_va == (other & ~vaddr_t'(7))) && waited < 100) begin
+              cycles(1);
+              waited++;
+            end
+            if (waited >= 100) fail("update_beside_fill: prefetch of the other dw never issued");
+            cycles(latency + offset);
+            store_seen = cycle;
+            store(stored, 8'h3c, {32'h5eed_0000 | 32'(slot), 32'h0bad_f00d});
+          end
+          wait_fill(dw_of(other), "update_beside_fill");
+        join
+        settle("update_beside_fill");
+        watch_valid = 1'b0;
+        lookup_valid[1] = 1'b0;
+        expect_lookup(other, 1'b1, $sformatf("other dw, store at offset %0d", offset));
+        if (allocations != start_allocations) begin
+          fail($sformatf("offset %0d: a prefetch missed in the cache", offset));
+        end
+        if (store_seen - fill_seen != offset) begin
+          fail($sformatf("store meant for offset %0d came %0d cycles from the fill", offset,
+                         store_seen - fill_seen));
+        end
+
+        // The entry is updated in place, except beside the fill, where it must be invalidated
+        if (held == 1) begin
+          expect_lookup(stored, offset != 0, $sformatf("held entry, store at offset %0d", offset));
+        end
+
+        drain(stored);
+        cycles(2);
+      end
+    end
+    $display("update_beside_fill: %0d checked lookup hits", watch_hits);
+  endtask
+
   // Random candidates, stores, drains, snoops, core loads, fill errors, context changes and
   // engine switches over a small set of lines, checked by the per-cycle entry check and by the
   // counters adding up at the end
@@ -1210,6 +1335,8 @@ module gl_vp_unit_tb;
   initial begin
     int seed;
     errors = 0;
+    watch_valid = 1'b0;
+    watch_hits = 0;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -1228,6 +1355,7 @@ module gl_vp_unit_tb;
       "pf_drops": test_pf_drops();
       "demand_fill_one_entry": test_demand_fill_one_entry();
       "random": test_random(seed);
+      "update_beside_fill": test_update_beside_fill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(10);

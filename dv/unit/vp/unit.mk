@@ -27,6 +27,7 @@ VPU_TESTS := \
   mshr_gate:1 \
   pf_drops:1 \
   demand_fill_one_entry:1 \
+  update_beside_fill:1 \
   random:1 \
   random:2 \
   random:3

@@ -321,9 +321,10 @@ them by hand. The table gives what was built for each finding.
      - high
      - As built, the guard and the use rule in gl_at take the update records (store buffer and atomic)
        whether they write bytes or invalidate. The bus carries data only.
-     - The assertion ``a_update_beside_fill_leaves_no_entry`` and the harness's check of every value the
-       VT returns against the committed memory image, in every top-level run. No directed test sweeps
-       the store around the fill.
+     - The assertion ``a_update_beside_fill_leaves_no_entry``, the harness's check of every value the
+       VT returns against the committed memory image in every top-level run, and ``update_beside_fill``
+       (``make unit-vp``), which sweeps the store from 2 cycles before to 2 cycles after the fill. It
+       passes.
    * - AR-2
      - With the eviction registered, an entry is still valid in the cycle after its line left the
        L1D, which breaks the stated invariant and the unit bench's check.

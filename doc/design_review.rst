@@ -349,8 +349,9 @@ them by hand. The table gives what was built for each finding.
      - high
      - The registered form was built. The write's own refusal stays in its cycle, and only the return
        of the line to lookup and the end of the drain hold come a cycle later.
-     - The assertion ``a_refused_line_leaves``, ``unit-dc`` and the drain and ownership tests. No
-       directed sweep of snoops around a drain write was added.
+     - The assertion ``a_refused_line_leaves``, ``unit-dc`` and the drain and ownership tests, and
+       ``snoop_around_drain_write``, which sends each snoop from 8 cycles before to 4 after the drain
+       write. It passes (``make unit-dc``).
    * - AR-5
      - Registered events change what a counter write and a read include, and an event register left
        out of reset would count an event of the last reset cycle.

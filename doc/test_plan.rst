@@ -779,6 +779,10 @@ Cache and MSHRs
      - ``dirty_victims_min_credit``, ``dir_store_stream_credit1``, ``prog_copy_dirty_credit1``
    * - A snoop between two drain writes of one line (DR-2)
      - ``dr2_snoop_between_writes``
+   * - A SnpInvalid or SnpShared sent from 8 cycles before to 4 after the drain write of a line taken in
+       E, alone (held) and behind a held full line (not held), every byte checked in the L2 memory
+       (AR-4). The bench sees neither the snoop's acceptance nor the hold
+     - ``snoop_around_drain_write``
    * - A snoop that hits the write-back buffer, and a load to a line in it
      - ``snoop_hits_wbb``
    * - A second snoop of a line whose write-back entry already answered one, after the line was granted

@@ -354,6 +354,62 @@ bool test_dr2_snoop_between_writes(Ctx &c) {
   return b.final_check();
 }
 
+// A SnpInvalid or SnpShared sent from 8 cycles before to 4 after the drain write of a line that the
+// store took in E. The line either drains alone, so gl_mshr holds snoops to it until the write, or
+// gets its ownership while a full line ahead of it is held, so it is not held. The hold is not seen
+// at the bench's ports. A refused write is asked for again, so every stored byte must reach the L2
+bool test_snoop_around_drain_write(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  constexpr int BEFORE = 8;
+  constexpr int AFTER = 4;
+  unsigned tag = 3;
+
+  // The line ahead takes ownership first and keeps the hold for its eight writes
+  auto stores = [&](uint64_t pa, bool held, uint64_t value) {
+    if (!held)
+      for (unsigned dw = 0; dw < 8; dw++) b.store(pa_of(60, tag, dw), 3, value ^ dw);
+    b.store(pa, 3, value);
+    tag++;
+  };
+  auto drained = [&](uint64_t line) {
+    return b.run_until([&] { return b.sb_empty(); }, 4000, "line " + hex(line) + " to drain");
+  };
+
+  for (int held = 0; held < 2; held++) {
+    // Cycles from the store to its write, without a snoop
+    uint64_t pa = pa_of(40, tag++);
+    uint64_t start = b.cycle();
+    stores(pa, held, 0x0101010101010101ull);
+    if (!b.run_until([&] { return b.sb_find(line_of(pa)) == nullptr; }, 2000, "calibration write")) return false;
+    uint64_t latency = b.cycle() - start;
+    if (!drained(line_of(pa))) return false;
+
+    for (uint8_t op : {SNP_INVALID, SNP_SHARED}) {
+      uint64_t refused = b.sb_writes_refused;
+      for (int offset = -BEFORE; offset <= AFTER; offset++) {
+        pa = pa_of(44 + op, tag++);
+        uint64_t line = line_of(pa);
+        uint64_t value = 0x5100000000000000ull | (uint64_t(held) << 40) | (uint64_t(op) << 32) | unsigned(offset + BEFORE);
+        start = b.cycle();
+        stores(pa, held, value);
+        while (b.cycle() < start + latency + offset) b.step();
+        int token = b.l2().force_snoop(line, op);
+        if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 2000, "snoop")) return false;
+        if (!drained(line)) return false;
+        unsigned l0 = issue(b, 0, pa);
+        if (!wait_load(b, l0)) return false;
+        if (b.failed()) return false;
+      }
+      b.note(std::string(op == SNP_INVALID ? "SnpInvalid" : "SnpShared") + (held ? ", held" : ", not held") +
+             ": write " + std::to_string(latency) + " cycles after the store, " +
+             std::to_string(b.sb_writes_refused - refused) + " writes refused");
+    }
+  }
+  return b.final_check();
+}
+
 bool test_fill_error_by_id(Ctx &c) {
   BenchConfig cfg;
   cfg.seed = c.seed;
@@ -1238,6 +1294,7 @@ int main(int argc, char **argv) {
       {"fill_race", test_fill_race},
       {"dirty_victims_min_credit", test_dirty_victims},
       {"dr2_snoop_between_writes", test_dr2_snoop_between_writes},
+      {"snoop_around_drain_write", test_snoop_around_drain_write},
       {"fill_error_by_id", test_fill_error_by_id},
       {"ownership_error", test_ownership_error},
       {"snoop_hits_wbb", test_snoop_hits_wbb},

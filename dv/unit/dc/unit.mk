@@ -26,6 +26,7 @@ DCU_TESTS := \
   fill_race:1 \
   dirty_victims_min_credit:1 \
   dr2_snoop_between_writes:1 \
+  snoop_around_drain_write:1 \
   fill_error_by_id:1 \
   ownership_error:1 \
   snoop_hits_wbb:1 \

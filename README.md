@@ -47,7 +47,8 @@ Built and running at the top level:
 - A 48-entry store queue with byte-mask forwarding from several older stores and partial overlaps.
 - A store-set dependence predictor (1,024-entry SSIT, 64-entry LFST) that makes loads wait for the
   addresses of every store of the set they conflicted with before, through a chain of the set's stores in
-  flight, trains on store-load violations, repairs its last-store table after a flush, clears itself
+  flight, trains on store-load violations, repairs its last-store table after a flush (a dispatch in
+  between finds the surviving store itself), clears itself
   every 2^20 cycles and withholds value predictions from loads that depend on a store in flight.
 - The load value predictor: a 512-entry address table in register-file macros with two lookups per
   cycle, counting of in-flight instances and training at commit through an update queue, a 64-entry
@@ -74,16 +75,17 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint elab test mutants`. `.ci/run` installs the packages
+The test command is `make ci`, which runs `make lint elab test formal mutants`. `.ci/run` installs the packages
 it needs (Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
 `qemu-user`) and calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`,
-and eqy for `make mutants`.
+SymbiYosys with the Yices solver for `make formal`, and eqy for `make mutants`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the eight builds |
 | `make elab` | Yosys reads each of the eight builds and fails on a latch, combinational loop, undriven or multiply driven net, or when a build holds a predictor unit that its options leave out or lacks one they call for |
 | `make test` | Programs built and traced, the cache-cluster, store-set and predictor unit benches, the predictor model's self-check and the top-level test list |
+| `make formal` | SymbiYosys proofs of `dv/formal/` at small sizes, two at a time |
 | `make synth` | ASAP7 synthesis and timing before placement, with the area of each unit (outside CI) |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
 | `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time |
@@ -152,6 +154,12 @@ eight cores. At two jobs (`COV_JOBS=2`) on a machine shared with other builds, t
 figure took 16 minutes with the benches already built. Building the nine harnesses again with coverage
 took another 38 minutes at two jobs, and the unit benches about 6.
 
+`make formal` passes all eleven SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if,
+gl_mshr_wbb, gl_dc_state and gl_stq_fwd, each a complete k-induction proof (ordering, nothing lost or
+duplicated, credits, exclusive line states, forwarding from the youngest older store, and bounded
+progress), in 93 s on eight cores with other jobs running (`doc/test_plan.rst`). Each property is also a
+concurrent assertion that every simulation runs.
+
 `make mutants`, the last stage of `make ci`, runs the 38 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 33, proved 3 equivalent with eqy and left m48 and the waived
 m51 (`dv/mutants/README.md`). `.ci/run` took 39 minutes on eight cores with a synthesis running beside
@@ -183,27 +191,27 @@ it, 23 of them in the mutant stage.
 - Hold fails by up to 22.3 ps on 9 endpoints before placement, where decode inputs drive the read enable
   and address pins of gl_mdp's SSIT macros through at most one cell. No hold buffering is done before
   placement.
-- Store sets leave two windows in which a load can still pass an older store of its set, both found by
-  reasoning and not produced by any test. A store of the pair dispatched between a periodic clear and
-  the pair's next training is in no set. After a flush, a load or store dispatched before its set's LFST
-  entry is put back does not wait for the surviving stores (`doc/spec_ordering.rst`). The prediction gate
-  sees a store of the set that is looked up but not yet dispatched only for loads marked
-  store-dependent. No test runs the product's clear period of 2^20 cycles. The clear is tested at 16,384
-  cycles (`ss_clear`) and at 256 in the unit bench.
+- A store of a pair dispatched between a periodic clear of the SSIT and the pair's next training is in
+  no set, so a load can pass it once per clear (`ss_clear` shows one violation before the clear and one
+  after). This is the cost of the flash clear. The prediction gate sees a store of the set that is looked
+  up but not yet dispatched only for loads marked store-dependent, and after a flush it reads the LFST
+  entry before the entry is put back, so in both cases a prediction can be used that verification then
+  finds wrong. A load or store dispatched after a flush and before its set's LFST entry is put back now
+  finds the surviving store itself (unit bench `rewind_dispatch`), but no top-level test reaches that
+  case, because the core model dispatches three cycles after decode. No test runs the product's clear
+  period of 2^20 cycles. The clear is tested at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
 - Mutant row m48 survives its tests and is listed in `dv/tests/known_failures.txt`, so it does not fail
   `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. m51
   is waived. The other 36 rows are killed or proved equivalent (`dv/mutants/README.md`).
-- In a build without `VP_EN`, a prefetch that ends by a hit in the cycle in which another prefetch's
-  fill ends adds one to PF_FILLED instead of two, because gl_vpf reports one filled event a cycle. Found
-  by reasoning, no test produces it. Without `VP_EN` few prefetches get an MSHR (2 of 356 issued in
-  `kernel_stride_sum_b64_vp0_vpf1_mdp0`).
 - The counters VT_HITS, the three prefetch counters, HITS, BANK_CONFLICTS, VIOLATIONS and
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
 - An ownership error on an atomic under translation reports the physical address as its exception
   value, because the STQ keeps no virtual address.
 - `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
   tests named there, because the RTL has no cover properties to count.
-- Formal runs do not exist yet, and `make pnr` has not been run. At this size the layout
-  will have to go unit by unit.
+- `make formal` covers seven units (`doc/test_plan.rst`). The load queue's ordering checks, the
+  forwarding rule against younger stores and the MSHR allocator have no proof yet, and the arbiter's and
+  write-back buffer's progress bounds count only cycles in which they advance.
+- `make pnr` has not been run. At this size the layout will have to go unit by unit.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

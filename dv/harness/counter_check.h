@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdint>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -38,6 +39,8 @@ struct PortCounts {
   uint64_t error_beats = 0;
   uint64_t unexpected_beats = 0;
   uint64_t snoop_invalidations = 0;
+  // ReadShared and ReadUnique of a line that was requested before, after an eviction or a snoop
+  uint64_t refetches = 0;
 
   uint64_t allocations() const { return read_shared + read_unique + upgrades; }
 };
@@ -91,6 +94,8 @@ class PortMonitor {
       else if (link.req_op == REQ_UPGRADE) c.upgrades++;
       else allocates = false;
       if (allocates) fills_[link.req_id] = Fill{true, false};
+      if (link.req_op == REQ_READ_SHARED || link.req_op == REQ_READ_UNIQUE)
+        if (!requested_.insert(link.req_addr >> LINE_SHIFT).second) c.refetches++;
     }
 
     // GrantData beats by MSHR id. The second beat after an error on the first writes nothing,
@@ -123,11 +128,25 @@ class PortMonitor {
   }
 
   PortCounts counts_;
+  std::set<uint64_t> requested_;
   Fill fills_[256] = {};
   bool wakeup_[LD_PIPES][2] = {};
   bool request_valid_ = false;
   uint8_t request_rob_ = 0;
 };
+
+// Count of a counter's port event, for the counters that the monitor sees exactly in every cycle
+inline bool port_event_count(unsigned counter, const PortCounts &c, uint64_t &count) {
+  switch (counter) {
+    case CNT_LOADS: count = c.loads_committed; return true;
+    case CNT_STORES: count = c.stores_committed; return true;
+    case CNT_MISSES: count = c.allocations(); return true;
+    case CNT_PRED_MADE: count = c.predictions; return true;
+    case CNT_PRED_USED: count = c.used_dispatched; return true;
+    case CNT_PRED_WRONG: count = c.flush_younger; return true;
+    default: return false;
+  }
+}
 
 // Exact value of a port counter at any read, from the monitor's count of every cycle. A read taken
 // in cycle r sees the events up to r - 2. A write of V in cycle w drops the events of w - 1 and
@@ -145,11 +164,7 @@ class CounterTrace {
   // Once a cycle, after the monitor has counted it
   void record(uint64_t cycle, const PortCounts &counts) {
     if (totals_.size() <= cycle) totals_.resize(cycle + 1);
-    std::array<uint64_t, COUNTERS> &total = totals_[cycle];
-    total[CNT_LOADS] = counts.loads_committed;
-    total[CNT_STORES] = counts.stores_committed;
-    total[CNT_MISSES] = counts.allocations();
-    total[CNT_PRED_MADE] = counts.predictions;
+    for (unsigned counter : TRACED) port_event_count(counter, counts, totals_[cycle][counter]);
   }
 
   void reset(uint64_t cycle) { resets_.push_back(cycle); }
@@ -292,6 +307,7 @@ inline std::string check_counters(const uint64_t (&value)[COUNTERS], uint64_t bu
           text(ports.error_beats) + "+" + text(ports.unexpected_beats) + " SnpInvalid=" +
           text(ports.snoop_invalidations) + " store_addresses=" + text(ports.store_addresses) +
           " flush_requests=" + text(ports.flush_requests) + " pipe_writebacks=" + text(ports.pipe_writebacks) +
+          " refetches=" + text(ports.refetches) +
           "; committed: loads=" + text(committed.loads) + " stores=" + text(committed.stores) +
           " used=" + text(committed.used) + " wrong=" + text(committed.wrong);
   return line;

@@ -181,8 +181,9 @@ the power-on sequence are left out, because it writes the counters. A run with `
 no read was checked this way fails.
 
 The build comes from ``--build-bits``, and a run without it is on the full build, so the zero counters
-of a build without a feature are never taken from BUILD. Counters are written only in the power-on
-sequence of ``--reg-traffic``, before the core starts, so no event is lost to a write.
+of a build without a feature are never taken from BUILD. Outside ``--counter-at`` (below), counters are
+written only in the power-on sequence of ``--reg-traffic``, before the core starts, so no event is lost to
+a write.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +256,38 @@ sequence of ``--reg-traffic``, before the core starts, so no event is lost to a 
 In a build without the value predictor the four prediction counters must read zero, and in a build
 without the prefetch engine the three prefetch counters. Directed runs make no decode lookups, so there
 the rules above hold the value-table hits and the prefetch counters at zero as well.
+
+Counter writes and reads in mid-traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``--counter-at CYCLE:NAME:VALUE`` writes LOADS, STORES, MISSES or PRED_MADE through the port at a cycle
+counted from the end of the power-on reset, while loads and stores commit. ``--counter-reads`` keeps a
+read of one of these four counters pending in every cycle of the run, queues eight more behind the CTRL
+read at the mid-run reset, and drives ``i_commit_ld_valid`` and ``i_commit_st_valid`` high in every reset
+cycle.
+
+The port monitor keeps its count of each of the four port events for every cycle. A read taken in cycle r
+must return the events of the cycles from the end of the last reset to r - 2. After a write of V taken in
+cycle w it must return V plus the events of w to r - 2, because ``registers.rst`` drops the events of the
+cycle before w and counts those of w. Every read is compared exactly, the final ones too, and the
+end-of-run rules above see a written counter as if its write had set it to the monitor's count up to the
+cycle before w. Commits offered during reset must not be counted, so a read in the first two cycles after
+the reset must return zero. A run fails if a planned write was not taken, if no read was checked, or,
+with ``--reset-at``, if no counter read was taken in the first three cycles after the reset. The exact
+check takes the place of the window check that reads in the run otherwise get, because a written counter
+lies outside that window. ``--counter-at`` therefore needs ``--counter-reads``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it runs
+   * - ``reg_counter_write``
+     - ``mixed_sizes`` with LOADS written twice, then STORES, MISSES (to zero) and PRED_MADE, 400 cycles
+       apart.
+   * - ``reg_counter_write_reset``
+     - The ``random`` directed list with three writes before a reset at cycle 1,500 and two after it.
 
 Run-time enables
 ~~~~~~~~~~~~~~~~
@@ -762,6 +795,10 @@ Cache and MSHRs
      - ``dirty_victims_min_credit``, ``dir_store_stream_credit1``, ``prog_copy_dirty_credit1``
    * - A snoop between two drain writes of one line (DR-2)
      - ``dr2_snoop_between_writes``
+   * - A SnpInvalid or SnpShared sent from 8 cycles before to 4 after the drain write of a line taken in
+       E, alone (held) and behind a held full line (not held), every byte checked in the L2 memory
+       (AR-4). The bench sees neither the snoop's acceptance nor the hold
+     - ``snoop_around_drain_write``
    * - A snoop that hits the write-back buffer, and a load to a line in it
      - ``snoop_hits_wbb``
    * - A second snoop of a line whose write-back entry already answered one, after the line was granted
@@ -943,7 +980,9 @@ Predictor and store sets
 
 The unit bench ``unit-vp`` covers a store entering the store buffer around a prefetch fill, a snoop racing
 a prefetch fill, prefetches across 40 cycles of busy pipes, a context change with prefetches outstanding,
-the four-MSHR gate and the single value-table entry per doubleword of DR-18.
+the four-MSHR gate, the single value-table entry per doubleword of DR-18, and a store update 2 cycles
+before to 2 cycles after a prefetch fill of another doubleword takes the value table's write bus
+(``update_beside_fill``, AR-1).
 
 .. list-table::
    :header-rows: 1

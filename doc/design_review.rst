@@ -323,9 +323,10 @@ them by hand. The table gives what was built for each finding.
      - high
      - As built, the guard and the use rule in gl_at take the update records (store buffer and atomic)
        whether they write bytes or invalidate. The bus carries data only.
-     - The assertion ``a_update_beside_fill_leaves_no_entry`` and the harness's check of every value the
-       VT returns against the committed memory image, in every top-level run. No directed test sweeps
-       the store around the fill.
+     - The assertion ``a_update_beside_fill_leaves_no_entry``, the harness's check of every value the
+       VT returns against the committed memory image in every top-level run, and ``update_beside_fill``
+       (``make unit-vp``), which sweeps the store from 2 cycles before to 2 cycles after the fill. It
+       passes.
    * - AR-2
      - With the eviction registered, an entry is still valid in the cycle after its line left the
        L1D, which breaks the stated invariant and the unit bench's check.
@@ -350,14 +351,17 @@ them by hand. The table gives what was built for each finding.
      - high
      - The registered form was built. The write's own refusal stays in its cycle, and only the return
        of the line to lookup and the end of the drain hold come a cycle later.
-     - The assertion ``a_refused_line_leaves``, ``unit-dc`` and the drain and ownership tests. No
-       directed sweep of snoops around a drain write was added.
+     - The assertion ``a_refused_line_leaves``, ``unit-dc`` and the drain and ownership tests, and
+       ``snoop_around_drain_write``, which sends each snoop from 8 cycles before to 4 after the drain
+       write. It passes (``make unit-dc``).
    * - AR-5
      - Registered events change what a counter write and a read include, and an event register left
        out of reset would count an event of the last reset cycle.
      - low
      - ``registers.rst`` gives the cycles a read and a write include. The event registers are reset.
-     - ``reg_reset_*`` and ``ctrl_*``. No test writes a counter in mid-traffic.
+     - ``reg_reset_*``, ``ctrl_*``, and ``reg_counter_write`` and ``reg_counter_write_reset``, which
+       write counters in mid-traffic and check every read exactly against the port events. Both pass
+       (``make tb-tests``).
    * - AR-6
      - A store's update and an atomic's write never meet, because an atomic starts with the store
        buffer empty, so the proposed set invalidation for that case could never run.

@@ -201,8 +201,8 @@ it, 23 of them in the mutant stage.
   case, because the core model dispatches three cycles after decode. No test runs the product's clear
   period of 2^20 cycles. The clear is tested at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
 - Mutant row m48 survives its tests and is listed in `dv/tests/known_failures.txt`, so it does not fail
-  `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. m51
-  is waived. The other 36 rows are killed or proved equivalent (`dv/mutants/README.md`).
+  `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. The
+  other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).
 - The counters VT_HITS, the three prefetch counters, HITS, BANK_CONFLICTS, VIOLATIONS and
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
 - An ownership error on an atomic under translation reports the physical address as its exception

@@ -117,16 +117,17 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench | at least 80% of 32 B/cycle | 83.8% (26.8 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 | Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.0% to 98.2% | `vp_stride_*`, `vp_tight_loop` |
-| Correct used predictions, all 158 trace runs | at least 99.5% | 99.62% (345,781 of 347,100) | every trace run |
+| Correct used predictions, all 176 trace runs | at least 99.5% | 99.66% (405,690 of 407,074) | every trace run |
 
-`make test` ran 270 tests: 260 passed, none failed unexpectedly, and 10 are expected failures listed in
+`make test` ran 292 tests: 282 passed, none failed unexpectedly, and 10 are expected failures listed in
 `dv/tests/known_failures.txt` (the strided kernels below the coverage target). The count covers the
 top-level list on nine harnesses (the eight builds and the short store-set clear), the cache-cluster and
-store-set unit benches, and it leaves out the 11 tests of the predictor unit bench and the predictor
-model's self-check, which also passed. The 158 trace runs counted 5,348 store-load violations and 12,203
+store-set unit benches, and it leaves out the 12 tests of the predictor unit bench and the predictor
+model's self-check, which also passed. The 176 trace runs counted 5,181 store-load violations and 32,612
 exposed-load flushes, and the RVWMO checker accepted every committed load. Every counter of the register
 block is read through the register port at the end of every run and compared with the harness's own
-count of its port event, or bounded where the event is internal (`doc/test_plan.rst`). `make lint` is
+count of its port event, or bounded where the event is internal, and `reg_counter_write` checks 23,823
+reads taken in mid-traffic exactly, with counter writes among them (`doc/test_plan.rst`). `make lint` is
 clean on all eight builds, and `make elab` finds no latch, loop or driver fault in any of them and finds
 in each exactly the predictor units that its options call for.
 

@@ -123,8 +123,10 @@ test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the r
      - The area report of ``make synth``. On the tree with all three units, before the stricter use
        rule and the store chains, ``gl_at`` took 6,771 um2 (2,202 of it in eight macros), ``gl_vt``
        11,163 um2 and ``gl_vpf`` 665 um2, 14.3% of a 130,471 um2 LSU, and with the store chains 14.1% of
-       134,074 um2. The fix did not keep the share under the 10% limit. The value table alone is over three times the plan's estimate, most of it in the
-       entry update and read logic around its 8,600 flops.
+       134,074 um2. After the value table got one write bus (fourth round) the share is 12.68% of
+       132,185 um2 (``gl_at`` 6,625, ``gl_vt`` 9,471, ``gl_vpf`` 662). The fix did not keep the share
+       under the 10% limit. The value table is still near three times the plan's estimate, most of it
+       in its 8,600 flops and the read ports around them.
    * - DR-13
      - The prediction leaves no slack before dispatch if it is combinational in the dispatch cycle.
      - medium

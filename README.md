@@ -131,18 +131,20 @@ reads taken in mid-traffic exactly, with counter writes among them (`doc/test_pl
 clean on all eight builds, and `make elab` finds no latch, loop or driver fault in any of them and finds
 in each exactly the predictor units that its options call for.
 
-`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) was run twice on
-the current design. The first run, on the tree with the predictor, atomics and store sets but before the store chains,
-gave 130,471 um2 and a worst setup slack of -880.8 ps on 12,918 endpoints. The second run, with the store
-chains, the LFST repair and the early decode of L2 responses but before the stricter prediction use rule
-and the exact counter checks, gave the figures below. Neither tree carries the stricter use rule.
+`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) was run three
+times. The first run, before the store chains, gave 130,471 um2 and a worst setup slack of -880.8 ps on
+12,918 endpoints. The second, with the store chains and the early decode of L2 responses, gave 134,074
+um2, a predictor share of 14.1% and -769.0 ps on 9,793 endpoints. The third run is on the current RTL
+(every change since it is in testbench code or in assertions) and took 7,223 s. It carries the value
+table's single write bus and late eviction, the smaller address-table datapath, the stricter use rule,
+and the registered ownership request, drain refusal and counter events.
 
-| Figure | Requirement | Measured (second run) |
+| Figure | Requirement | Measured (third run) |
 | --- | --- | --- |
-| Total area | none | 134,074 um2, of which 33,573 um2 are macros (44 fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp) |
-| gl_at, gl_vt and gl_vpf against the LSU | at most 10% | 14.1% (18,964 um2: gl_at 6,839, gl_vt 11,463, gl_vpf 662) |
-| Setup at 425 MHz, WC | no negative slack | -769.0 ps worst, 9,793 failing endpoints |
-| Hold, BC | no negative slack | -22.3 ps worst, 9 failing endpoints |
+| Total area | none | 132,185 um2, of which 33,573 um2 are macros (44 fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp) |
+| gl_at, gl_vt and gl_vpf against the LSU | at most 10% | 12.68% (16,758 um2: gl_at 6,625, gl_vt 9,471, gl_vpf 662) |
+| Setup at 425 MHz, WC | no negative slack | -166.5 ps worst, 199 failing endpoints |
+| Hold, BC | no negative slack | -20.7 ps worst, 9 failing endpoints |
 
 `make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
@@ -175,21 +177,22 @@ it, 23 of them in the mutant stage.
   instance reads a new line (stride_sum_b64, du64, h64, bu72) find the pipes busy with demand replays and
   the four-MSHR gate of the prefetch engine rarely open. In stride_nest about 32 instances are in flight,
   more than a row, so confident lookups aim past the row end. Two attempts have been made.
-- The predictor takes 14.1% of the LSU area against the 10% limit (`make synth`, figures above). The
-  value table alone is 11,463 um2, over three times the plan's estimate, most of it in the update and
-  read logic around its 8,600 flops. One attempt has been made, and the stricter use rule, which adds
-  compares to gl_at, has not been through synthesis.
-- Setup timing at 425 MHz is not met after two attempts since allocation moved to LS4. The best figure
-  is the second run above, -769.0 ps on 9,793 endpoints. The early decode of L2 responses removed the
-  fill-beat notice route (100 endpoints at -84 ps in the first run). Almost every failing endpoint now
-  starts at the flush inputs (`i_flush_rob_id`) or `i_rob_head`, which decide in the same cycle whether
-  the atomic at the ROB head cancels its ownership request and which LDQ entries are squashed, and runs
-  on through that cycle's MSHR allocation or the LDQ into the value table's entries (8,189 endpoints at
-  -216 ps and 229 at -177 ps), the LDQ's replay state (510, -265 ps), the cache's line state (411, -66
-  ps) and the event counters (-769 ps). The store buffer's drain-refusal to hold path fails by 393 ps on
-  72 endpoints and reaches the value table (190 endpoints, -227 ps). The fix is to register these
-  decisions before they reach the allocator and the value table.
-- Hold fails by up to 22.3 ps on 9 endpoints before placement, where decode inputs drive the read enable
+- The predictor takes 12.68% of the LSU area against the 10% limit (`make synth`, third run above)
+  after two attempts. The second attempt gave the value table one update record and one data write bus
+  (11,463 to 9,471 um2) and cut the address table's valid-bit reads and adders (6,839 to 6,625 um2, with
+  the stricter use rule's compares added). The value table is still near three times the plan's
+  estimate, because its 8,600 flops alone take about 3,200 um2 and two lookups, two probes and the
+  update compare read them. Keeping the data in a register-file macro would save most of the rest but
+  moves the prediction a cycle later.
+- Setup timing at 425 MHz is not met. The best figure is the third run above, -166.5 ps on 199
+  endpoints, after the flush and ROB-head inputs were taken off the allocator and the value table and the
+  counter events and drain refusal were registered (-769.0 ps on 9,793 endpoints in the second run).
+  Every failing path now starts at the store buffer's ownership pick (`u_own_pick.o_line`), whose line
+  the MSHRs compare in the same cycle before the miss response reaches the LDQ's replay state (128
+  endpoints, -113.5 ps), the store buffer's hold (67, -72.7 ps) and, through the prefetch engine, a
+  counter event register (4, -166.5 ps). Registering the ownership request's line compare is the next
+  step and has not been tried.
+- Hold fails by up to 20.7 ps on 9 endpoints before placement, where decode inputs drive the read enable
   and address pins of gl_mdp's SSIT macros through at most one cell. No hold buffering is done before
   placement.
 - A store of a pair dispatched between a periodic clear of the SSIT and the pair's next training is in

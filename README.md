@@ -163,9 +163,10 @@ duplicated, credits, exclusive line states, forwarding from the youngest older s
 progress), in 93 s on eight cores with other jobs running (`doc/test_plan.rst`). Each property is also a
 concurrent assertion that every simulation runs.
 
-`make mutants`, the last stage of `make ci`, runs the 38 rows of `dv/mutants/mutants.tsv`, each on its
-own copy of the RTL. In `.ci/run` it killed 33, proved 3 equivalent with eqy and left m48 and the waived
-m51 (`dv/mutants/README.md`). `.ci/run` took 39 minutes on eight cores with a synthesis running beside
+`make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
+own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is
+listed as a known failure (`dv/mutants/README.md`). m51 left the table when its line went, and m58 and
+m59 were drawn in its place. `.ci/run` took 42 minutes on eight cores with a synthesis running beside
 it, 23 of them in the mutant stage.
 
 ## Known issues

@@ -655,8 +655,8 @@ others left.
      - 100.0% (79 of 79)
      - 97.7% (84 of 86)
    * - ``rtl/common``
-     - 100.0% (7 of 7)
-     - 100.0% (22 of 22)
+     - 100.0% (12 of 12)
+     - 100.0% (26 of 26)
    * - ``rtl/dc``
      - 100.0% (92 of 92)
      - 100.0% (104 of 104)
@@ -667,29 +667,30 @@ others left.
      - 94.2% (130 of 138)
      - 100.0% (82 of 82)
    * - ``rtl/mdp``
-     - 100.0% (63 of 63)
-     - 100.0% (78 of 78)
+     - 100.0% (69 of 69)
+     - 100.0% (84 of 84)
    * - ``rtl/mshr``
-     - 99.2% (119 of 120)
-     - 99.4% (157 of 158)
+     - 99.2% (125 of 126)
+     - 99.4% (165 of 166)
    * - ``rtl/sbuf``
-     - 99.4% (175 of 176)
-     - 97.9% (229 of 234)
+     - 100.0% (179 of 179)
+     - 97.9% (237 of 242)
    * - ``rtl/stq``
      - 98.4% (62 of 63)
      - 100.0% (68 of 68)
    * - ``rtl/top``
-     - 100.0% (22 of 22)
-     - 91.7% (33 of 36)
+     - 100.0% (23 of 23)
+     - 92.1% (35 of 38)
    * - ``rtl/vp``
-     - 99.0% (191 of 193)
-     - 99.3% (133 of 134)
+     - 99.0% (204 of 206)
+     - 100.0% (144 of 144)
    * - All of ``rtl/``
-     - 98.6% (948 of 961)
-     - 98.8% (1,010 of 1,022)
+     - 98.8% (983 of 995)
+     - 99.0% (1,049 of 1,060)
 
-The figures come from one run of ``make coverage``: the whole list on the nine harnesses (192 passing
-tests and the 10 expected failures, which add nothing) and the 79 tests of the unit benches. The places
+The figures come from one run of ``make coverage`` on the current RTL: the whole list on the nine
+harnesses (212 passing tests and the 10 expected failures, which add nothing) and the 82 tests of the
+unit benches. The places
 that no test reaches are listed below, so that tests can be written for them.
 
 .. list-table::
@@ -710,8 +711,6 @@ that no test reaches are listed below, so that tests can be written for them.
    * - ``gl_mshr.sv``
      - An uncached request that waits in NC_SEND, and the default arm of the uncached state machine,
        which no state encoding reaches
-   * - ``gl_vt.sv``
-     - A store and an AMO that update one doubleword in one cycle
    * - ``gl_stq.sv``
      - An LR that takes a page fault (its cause turned into a load page fault)
 

@@ -149,13 +149,12 @@ and the registered ownership request, drain refusal and counter events.
 `make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
 
-`make coverage` reached 98.6% of the line points (948 of 961) and 98.8% of the branch points (1,010 of
-1,022) of `rtl/`, against the 90% of the requirements, with every file and unit in `doc/test_plan.rst`.
-The only exclusion is the assertion and statistics code under `` `ifndef SYNTHESIS ``
-(`dv/coverage/exclusions.txt`). The target is not part of `make ci`, because it has not been timed on
-eight cores. At two jobs (`COV_JOBS=2`) on a machine shared with other builds, the run that gave the
-figure took 16 minutes with the benches already built. Building the nine harnesses again with coverage
-took another 38 minutes at two jobs, and the unit benches about 6.
+`make coverage` reached 98.8% of the line points (983 of 995) and 99.0% of the branch points (1,049 of
+1,060) of `rtl/` on the current RTL, against the 90% of the requirements. The figures per unit and the
+points that no test reaches are in `doc/test_plan.rst`. The only exclusion is
+the assertion and statistics code under `` `ifndef SYNTHESIS `` (`dv/coverage/exclusions.txt`). The run
+took 18 minutes from an empty build folder with `make -j8 coverage COV_JOBS=8` while little else ran.
+The target is not part of `make ci`, which would then take about an hour.
 
 `make formal` passes all eleven SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if,
 gl_mshr_wbb, gl_dc_state and gl_stq_fwd, each a complete k-induction proof (ordering, nothing lost or

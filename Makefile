@@ -41,6 +41,7 @@ include dv/unit/mdp/unit.mk
 include dv/unit/vp/unit.mk
 include dv/mutants/mutants.mk
 include dv/coverage/coverage.mk
+include dv/gls/gls.mk
 
 # Self-checking unit and top-level tests, then the measured targets
 test: vp-model-check unit-dc unit-mdp unit-vp tb-tests

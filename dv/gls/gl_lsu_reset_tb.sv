@@ -187,7 +187,7 @@ module gl_lsu_reset_tb;
     // Inputs change 1 ns after the rising edge and outputs are checked at the falling edge, so the
     // first check sees the outputs of the first reset edge.
     clk = 1'b0;
-    rst_n = 1'b0;
+    rst_n = reset_cycles == 0;
     failures = 0;
     rsp_credits = 0;
     snp_credits = 0;

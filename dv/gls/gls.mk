@@ -13,13 +13,19 @@ GLS_JOBS ?= 4
 GLS_TIMEOUT ?= 3600
 
 # The netlist harness is the top-level harness on a wrapper that gives the netlist the RTL ports.
-# Verilator cannot read the sequential cell file (its flops are UDP tables), so the flow's own flop
-# models stand in for it.
+# Verilator cannot read the sequential cell file (its flops are UDP tables), so the flow's dff.v and
+# our asap7_flops.sv stand in for it.
 GLS_TB := $(GLS_BUILD)/tb/tb_top
 GLS_WRAPPER := $(GLS_BUILD)/gl_lsu_gate.sv
-GLS_VERILATOR_CELLS = $(wildcard $(GLS_CELLS)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELLS)/dff.v $(GLS_CELLS)/empty.v
+GLS_VERILATOR_CELLS = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(GLS_CELLS)/asap7sc7p5t_$(group)_RVT_*.v)) \
+  $(GLS_CELLS)/dff.v $(GLS_DIR)/asap7_flops.sv $(GLS_CELLS)/empty.v
+# Each unit of the netlist is verilated on its own (hierarchical blocks), one at a time, because the
+# whole netlist in one Verilator run needs more memory than the machine has. Each block still parses
+# the whole netlist, so a block takes about 5 GB beside the 7.5 GB of the top run.
+GLS_HIER := $(GLS_BUILD)/hier_blocks.vlt
 GLS_VERILATOR_FLAGS := $(filter-out --top-module gl_lsu -j $(TB_JOBS),$(TB_VERILATOR_FLAGS)) \
-  -j $(GLS_JOBS) --top-module gl_lsu_gate --prefix Vgl_lsu
+  --build-jobs $(GLS_JOBS) --verilate-jobs 1 --top-module gl_lsu_gate --prefix Vgl_lsu \
+  --hierarchical --hierarchical-threads 1
 GLS_DEFINES := $(shell sed -n 's/^+define+/+define+/p' $(GLS_ROOT)/rtl/builds/gl_lsu_vp1_vpf1_mdp1.f)
 
 .PHONY: gls gls-test gls-reset gls-netlist gls-harness
@@ -37,10 +43,18 @@ $(GLS_WRAPPER): $(GLS_ROOT)/rtl/top/gl_lsu.sv $(GLS_DIR)/netlist_wrapper.sh
 	@mkdir -p $(dir $@)
 	$(GLS_DIR)/netlist_wrapper.sh gl_lsu $< > $@.tmp && mv $@.tmp $@
 
-$(GLS_TB): $(GLS_NETLIST) $(GLS_WRAPPER) $(GLS_MODELS) $(TB_SOURCES) $(TB_HEADERS)
+# Every module of the netlist but the top is a unit
+$(GLS_HIER): $(GLS_NETLIST)
+	@mkdir -p $(dir $@)
+	@{ echo '`verilator_config'; \
+	  sed -n 's/^module \\\([^ ]*\) .*/hier_block -module "\1"/p' $< | grep -v '"gl_lsu"'; } > $@.tmp
+	@test $$(grep -c hier_block $@.tmp) -gt 0 || { echo "gls: no unit modules in $<" >&2; exit 1; }
+	@mv $@.tmp $@
+
+$(GLS_TB): $(GLS_NETLIST) $(GLS_WRAPPER) $(GLS_HIER) $(GLS_MODELS) $(GLS_DIR)/asap7_flops.sv $(TB_SOURCES) $(TB_HEADERS)
 	@mkdir -p $(dir $@)
 	@start=$$(date +%s); \
-	cd $(GLS_ROOT) && $(VERILATOR) $(GLS_VERILATOR_FLAGS) -Mdir $(dir $@) $(GLS_DEFINES) \
+	cd $(GLS_ROOT) && $(VERILATOR) $(GLS_VERILATOR_FLAGS) -Mdir $(dir $@) $(GLS_DEFINES) $(GLS_HIER) \
 	  rtl/common/gl_pkg.sv $(GLS_WRAPPER) $(GLS_NETLIST) $(GLS_MODELS) $(GLS_VERILATOR_CELLS) \
 	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES) > $(GLS_BUILD)/tb.log 2>&1 \
 	  || { tail -n 20 $(GLS_BUILD)/tb.log; echo "gls: harness build failed, see $(GLS_BUILD)/tb.log" >&2; exit 1; }; \

@@ -63,4 +63,13 @@ for cycles in "$@"; do
       ;;
   esac
 done
+# A run without reset must find unknown control outputs, or the bench could not fail
+log=$build/reset_none.log
+vvp -n "$build/reset.vvp" "+reset_cycles=0" > "$log" 2>&1 || true
+if grep -q "^gls-reset: FAIL" "$log" && grep -q "unknown" "$log"; then
+  echo "gls-reset: a run without reset finds unknown outputs, as it must"
+else
+  echo "gls-reset: a run without reset found no unknown output, see $log"
+  status=1
+fi
 exit $status

@@ -1404,3 +1404,145 @@ Left out of the formal runs:
   proof bounds how long the requesters go without an advance.
 * The write-back buffer's progress is only that a due step is offered. Entries are served lowest
   number first, so a bound on the wait would depend on the L2 and the MSHRs, and none is proved.
+
+Gate-level runs
+---------------
+
+The synthesized netlist of the default build is simulated in two ways, outside ``make ci`` because both
+need the netlist of ``make synth``. ``make gls-test`` runs top-level tests on it in Verilator, and ``make
+gls-reset`` starts it from unknown state in Icarus. ``make gls`` runs both. They read
+``build/synth/results/asap7/gl_lsu/base/1_2_yosys.v`` unless ``GLS_NETLIST`` names another netlist, and
+they fail when the netlist, the cell models or a result line is missing.
+
+Both use the flow's ASAP7 cell models (``platforms/asap7/verilog/stdcell``) and our own models of the
+SRAM macros in ``dv/gls/``. The flow's own Verilog for these macros cannot be used: its fakeregfile
+modules have the one-port pins of a fakeram, and its fakeram ORs the write data into the old word. Our
+models have the pins of the macros' Liberty views and the behaviour of the RAM wrappers, and return
+unknown data where a macro leaves the result open:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Macro
+     - Model
+   * - ``fakeram_256x64``
+     - One port. With ``ce_in`` high, a write when ``we_in`` is high and otherwise a read, whose data
+       appears after the edge and holds until the next read.
+   * - ``fakeregfile_128x64``, ``fakeregfile_64x64``
+     - One read and one write port, with a bit write mask. Read data appears after the edge and holds
+       until the next read. A read of the row written at the same edge returns undefined bits where
+       the mask is set (X in Icarus, random in Verilator), and the model prints how often that happened
+       at the end of the run.
+
+In Icarus an unknown enable or address makes the whole array unknown.
+
+Netlist harness
+~~~~~~~~~~~~~~~
+
+``make gls-test`` builds the harness of ``make tb-tests`` from the same C++ sources, with the netlist in
+place of the RTL. The netlist packs each unpacked array port into one vector (lane 0 in the top bits), so
+``dv/gls/netlist_wrapper.sh`` writes ``gl_lsu_gate`` from the port list of ``rtl/top/gl_lsu.sv``. It has
+the RTL ports and holds the netlist, and Verilator names it ``Vgl_lsu`` so the harness compiles
+unchanged. Verilator cannot read the flops of the sequential cell file, which are UDP tables, so the
+flow's ``dff.v`` and our ``dv/gls/asap7_flops.sv`` (``DFFHQx4``, the flop that synthesis picks) stand in
+for it. At full size the netlist is too large for one Verilator run on a 24 GB machine (the one run we
+tried had passed 6.5 GB two minutes in and was still growing), so every unit is verilated as a
+hierarchical block of its own, ``GLS_JOBS`` blocks at a time (2 by default). Each block run still parses
+the whole netlist and takes about 5 GB, and the top run holds 7.5 GB after its own parse, so the build
+needs about 18 GB at ``GLS_JOBS=2`` and 13 GB at ``GLS_JOBS=1``. The harness only drives and reads
+top-level ports, so every check of a normal run also runs on the netlist, except the following:
+
+* The RTL assertions are not in the netlist, so the per-cycle count of assertion failures stays at zero.
+* Verilator has two states, so an X in the netlist shows up as a random value. Only the reset run in
+  Icarus looks for X.
+* Only the default build is synthesized, so a test that names a harness with ``--tb`` cannot run.
+* No coverage is collected.
+
+``GLS_TESTS`` chooses the tests from ``dv/tests/tests.list``, and each keeps its line there under the name
+``gls_NAME``. The sign-off test is ``dir_smoke``, a short directed list of loads, stores, misaligned
+accesses, fences and misses through the cache and the L2 model. The default list adds
+``vp_stride_sum_d8``, a trace run that uses the predictor and its macros.
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gls-reset`` compiles ``dv/gls/gl_lsu_reset_tb.sv`` with the netlist, the cell models
+(``*_RVT_*.v`` and ``empty.v``) and the macro models in Icarus. Every flop and macro starts at X, and
+every input is held at an idle value from time zero: zero, except ``i_priv`` at 3 (M-mode) and
+``i_ptw_req_ready`` high. Reset is held low for N cycles and released, and the bench runs 200 more
+cycles. From the first reset edge on, every control output must be 0 or 1:
+
+``o_pred_valid``, ``o_disp_ld_ready``, ``o_disp_st_ready``, ``o_ld_issue_ready``, ``o_st_issue_ready``,
+``o_st_data_ready``, ``o_wakeup_valid``, ``o_wb_valid``, ``o_wb_cancel``, ``o_ld_cmpl_valid``,
+``o_ld_cmpl_flush_younger``, ``o_st_cmpl_valid``, ``o_head_cmpl_valid``, ``o_head_started``,
+``o_flush_req_valid``, ``o_commit_st_ready``, ``o_reg_ready``, ``o_reg_rvalid``, ``o_store_path_empty``,
+``o_err_irq``, ``o_ptw_req_valid``, ``o_l2_req_valid``, ``o_l2_rsp_credit``, ``o_l2_snp_credit`` and
+``o_l2_dat_valid``.
+
+The bench also checks the reset rules of ``doc/interface.rst`` and ``doc/registers.rst``. While
+``i_rst_n`` is low, every one of these outputs except ``o_ld_cmpl_flush_younger``, ``o_store_path_empty``
+and ``o_err_irq`` is 0. ``o_reg_ready`` is high in every cycle after that, and the LSU returns exactly 4
+response credits and 2 snoop credits. The target runs with N = 8 and N = 1, because the specification
+says that one reset cycle is enough. Data outputs are not checked.
+
+Results
+~~~~~~~
+
+The runs below are on the netlist of an earlier ``make synth`` run: 795,882 cells, of which 79,545 are
+flops (all ``DFFHQx4``), with 44 ``fakeram_256x64`` and 12 ``fakeregfile_128x64``. That netlist is no
+longer at hand, and the runs have not been repeated on the current RTL. The machine had a load of about
+25 on eight cores, with a layout and other builds running, so the times are long.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 16 36
+
+   * - Run
+     - Cycles
+     - Wall time
+     - Result
+   * - ``make gls-reset``, Icarus compile
+     -
+     - 164 s
+     - 7.9 GB peak
+   * - ``make gls-reset``, reset of 8 cycles
+     - 208
+     - 153 s
+     - pass
+   * - ``make gls-reset``, reset of 1 cycle
+     - 201
+     - 192 s
+     - pass
+   * - ``make gls-test``, harness build
+     -
+     - not finished
+     - stopped in each of five attempts, when the machine ran short of memory
+
+The netlist harness has not been built on the synthesized netlist, so no top-level test has passed on
+it yet. To try the flow, ``make gls-test`` was run with ``GLS_NETLIST`` set to the design as Yosys
+elaborates it (``read_slang``, ``proc``, ``bwmuxmap`` and ``write_verilog``, macros as black boxes),
+which has the same ports and macro instances as the synthesized netlist but no cells:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 16 36
+
+   * - Test
+     - Cycles
+     - Wall time
+     - Result
+   * - ``gls_dir_smoke``
+     - 147
+     - 0 s
+     - pass
+   * - ``gls_vp_stride_sum_d8``
+     - 23,594
+     - 31 s
+     - fail, coverage 0.01% against 40% (known failure)
+
+In ``gls_vp_stride_sum_d8`` the address table read a row in the cycle in which its update stage wrote that
+row 16,361 times, in bank 1. The RTL wrapper returns the old data there, and the predictor reaches 57.94%
+coverage on the RTL. The macro model returns random bits, so the lookups see corrupt entries and their
+predictions fail verification. Committed values stay correct. The address table has to bypass the entry
+being written, or hold a lookup off that row, before the test can pass on a netlist.

@@ -9,7 +9,7 @@ GLS_MODELS := $(addprefix $(GLS_DIR)/,fakeram_256x64.sv fakeregfile_128x64.sv fa
 # Top-level tests of dv/tests/tests.list to run on the netlist, and the reset lengths of the run from X
 GLS_TESTS ?= dir_smoke vp_stride_sum_d8
 GLS_RESET_CYCLES ?= 8 1
-GLS_JOBS ?= 4
+GLS_JOBS ?= 2
 GLS_TIMEOUT ?= 3600
 
 # The netlist harness is the top-level harness on a wrapper that gives the netlist the RTL ports.
@@ -19,13 +19,13 @@ GLS_TB := $(GLS_BUILD)/tb/tb_top
 GLS_WRAPPER := $(GLS_BUILD)/gl_lsu_gate.sv
 GLS_VERILATOR_CELLS = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(GLS_CELLS)/asap7sc7p5t_$(group)_RVT_*.v)) \
   $(GLS_CELLS)/dff.v $(GLS_DIR)/asap7_flops.sv $(GLS_CELLS)/empty.v
-# Each unit of the netlist is verilated on its own (hierarchical blocks), one at a time, because the
-# whole netlist in one Verilator run needs more memory than the machine has. Each block still parses
-# the whole netlist, so a block takes about 5 GB beside the 7.5 GB of the top run.
+# Each unit of the netlist is verilated on its own (hierarchical blocks), because the whole netlist in
+# one Verilator run needs more memory than the machine has. Each block run still parses the whole
+# netlist and takes about 5 GB, and GLS_JOBS of them run at a time, so keep GLS_JOBS at 2 on a 24 GB
+# machine.
 GLS_HIER := $(GLS_BUILD)/hier_blocks.vlt
 GLS_VERILATOR_FLAGS := $(filter-out --top-module gl_lsu -j $(TB_JOBS),$(TB_VERILATOR_FLAGS)) \
-  --build-jobs $(GLS_JOBS) --verilate-jobs 1 --top-module gl_lsu_gate --prefix Vgl_lsu \
-  --hierarchical --hierarchical-threads 1
+  --build-jobs $(GLS_JOBS) --verilate-jobs 1 --top-module gl_lsu_gate --prefix Vgl_lsu --hierarchical
 GLS_DEFINES := $(shell sed -n 's/^+define+/+define+/p' $(GLS_ROOT)/rtl/builds/gl_lsu_vp1_vpf1_mdp1.f)
 
 .PHONY: gls gls-test gls-reset gls-netlist gls-harness

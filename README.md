@@ -90,6 +90,7 @@ SymbiYosys with the Yices solver for `make formal`, and eqy for `make mutants`.
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
 | `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time |
 | `make coverage` | Line and branch coverage of `rtl/` over the top-level list and the three unit benches, built again with Verilator's coverage points, against 90% (outside CI) |
+| `make gls` | `make gls-reset` and `make gls-test` on the netlist of `make synth` (`GLS_NETLIST`): a reset from X in Icarus with the ASAP7 cell models, and top-level tests on the netlist in Verilator (outside CI) |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -145,6 +146,13 @@ and the registered ownership request, drain refusal and counter events.
 | gl_at, gl_vt and gl_vpf against the LSU | at most 10% | 12.68% (16,758 um2: gl_at 6,625, gl_vt 9,471, gl_vpf 662) |
 | Setup at 425 MHz, WC | no negative slack | -166.5 ps worst, 199 failing endpoints |
 | Hold, BC | no negative slack | -20.7 ps worst, 9 failing endpoints |
+
+`make gls-reset` passed on the netlist of an earlier `make synth` run (795,882 cells), which is no
+longer at hand, and has not been run again since. Started from X in Icarus with every input idle, every
+valid, ready, credit, request and flush output of `gl_lsu` was known from the first reset edge on, after
+a reset of 8 cycles and of 1 cycle (`doc/test_plan.rst`). `make gls-test` has not run on a synthesized
+netlist, because its Verilator build ran out of memory on the shared machine, so the top-level test on
+the netlist that the sign-off asks for is still open.
 
 `make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
@@ -217,5 +225,14 @@ it, 23 of them in the mutant stage.
   forwarding rule against younger stores and the MSHR allocator have no proof yet, and the arbiter's and
   write-back buffer's progress bounds count only cycles in which they advance.
 - `make pnr` has not been run. At this size the layout will have to go unit by unit.
+- No top-level test has passed on the synthesized netlist. `make gls-test` builds the harness unit by
+  unit, which needs about 18 GB at `GLS_JOBS=2` and 13 GB at `GLS_JOBS=1`, and each of five attempts
+  was stopped when the shared machine ran short of memory.
+- The address table reads a row in the cycle in which its update stage writes that row, and uses the
+  old data. `gl_ram_1r1w` promises old data, but the fakeregfile_128x64 macro defines no value there, so
+  our macro model returns random bits in the written bits. `gls_vp_stride_sum_d8` (`make gls-test` on
+  the design as Yosys elaborates it, with the macro models) hit this 16,361 times, and the predictor's
+  coverage fell to 0.01% against 57.94% on the RTL. Committed values stayed correct. The RTL has to
+  bypass the entry being written or hold the lookup off that row.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

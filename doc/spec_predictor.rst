@@ -66,8 +66,12 @@ makes no prediction. A lookup whose bank read port is taken by an update makes n
 Prediction stages
 ~~~~~~~~~~~~~~~~~
 
-P0 is the decode cycle D. The prediction leaves a flop at the start of D+3, where the core can use it for
-a load it dispatches in D+3 or later.
+P0 is the decode cycle D. The prediction's valid flag and decode tag leave a flop at the start of D+3,
+where the core can use the prediction for a load it dispatches in D+3 or later. The value comes out of
+the VT's data macro in D+3 (about 220 ps after the edge at WC) and passes the byte select and sign
+extension on its way to the port, so it is a late output, valid about 0.7 ns into D+3 at WC. A load
+dispatched in D+3 still gets its prediction, because the core takes the value with the dispatch at the
+end of the cycle.
 
 .. list-table::
    :header-rows: 1
@@ -88,9 +92,14 @@ a load it dispatches in D+3 or later.
        distance is formed alongside.
    * - P2
      - D+2
-     - VT lookup with the predicted address, byte select, size and sign extension, match against the
-       STQ, use rule, registered for the core. Prefetch address = predicted address + stride x distance,
-       off the path to the core. What the AT learned is written into the window.
+     - VT tag lookup in flops with the predicted address, and the set and hit way presented to the
+       lane's VT data macro, which samples them at the edge that ends P2. Match against the STQ and the
+       use rule, registered for the core with the byte offset, size and sign. Prefetch address =
+       predicted address + stride x distance, off the path to the core. What the AT learned is written
+       into the window.
+   * - D+3
+     - D+3
+     - VT data out of the macro, byte select, size and sign extension, to ``o_pred_value``.
 
 Strides are sign-extended and addresses wrap at 48 bits.
 
@@ -354,9 +363,12 @@ lose their bank.
 Value table
 -----------
 
-The VT holds 64 entries in 16 sets of 4 ways, all in flops. The set index is address bits [6:3], which lie
-inside the page offset, so a lookup by virtual address and an update by physical address find the same
-set.
+The VT holds 64 entries in 16 sets of 4 ways. The set index is address bits [6:3], which lie inside the
+page offset, so a lookup by virtual address and an update by physical address find the same set. The valid
+bits, hashed tags, physical addresses and cache locations are in flops, because every coherence event
+compares them. The data is in two fakeregfile_64x64 macros, one per lookup lane, behind the masked 1R1W
+RAM wrapper. Each has one row per entry, row = {set, way}, and both take the same write in the same
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -379,14 +391,24 @@ set.
      - Where the L1D holds the line: VA[13:12] and the cache way the read hit.
    * - Data
      - 64
-     - The doubleword.
+     - The doubleword, in the same row of both data macros.
 
-A lookup compares the hashed tag of the predicted address with the four ways of its set and returns the
-whole doubleword. If several ways hit, the lowest wins. A false hit on the hash is a wrong prediction,
-which the check in LS3 catches. Every coherence match uses the exact physical address or the cache
-location. The hashed tag is what keeps the predictor inside its area budget. Lookups answer
-combinationally in P2, and gl_at registers the result. The prefetch engine has two more read ports of the
-same kind, without data, to test whether a candidate is already covered.
+A lookup compares the hashed tag of the predicted address with the four ways of its set in P2. If several
+ways hit, the lowest wins. The hit is answered in P2, and the set and hit way go to the lane's data
+macro as its read row, so the whole doubleword comes out in D+3, where gl_at selects the bytes. A false
+hit on the hash is a wrong prediction, which the check in LS3 catches. Every coherence match uses the
+exact physical address or the cache location. The hashed tag is what keeps the predictor inside its area
+budget. The prefetch engine has two more tag ports of the same kind, without data, to test whether a
+candidate is already covered.
+
+The macro samples its read row at the edge that ends P2, so a lookup sees the writes of every cycle
+before P2, as a table in flops read in P2 would. Its read data is undefined when the same row is written
+at that edge, and the RAM wrapper's simulation model returns X there (a garbage pattern in Verilator).
+We therefore compare each lane's read row with the write bus's row in P2, and a lookup whose row is
+written in its P2 cycle, by an update or an allocation, misses and makes no prediction. For example, a
+store to a doubleword held in set 5, way 2 that enters the store buffer in the P2 cycle of a lookup of
+that doubleword writes row 22 at the edge that ends P2, so the lookup reports a miss. The same lookup one
+cycle later reads the new bytes.
 
 Allocation
 ~~~~~~~~~~
@@ -406,9 +428,9 @@ by the set's round-robin pointer, which then moves on. For example, a loop-invar
 VT on every instance keeps rewriting one way, and a store to its doubleword updates that one copy.
 
 An allocation shares one data write bus with the update record described below, and the allocation has
-priority. Every entry therefore takes at most one data write per cycle, and each data bit needs only a
-two-way choice between its own value and the bus. In a cycle with both, the update record invalidates the
-entry it matches instead of writing its bytes. The update's doubleword is never the allocation's own,
+priority. The bus writes one row of both data macros per cycle, and the update's byte mask becomes the
+macros' bit write mask. In a cycle with both, the update record invalidates the entry it matches instead
+of writing its bytes, so no committed store is left out of the table. The update's doubleword is never the allocation's own,
 because the fill guard drops an allocation whose doubleword is updated in its LS3 cycle. An allocation
 also takes its way over every invalidation of that way in the same cycle, since it replaces the way's
 contents.
@@ -597,7 +619,9 @@ allocator, and with small models of the cache, store buffer and MSHRs. The cache
 allocator's victim requests as gl_dc does: it proposes a way for the LS3 set, registers it, and in LS4
 withdraws it if a tag write lands in that way, and its fills reach the allocator as installs. After every
 cycle the bench checks that each valid VT entry lies on a line the cache model holds at the entry's
-location, or on the location evicted in the cycle before, and carries the committed value, and that no eviction takes a way that another MSHR will fill.
+location, or on the location evicted in the cycle before, and carries the committed value in the rows of
+both data macros, and that no eviction takes a way that another MSHR will fill. The value of every lookup
+that hits is checked in the next cycle against the memory that the lookup saw.
 Its directed tests are:
 
 .. list-table::

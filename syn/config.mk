@@ -48,7 +48,7 @@ export ADDER_MAP_FILE :=
 export SYNTH_MEMORY_MAX_BITS = 6144
 
 # SRAM macros
-GL_MACROS = fakeram_256x64 fakeregfile_128x64
+GL_MACROS = fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(GL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(GL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -24,6 +24,14 @@ set_input_delay -min $input_min -clock core_clock $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
 
+# The predicted value is a late output. It comes from the value table's data macro
+# (about 220 ps clock to output) through the byte select and sign extension in
+# D+3, and the core takes it no earlier than 700 ps after the edge. Valid and tag
+# leave flops and keep the common budget.
+set pred_value_ready 700
+set_output_delay -max [expr {$clk_period - $pred_value_ready}] -clock core_clock \
+    [get_ports o_pred_value]
+
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

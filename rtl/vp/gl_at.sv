@@ -4,6 +4,7 @@
 // banks with the update queue and counts the older instances; P1 takes the
 // entry and forms the predicted address; P2 looks up the value table and
 // registers the prediction for the core, which sees it at the start of D+3.
+// The value itself comes from the value table's macro in D+3 and is sized there.
 module gl_at
   import gl_pkg::*;
   import gl_at_pkg::*;
@@ -126,13 +127,14 @@ module gl_at
   logic p2_atomic_in_flight;
   logic p2_store_unaddressed;
   logic [DEC_LOADS-1:0] p2_use;
-  xlen_t p2_value[DEC_LOADS];
   low_sum_t pf_low_sum[DEC_LOADS];
 
   // Prediction flops
   logic [DEC_LOADS-1:0] pred_valid_r;
   dec_tag_t pred_tag_r[DEC_LOADS];
-  xlen_t pred_value_r[DEC_LOADS];
+  logic [DW_OFFSET_WIDTH-1:0] pred_offset_r[DEC_LOADS];
+  mem_size_e pred_size_r[DEC_LOADS];
+  logic [DEC_LOADS-1:0] pred_signed_r;
 
   // Stores looked up but not dispatched, by decode tag
   logic [WINDOW_DEPTH-1:0] store_window_r;
@@ -427,11 +429,9 @@ module gl_at
   assign p2_atomic_in_flight  = |i_stq_atomic;
   assign p2_store_unaddressed = (store_window_r != '0) || (i_stq_addr_pending != '0);
 
-  // P2: value table, use rule, value sizing
+  // P2: value table, use rule
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      xlen_t aligned;
-      logic  sign_fill;
       o_vt_lookup_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
       o_vt_lookup_va[lane] = p2_pred_va_r[lane];
       p2_vt_hit[lane] = o_vt_lookup_valid[lane] && i_vt_lookup_hit[lane];
@@ -439,26 +439,6 @@ module gl_at
           !p2_hold_r[lane] && !crosses_dw(p2_size_r[lane], p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]);
       p2_use[lane] = p2_usable[lane] && !p2_store_match[lane] && !p2_atomic_in_flight &&
           !(p2_store_dep_r[lane] && p2_store_unaddressed);
-
-      aligned = i_vt_lookup_data[lane] >>
-          (BIT_OFFSET_WIDTH'(p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]) << BYTE_SHIFT);
-      p2_value[lane] = aligned;
-      sign_fill = 1'b0;
-      case (p2_size_r[lane])
-        SIZE_B: begin
-          sign_fill = p2_signed_r[lane] && aligned[BYTE_BITS-1];
-          p2_value[lane][XLEN-1:BYTE_BITS] = {(XLEN - BYTE_BITS) {sign_fill}};
-        end
-        SIZE_H: begin
-          sign_fill = p2_signed_r[lane] && aligned[HALF_BITS-1];
-          p2_value[lane][XLEN-1:HALF_BITS] = {(XLEN - HALF_BITS) {sign_fill}};
-        end
-        SIZE_W: begin
-          sign_fill = p2_signed_r[lane] && aligned[WORD_BITS-1];
-          p2_value[lane][XLEN-1:WORD_BITS] = {(XLEN - WORD_BITS) {sign_fill}};
-        end
-        default: ;
-      endcase
 
       // Off the path to the core: gl_vpf registers the candidate
       pf_low_sum[lane] = LOW_SUM_WIDTH'(p2_pred_va_r[lane][LOW_WIDTH-1:0]) +
@@ -478,14 +458,42 @@ module gl_at
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      pred_tag_r[lane]   <= p2_dec_tag_r[lane];
-      pred_value_r[lane] <= p2_value[lane];
+      pred_tag_r[lane] <= p2_dec_tag_r[lane];
+      pred_offset_r[lane] <= p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0];
+      pred_size_r[lane] <= p2_size_r[lane];
     end
+    pred_signed_r <= p2_signed_r;
   end
 
   assign o_pred_valid = pred_valid_r;
   assign o_pred_tag   = pred_tag_r;
-  assign o_pred_value = pred_value_r;
+
+  // D+3: byte select, size and sign behind the macro. This is a late output, valid about
+  // 0.7 ns into the cycle at WC, and the SDC gives it its own output delay.
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      xlen_t aligned;
+      logic  sign_fill;
+      aligned = i_vt_lookup_data[lane] >> (BIT_OFFSET_WIDTH'(pred_offset_r[lane]) << BYTE_SHIFT);
+      o_pred_value[lane] = aligned;
+      sign_fill = 1'b0;
+      case (pred_size_r[lane])
+        SIZE_B: begin
+          sign_fill = pred_signed_r[lane] && aligned[BYTE_BITS-1];
+          o_pred_value[lane][XLEN-1:BYTE_BITS] = {(XLEN - BYTE_BITS) {sign_fill}};
+        end
+        SIZE_H: begin
+          sign_fill = pred_signed_r[lane] && aligned[HALF_BITS-1];
+          o_pred_value[lane][XLEN-1:HALF_BITS] = {(XLEN - HALF_BITS) {sign_fill}};
+        end
+        SIZE_W: begin
+          sign_fill = pred_signed_r[lane] && aligned[WORD_BITS-1];
+          o_pred_value[lane][XLEN-1:WORD_BITS] = {(XLEN - WORD_BITS) {sign_fill}};
+        end
+        default: ;
+      endcase
+    end
+  end
 
   // Window. A lookup in the cycle of a flush is not entered, because the
   // flush empties the window and the lookup is on the flushed path.

@@ -1,9 +1,10 @@
-// Value table: 64 doublewords in 16 sets of 4 ways, held in flops. Lookups match a
-// hash of the virtual tag, while every coherence event matches the physical
-// doubleword or the cache location the entry was read from. Entries take at most one
-// data write a cycle, an allocation or one update record, and a write that loses the
-// bus invalidates its entry instead. A fill is taken from a load pipe's LS3 only if
-// nothing touched its doubleword since the pipe read it, which the guard tracks.
+// Value table: 64 doublewords in 16 sets of 4 ways. Valid bits, hashed virtual tags,
+// physical addresses and cache locations sit in flops, and the data sits in one
+// register-file macro per lookup lane, with one row per entry. P2 matches the hashed tag
+// and presents the hit row to the lane's macro, whose output is the value in D+3. Both
+// macros take the one write bus, an allocation or else one update record, and an update
+// that meets an allocation invalidates its entry instead. A fill is taken from a load
+// pipe's LS3 only if nothing touched its doubleword since the pipe read it.
 module gl_vt
   import gl_pkg::*;
   import gl_vt_pkg::*;
@@ -15,6 +16,8 @@ module gl_vt
     input logic [DEC_LOADS-1:0] i_lookup_valid,
     input vaddr_t i_lookup_va[DEC_LOADS],
     output logic [DEC_LOADS-1:0] o_lookup_hit,
+
+    // Data of a hit in the cycle after the lookup, from the macro
     output xlen_t o_lookup_data[DEC_LOADS],
 
     // Coverage probes of prefetch candidates
@@ -72,6 +75,12 @@ module gl_vt
   vt_entry_t [ENTRIES-1:0] entry_r;
   vt_way_t victim_r[VT_SETS];
 
+  // Data write bus
+  logic write_enable;
+  vt_index_t write_row;
+  xlen_t write_data;
+  xlen_t write_bits;
+
   // Ways of the address's set whose hashed tag matches
   function automatic logic [VT_WAYS-1:0] way_hits(input va_dw_t dw);
     vt_set_t  set;
@@ -84,22 +93,46 @@ module gl_vt
     end
   endfunction
 
-  // Lookups and probes
+  // Lookups and probes. The macro samples the row at the edge that ends P2, and its data is
+  // undefined if the write bus takes the same row at that edge, so such a lookup misses.
+  logic [DEC_LOADS-1:0] read_enable;
+  vt_index_t read_row[DEC_LOADS];
+
   always_comb begin
     for (int l = 0; l < DEC_LOADS; l++) begin
       vt_set_t set;
       logic [VT_WAYS-1:0] ways;
-      set = i_lookup_va[l][VT_TAG_LSB-1:VT_SET_LSB];
+      vt_way_t way;
+      set  = i_lookup_va[l][VT_TAG_LSB-1:VT_SET_LSB];
       ways = way_hits(i_lookup_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]);
-      o_lookup_data[l] = '0;
+      way  = '0;
       for (int w = VT_WAYS - 1; w >= 0; w--) begin
         if (ways[w]) begin
-          o_lookup_data[l] = entry_r[entry_index(set, vt_way_t'(w))].data;
+          way = vt_way_t'(w);
         end
       end
-      o_lookup_hit[l] = i_lookup_valid[l] && (ways != '0) && !i_clear;
-      o_probe_hit[l]  = (way_hits(i_probe_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]) != '0);
+      read_row[l] = entry_index(set, way);
+      read_enable[l] = i_lookup_valid[l] && (ways != '0);
+      o_lookup_hit[l] = read_enable[l] && !i_clear && !(write_enable && (write_row == read_row[l]));
+      o_probe_hit[l] = (way_hits(i_probe_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]) != '0);
     end
+  end
+
+  // Data, one copy per lookup lane
+  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_data
+    gl_ram_1r1w_mask #(
+        .DEPTH(ENTRIES),
+        .WIDTH(XLEN)
+    ) u_data (
+        .i_clk  (i_clk),
+        .i_re   (read_enable[lane]),
+        .i_raddr(read_row[lane]),
+        .o_rdata(o_lookup_data[lane]),
+        .i_we   (write_enable),
+        .i_waddr(write_row),
+        .i_wdata(write_data),
+        .i_wmask(write_bits)
+    );
   end
 
   // Events of the previous cycle, for reads that saw the cache before the event landed
@@ -312,12 +345,36 @@ module gl_vt
   assign update = i_update.valid ? i_update : i_update_amo;
   assign update_pa = update.dw[DW_ADDR_WIDTH-1:VT_SET_WIDTH];
 
-  // Write bus: an allocation, else the update record's bytes
-  xlen_t write_data;
-  byte_mask_t write_mask;
+  // The valid way of the update's set that holds its doubleword
+  vt_set_t update_set;
+  logic [VT_WAYS-1:0] update_ways;
+  vt_way_t update_way;
 
-  assign write_data = fill_clean ? fill.data : update.data;
-  assign write_mask = fill_clean ? '1 : update.mask;
+  assign update_set = update.dw[VT_SET_WIDTH-1:0];
+
+  always_comb begin
+    for (int w = 0; w < VT_WAYS; w++) begin
+      update_ways[w] = update.valid && valid_r[entry_index(update_set, vt_way_t'(w))] &&
+          (entry_r[entry_index(update_set, vt_way_t'(w))].pa == update_pa);
+    end
+    update_way = '0;
+    for (int w = VT_WAYS - 1; w >= 0; w--) begin
+      if (update_ways[w]) begin
+        update_way = vt_way_t'(w);
+      end
+    end
+  end
+
+  // Write bus: an allocation, else the update record's bytes
+  always_comb begin
+    write_enable = fill_clean || (update_ways != '0);
+    write_row = fill_clean ? entry_index(alloc_set, alloc_way) :
+        entry_index(update_set, update_way);
+    write_data = fill_clean ? fill.data : update.data;
+    for (int b = 0; b < DW_BYTES; b++) begin
+      write_bits[b*BYTE_BITS+:BYTE_BITS] = {BYTE_BITS{fill_clean || update.mask[b]}};
+    end
+  end
 
   // Set and way decodes
   logic [VT_SETS-1:0] update_set_hit;
@@ -326,7 +383,7 @@ module gl_vt
 
   always_comb begin
     for (int s = 0; s < VT_SETS; s++) begin
-      update_set_hit[s] = update.valid && (update.dw[VT_SET_WIDTH-1:0] == vt_set_t'(s));
+      update_set_hit[s] = (update_set == vt_set_t'(s));
       alloc_set_hit[s]  = fill_clean && (alloc_set == vt_set_t'(s));
     end
     for (int w = 0; w < VT_WAYS; w++) begin
@@ -352,7 +409,7 @@ module gl_vt
         cache_set =
             entry_cache_set(entry_r[e].colour, entry_r[e].pa[SET_LOW_WIDTH-2:0], vt_set_t'(s));
 
-        update_hit = update_set_hit[s] && (entry_r[e].pa == update_pa);
+        update_hit = update_set_hit[s] && update_ways[w];
         alloc_write[e] = alloc_set_hit[s] && alloc_way_hit[w];
         update_write[e] = update_hit && !fill_clean;
 
@@ -367,11 +424,6 @@ module gl_vt
           entry_nxt[e].pa = alloc_pa;
           entry_nxt[e].colour = alloc_colour;
           entry_nxt[e].way = fill_way;
-        end
-        for (int b = 0; b < DW_BYTES; b++) begin
-          if ((alloc_write[e] || update_write[e]) && write_mask[b]) begin
-            entry_nxt[e].data[b*BYTE_BITS+:BYTE_BITS] = write_data[b*BYTE_BITS+:BYTE_BITS];
-          end
         end
       end
     end
@@ -443,6 +495,22 @@ module gl_vt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(alloc_write));
   a_update_entry_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(update_write & valid_r));
+  a_update_needs_valid_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (update_write & ~valid_r) == '0);
+
+  a_write_row_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_enable |-> (alloc_write[write_row] || update_write[write_row]));
+
+  // A lookup never hits a row that the write bus takes at its sampling edge, checked against
+  // the entry decodes rather than the encoded row
+  for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane_checks
+    a_hit_row_not_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_lookup_hit[lane] |-> !(alloc_write[read_row[lane]] || update_write[read_row[lane]]));
+    a_hit_reads_macro :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_hit[lane] |-> read_enable[lane]);
+  end
 
   // Lost writes leave no entry of their doubleword
   function automatic logic dw_held(input dw_addr_t dw);

@@ -32,13 +32,12 @@ package gl_vt_pkg;
   typedef logic [VPF_ID_WIDTH-1:0] vpf_id_t;
   typedef logic [VA_WIDTH-DW_OFFSET_WIDTH-1:0] va_dw_t;
 
-  // One entry; the set index supplies PA[6:3]
+  // One entry's flops; the set index supplies PA[6:3], and the data sits in the macros
   typedef struct packed {
     vt_hash_t hash;
-    vt_pa_t pa;
-    colour_t colour;
-    dc_way_t way;
-    xlen_t data;
+    vt_pa_t   pa;
+    colour_t  colour;
+    dc_way_t  way;
   } vt_entry_t;
 
   // Prefetch entry states

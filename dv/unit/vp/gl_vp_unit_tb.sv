@@ -663,6 +663,7 @@ module gl_vp_unit_tb;
           dw_addr_t dw;
           line_addr_t line;
           dc_set_t set;
+          xlen_t rows[DEC_LOADS];
           dw   = {u_vt.entry_r[e].pa, vt_set_t'(e / VT_WAYS)};
           line = dw[DW_ADDR_WIDTH-1:LINE_OFFSET_WIDTH-DW_OFFSET_WIDTH];
           set  = line_set_of(line, u_vt.entry_r[e].colour);
@@ -672,18 +673,52 @@ module gl_vp_unit_tb;
                 (u_vt.entry_r[e].way == evict_way_late_r))) begin
             fail($sformatf("entry %0d holds dw %h of a line the cache does not hold there", e, dw));
           end
-          if (u_vt.entry_r[e].data != committed(dw)) begin
-            fail($sformatf(
-                 "entry %0d holds %h for dw %h, memory holds %h",
-                 e,
-                 u_vt.entry_r[e].data,
-                 dw,
-                 committed(
-                     dw
-                 )
-                 ));
+          // Each lane's data macro holds its own copy of the row
+          rows[0] = u_vt.g_data[0].u_data.g_flops.mem_r[e];
+          rows[1] = u_vt.g_data[1].u_data.g_flops.mem_r[e];
+          for (int l = 0; l < DEC_LOADS; l++) begin
+            if (rows[l] != committed(dw)) begin
+              fail($sformatf(
+                   "entry %0d holds %h in lane %0d for dw %h, memory holds %h",
+                   e,
+                   rows[l],
+                   l,
+                   dw,
+                   committed(
+                       dw
+                   )
+                   ));
+            end
           end
         end
+      end
+    end
+  end
+
+  // The value of a hit comes from the macro one cycle after the lookup, and must be the memory
+  // that the lookup saw
+  logic [DEC_LOADS-1:0] lookup_check_r;
+  vaddr_t lookup_check_va_r[DEC_LOADS];
+  xlen_t lookup_check_value_r[DEC_LOADS];
+
+  always @(posedge clk) begin
+    for (int l = 0; l < DEC_LOADS; l++) begin
+      lookup_check_r[l] <= rst_n && lookup_valid[l] && lookup_hit[l];
+      lookup_check_va_r[l] <= lookup_va[l];
+      lookup_check_value_r[l] <= committed(dw_of(lookup_va[l]));
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int l = 0; l < DEC_LOADS; l++) begin
+      if (rst_n && lookup_check_r[l] && lookup_data[l] != lookup_check_value_r[l]) begin
+        fail($sformatf(
+             "lookup of %h on lane %0d returned %h, memory held %h",
+             lookup_check_va_r[l],
+             l,
+             lookup_data[l],
+             lookup_check_value_r[l]
+             ));
       end
     end
   end
@@ -803,25 +838,27 @@ module gl_vp_unit_tb;
     snoop_valid = 1'b0;
   endtask
 
-  task automatic lookup(input vaddr_t va, output logic hit, output xlen_t data);
+  // The hit is known in the lookup cycle and the data in the next one
+  task automatic lookup(input vaddr_t va, output logic hit, output xlen_t data, output xlen_t seen);
     lookup_valid[0] = 1'b1;
     lookup_va[0] = va;
     #1;
     hit  = lookup_hit[0];
-    data = lookup_data[0];
+    seen = committed(dw_of(va));
     cycles(1);
     lookup_valid[0] = 1'b0;
+    data = lookup_data[0];
   endtask
 
   task automatic expect_lookup(input vaddr_t va, input logic want_hit, input string what);
     logic  hit;
     xlen_t data;
-    lookup(va, hit, data);
+    xlen_t seen;
+    lookup(va, hit, data, seen);
     if (hit != want_hit) begin
       fail($sformatf("%s: lookup of %h hit=%0b, expected %0b", what, va, hit, want_hit));
-    end else if (hit && data != committed(dw_of(va))) begin
-      fail($sformatf(
-           "%s: lookup of %h returned %h, memory holds %h", what, va, data, committed(dw_of(va))));
+    end else if (hit && data != seen) begin
+      fail($sformatf("%s: lookup of %h returned %h, memory holds %h", what, va, data, seen));
     end
   endtask
 
@@ -1117,10 +1154,6 @@ module gl_vp_unit_tb;
       #1;
       if (lookup_hit[1]) begin
         watch_hits++;
-        if (lookup_data[1] != committed(dw_of(watch_va))) begin
-          fail($sformatf("lookup of %h returned %h, memory holds %h", watch_va, lookup_data[1],
-                         committed(dw_of(watch_va))));
-        end
       end
     end
   end
@@ -1280,18 +1313,6 @@ module gl_vp_unit_tb;
       fill_error = ($urandom_range(99) < 5);
       context_change = (pick >= 995);
       #1;
-      if (lookup_valid[1] && lookup_hit[1] && lookup_data[1] != committed(
-              dw_of(lookup_va[1])
-          )) begin
-        fail($sformatf(
-             "random lookup of %h returned %h, memory holds %h",
-             lookup_va[1],
-             lookup_data[1],
-             committed(
-                 dw_of(lookup_va[1])
-             )
-             ));
-      end
       if (pick >= 40 && pick < 120) begin
         vaddr_t store_va;
         store_va = ($urandom_range(1) == 0) ? va :

@@ -53,8 +53,10 @@ Built and running at the top level:
 - The load value predictor: a 512-entry address table in register-file macros with two lookups per
   cycle, counting of in-flight instances and training at commit through an update queue, a 64-entry
   value table kept coherent with committed stores, atomics, snoops and evictions, and a prefetch engine
-  with 8 outstanding prefetches in idle load-pipe slots. A prediction leaves a flop three cycles after
-  the decode lookup, and it is withheld while a store or atomic to its doubleword may still be in flight.
+  with 8 outstanding prefetches in idle load-pipe slots. The value table's data sits in two register-file
+  macros, one per lookup lane. A prediction's valid flag leaves a flop three cycles after the decode
+  lookup, with the value as a late output of the same cycle, and it is withheld while a store or atomic
+  to its doubleword may still be in flight.
 - A 16-line store buffer that coalesces by physical line, forwards to loads, and drains doublewords into
   the cache with read-merge-write, line pinning, ownership requests, a watermark, an age limit and a
   bounded hold of snoops so that a committed store always drains.
@@ -134,8 +136,8 @@ in each exactly the predictor units that its options call for.
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) was run three
 times. The first run, before the store chains, gave 130,471 um2 and a worst setup slack of -880.8 ps on
 12,918 endpoints. The second, with the store chains and the early decode of L2 responses, gave 134,074
-um2, a predictor share of 14.1% and -769.0 ps on 9,793 endpoints. The third run is on the current RTL
-(every change since it is in testbench code or in assertions) and took 7,223 s. It carries the value
+um2, a predictor share of 14.1% and -769.0 ps on 9,793 endpoints. The third run was made before the
+value table's data moved into register-file macros and took 7,223 s. It carries the value
 table's single write bus and late eviction, the smaller address-table datapath, the stricter use rule,
 and the registered ownership request, drain refusal and counter events.
 
@@ -182,8 +184,9 @@ it, 23 of them in the mutant stage.
   (11,463 to 9,471 um2) and cut the address table's valid-bit reads and adders (6,839 to 6,625 um2, with
   the stricter use rule's compares added). The value table is still near three times the plan's
   estimate, because its 8,600 flops alone take about 3,200 um2 and two lookups, two probes and the
-  update compare read them. Keeping the data in a register-file macro would save most of the rest but
-  moves the prediction a cycle later.
+  update compare read them. The value table's data has since moved into two fakeregfile_64x64 macros,
+  with the value as a late output in D+3. `make synth` has not been run on that change, so the figures
+  above are from before it.
 - Setup timing at 425 MHz is not met. The best figure is the third run above, -166.5 ps on 199
   endpoints, after the flush and ROB-head inputs were taken off the allocator and the value table and the
   counter events and drain refusal were registered (-769.0 ps on 9,793 endpoints in the second run).

@@ -124,12 +124,11 @@ clears it, and a flush clears every slot, because every load that has been looke
 younger than any dispatched instruction. A lookup in the cycle of a flush is not entered. Flushed
 instances leave the LDQ and the window in the same way, so the count stays right across a flush.
 
-The PC key is the 9-bit AT index and the low 3 bits of the tag, 12 bits in all, so that each lane's 107
-compares and the adder tree that sums them fit in P0. Two different loads share a key only if they share
-an index and three tag bits, that is if their PCs agree in bits 16:1 and differ by a multiple of 128 KiB
-in a 64 MiB region, or alias through the folded upper bits. Such a false match only adds to the count,
-which gives a wrong predicted address. The VT then misses, or the value is wrong and the check in LS3
-catches it like any other wrong prediction.
+The PC key is the 9-bit AT index. Two loads share a key exactly when they share an AT entry, and such
+loads evict each other's entry at every commit, so neither stays confident for long. Tag bits in the key
+would only keep their counts apart while that happens. A false match adds to the count and gives a wrong
+predicted address. The VT then misses, or the value is wrong and the check in LS3 catches it like any
+other wrong prediction. A false match can also withhold a prediction through the hold below.
 
 For example, let a loop load at PC 0x40 have last address 0x1000, stride 8 and distance 2, with two older
 instances in flight. It predicts 0x1000 + 8 x 2 + 8 = 0x1018, and its prefetch address is
@@ -271,10 +270,12 @@ can, and each passes through two stages:
   stage writes it in this cycle, or if the other record of the pair has the same index.
 * U1 applies the training rules and writes the entry to its bank and to the write-through buffer.
 
-The write-through buffer holds the last four entries written, newest first, and U1 takes an entry from it
-in preference to the bank read. Because the buffer always holds the writes of the two previous cycles, U1
-never trains on a stale bank read. A loop load that commits every cycle therefore reads its bank once, not
-once per instance, and leaves the read port to lookups (DR-11).
+The write-through buffer holds the last two entries written, newest first, and U1 takes an entry from it
+in preference to the bank read. A bank read in U0 sees every write up to the cycle before, and the buffer
+holds the writes of the cycle of the read, so U1 never trains on a stale bank read. A loop load that
+commits every cycle finds its entry in U1 or in the buffer, so it reads its bank once, not once per
+instance, and leaves the read port to lookups (DR-11). An update skips its read only if its entry will
+still be in the buffer in U1, that is if the writes of the cycle do not push it out.
 
 Two records of one entry leave together and are chained in U1. The second trains on the first one's
 result, whose last address is the first record's address, so the second difference is formed in U0 and

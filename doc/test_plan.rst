@@ -83,8 +83,8 @@ timing.
 The model's confidence is an upper bound on the design's. It applies every rule of the training table
 except the one for a load that took a byte from the STQ, because whether a byte came from the STQ depends
 on when the older store committed relative to the load's last pass. That rule can only lower the design's
-confidence. The model computes the address-table index and the 12-bit in-flight key of every load PC as
-``spec_predictor.rst`` gives them. Two PCs that share an entry or a key change each other's predictions in
+confidence. The model computes the address-table index of every load PC, which is also its in-flight key, as
+``spec_predictor.rst`` gives it. Two PCs that share an entry change each other's predictions in
 ways the model does not follow, so the predictions of such PCs are not checked, and the run reports how
 many were skipped. The test programs are far smaller than the 128 KiB that such a collision needs, but the
 handler of misaligned accesses runs at its own PCs and can meet a program PC.
@@ -1001,8 +1001,8 @@ before to 2 cycles after a prefetch fill of another doubleword takes the value t
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
    * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)
      - ``vp_record_fields`` (coverage and accuracy targets). Six loads of one record are trained in turn,
-       mostly two a cycle, so an update's last write is in one of the two oldest slots of the buffer
-       while U1 writes a pair. The update must then read its bank, and the RTL assertion
+       mostly two a cycle, so an update's last write is often in the buffer while U1 writes a pair,
+       which pushes both slots out. The update must then read its bank, and the RTL assertion
        ``a_base_without_read_buffered`` checks that every update that skipped its read finds its entry
        in the buffer in U1. The record stays in place, so the model has 24,510 of the 24,576 lookups at
        confidence 7 and the test requires 90% coverage instead of 40%. It measures 99.54% at 100%

@@ -237,7 +237,7 @@ module gl_at
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p0_index[lane] = at_index(i_dec_pc[lane]);
       p0_tag[lane]   = at_tag(i_dec_pc[lane]);
-      p0_key[lane]   = pc_key(p0_index[lane], p0_tag[lane]);
+      p0_key[lane]   = pc_key(p0_index[lane]);
     end
   end
 
@@ -652,6 +652,23 @@ module gl_at
       dec_tags[lane] = i_dec_tag[lane];
     end
   end
+
+  // Lookups of the two cycles before, since reset
+  logic [DEC_LOADS-1:0] lookup_d1_r;
+  logic [DEC_LOADS-1:0] lookup_d2_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_d1_r <= '0;
+      lookup_d2_r <= '0;
+    end else begin
+      lookup_d1_r <= i_dec_valid;
+      lookup_d2_r <= lookup_d1_r;
+    end
+  end
+
+  a_p2_outputs_from_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_pf_cand_valid | o_vt_lookup_valid) & ~lookup_d2_r) == '0);
 
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane_checks
     a_pred_three_after_lookup :

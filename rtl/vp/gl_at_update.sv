@@ -1,6 +1,6 @@
 // AT training at commit. Committed loads enter an eight-entry queue, and the
 // two oldest leave it together when they can: U0 reads each one's entry, from
-// the four-entry write-through buffer of recent writes if it is there and from
+// the two-entry write-through buffer of recent writes if it is there and from
 // its bank otherwise, and U1 applies the training rules and writes the entry
 // back to its bank and to the buffer. Two updates of one entry leave together
 // and are chained in U1, so a load committing on both lanes keeps up.
@@ -311,9 +311,15 @@ module gl_at_update
       wtb_valid_r <= '0;
     end else begin
       if (write[0] && write[1]) begin
-        wtb_valid_r <= {wtb_valid_r[WTB_DEPTH-3:0], 2'b11};
+        wtb_valid_r[1:0] <= 2'b11;
+        for (int i = 2; i < WTB_DEPTH; i++) begin
+          wtb_valid_r[i] <= wtb_valid_r[i-2];
+        end
       end else if (write[0] || write[1]) begin
-        wtb_valid_r <= {wtb_valid_r[WTB_DEPTH-2:0], 1'b1};
+        wtb_valid_r[0] <= 1'b1;
+        for (int i = 1; i < WTB_DEPTH; i++) begin
+          wtb_valid_r[i] <= wtb_valid_r[i-1];
+        end
       end
     end
   end
@@ -344,12 +350,12 @@ module gl_at_update
       queue_ptr_t age;
       age = queue_ptr_t'(i) - read_ptr_r;
       o_key_valid[i] = occupancy_t'(age) < occupancy_r;
-      o_key[i] = pc_key(queue_r[i].index, queue_r[i].tag);
+      o_key[i] = pc_key(queue_r[i].index);
       o_key_hold[i] = o_key_valid[i] && (queue_r[i].used_wrong || queue_r[i].from_stq);
     end
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
       o_key_valid[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane];
-      o_key[UPDATE_QUEUE_DEPTH+lane] = pc_key(u1_rec_r[lane].index, u1_rec_r[lane].tag);
+      o_key[UPDATE_QUEUE_DEPTH+lane] = pc_key(u1_rec_r[lane].index);
       o_key_hold[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane] &&
           (u1_rec_r[lane].used_wrong || u1_rec_r[lane].from_stq);
     end

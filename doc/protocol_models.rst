@@ -163,7 +163,8 @@ Snoops use the write-side tag copy in any cycle without a tag write, and the sec
 bytes of each doubleword, which makes every L1 copy stale while the L2 still lacks any store of the L1
 it never got. The allocator makes at most one allocation per cycle, for pipe 0, then pipe 1, then the
 store buffer. The store buffer's ReadUnique takes its victim in the cycle of its request, not from a
-proposal of the cycle before as in the RTL. The drain writes one doubleword per cycle into a bank that no fill and no load uses, and a
+proposal of the cycle before as in the RTL, and the model compares the request in the cycle it decides
+it, while the RTL compares it one cycle earlier into a register. The drain writes one doubleword per cycle into a bank that no fill and no load uses, and a
 line that has waited ``AGE_LIMIT`` cycles (2) takes its banks ahead of loads.
 
 .. list-table::

@@ -298,9 +298,27 @@ first fill and then misses again, and the L2 snoops out the first copy before it
 A prefetch miss never merges. It allocates only while fewer than four MSHRs are busy and only if it wins
 the allocation slot, and otherwise it is answered with MISS_FULL and dropped.
 
-The store buffer's request is accepted with an MSHR id (``o_own_ready``, ``o_own_mshr_id``). A ReadUnique
-takes a victim like a load miss, proposed for the set that the request showed in the previous cycle, so a
-new ReadUnique request waits at least one cycle. An Upgrade takes no victim and reserves the way that holds the line in S.
+The store buffer's request is accepted with an MSHR id (``o_own_ready``, ``o_own_mshr_id``). Like a load
+miss, it is compared in the cycle before it is decided, and the allocator decides from registers. Besides
+the request on the port, the store buffer shows the line that it will put on the port once that request is
+taken (``o_own_next_valid`` and the line, colour, Upgrade flag and way). In every cycle the allocator
+compares both with every MSHR, every write-back entry, the line-event history and the LS3 and LS4 lines,
+and registers the one that the port will show in the next cycle: the request on the port if it is not
+taken now, else the next line. In the next cycle it corrects the registered match for the allocation
+made in between, as it does for loads. The store buffer raises ``o_own_held`` while the request on the
+port is the registered one, and the allocator decides only then, so it never acts on a copy of a request
+that was withdrawn or replaced.
+
+Every store-buffer line is shown as the next line in the cycle before it reaches the port, so it is
+compared then and can be taken in its first cycle on the port, and back-to-back requests are still taken
+one per cycle. The head engine shows no next line, so its request is decided from its second cycle on the
+port. That is the one cycle that registering the request adds. For example, the head engine shows a
+ReadUnique for line X in cycle c, and its victim is proposed for X's set in c. The allocator compares X in
+c and decides it in c+1, and a load miss to X whose LS4 is c+1 joins the new MSHR. The register keeps the
+store buffer's pick of the oldest line and its 16-to-1 line select off the path through the allocator
+into the LDQ.
+
+A ReadUnique takes a victim like a load miss. An Upgrade takes no victim and reserves the way that holds the line in S.
 If any MSHR already holds the same line, under any colour and for any request, the store buffer waits on
 that MSHR and no request is sent. A request for a line in the write-back buffer is held until the
 WriteBackAck, and a ReadUnique is also held in the cases in which a load miss would retry for its set (an

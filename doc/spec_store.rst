@@ -151,6 +151,8 @@ index order.
    doublewords are written.
 #. On a hit in S the line is pinned too, and the store buffer asks the MSHRs for an Upgrade of that way.
    On a miss it asks for a ReadUnique. The request is registered and held until the allocator takes it.
+   The line that will follow it on the port is shown one cycle ahead, so that the allocator can compare
+   it before it decides (``spec_cache.rst``).
    It is withdrawn, and the line looked up again, if the pinned S way gets a line-left event, or if a fill
    installs the line while a ReadUnique waits. If the allocator takes the request in that same cycle, the
    acceptance stands. If an MSHR already holds the line, the store buffer waits on that MSHR instead. In
@@ -297,6 +299,6 @@ ReadUnique or Upgrade and installs the line in E or M like any other fill, and n
 harmless, because fetching a line with ownership writes nothing. An error on that fill is logged as an
 imprecise ownership error, as for any ownership request. When the atomic comes back to the head, its
 lookup finds the line owned, or its request waits on that MSHR while the fill is still on its way. For example, an
-AMO in the ownership state in cycle c meets an inclusive flush of its ROB id in c. The allocator grants the
-request in c, the engine goes idle in c+1, and the line arrives later in E or M with no access behind
-it.
+AMO whose ownership request has been on the port since cycle c-1, and is decided from its second cycle
+(``spec_cache.rst``), meets an inclusive flush of its ROB id in c. The allocator grants the request in c,
+the engine goes idle in c+1, and the line arrives later in E or M with no access behind it.

@@ -2,8 +2,10 @@
 // match against every MSHR and write-back entry and the victim way that the
 // cache proposes, and LS4 decides for both pipes and the store buffer's
 // ownership request from those registers, with at most one new MSHR per cycle.
-// Every request of the cycle is compared by line with the others and with the
-// previous cycle's allocation, so misses to one line always share one MSHR.
+// The ownership request is registered the same way, so it is decided in its
+// second cycle on the port. Every request of the cycle is compared by line with
+// the others and with the previous cycle's allocation, so misses to one line
+// always share one MSHR.
 module gl_mshr_alloc
   import gl_pkg::*;
   import gl_mshr_pkg::*;
@@ -23,10 +25,14 @@ module gl_mshr_alloc
     input colour_t i_own_colour,
     input logic i_own_upgrade,
     input dc_way_t i_own_way,
+    input logic i_own_held,
     output logic o_own_ready,
     output mshr_id_t o_own_mshr_id,
     input logic i_own_next_valid,
-    input dc_set_t i_own_next_set,
+    input line_addr_t i_own_next_line,
+    input colour_t i_own_next_colour,
+    input logic i_own_next_upgrade,
+    input dc_way_t i_own_next_way,
 
     // MSHR state
     input logic [MSHR_NUM-1:0] i_mshr_valid,
@@ -164,14 +170,17 @@ module gl_mshr_alloc
   line_addr_t prev_line_r;
   colour_t prev_colour_r;
   dc_set_t prev_set_r;
+  dc_way_t prev_way_r;
+  logic prev_own_r;
+  logic prev_pipe_r;
   logic prev_writeback_r;
 
-  // Victim proposal for the ownership request, made for the set it showed in
-  // the previous cycle or for the set of the line that followed it
+  // Victim proposal for the ownership request, made in the previous cycle for
+  // the set of the registered request or for the set of the next line
   logic own_proposed_r;
   dc_set_t own_proposed_set_r;
   logic own_proposed;
-  logic own_propose_ahead;
+  logic own_propose_next;
 
   // Ways filled recently
   logic [FRESH_CYCLES-1:0] fresh_valid_r;
@@ -187,6 +196,9 @@ module gl_mshr_alloc
   dc_way_t way_seen_way_r[OWN_HISTORY];
   logic [DC_SETS-1:0] line_spilled_r;
   logic [DC_SETS-1:0] way_spilled_r;
+  logic line_push;
+  line_addr_t line_push_line;
+  colour_t line_push_colour;
 
   logic own_sticky_r;
   logic stale_valid_r;
@@ -254,10 +266,114 @@ module gl_mshr_alloc
     end
   end
 
-  // Ownership request
+  // Ownership request, registered with its line compares. In every cycle we
+  // compare two candidates, the request on the port and the line that the
+  // store buffer will show after it, and register the one that the port shows
+  // in the next cycle: the request on the port while it is not taken, else the
+  // next line. i_own_held then says that the port shows the registered copy,
+  // and the decision below is made for it from flops.
+  localparam int OWN_PORT = 0;
+  localparam int OWN_NEXT = 1;
+  localparam int OWN_CANDIDATES = 2;
+
+  line_addr_t cand_line[OWN_CANDIDATES];
+  colour_t cand_colour[OWN_CANDIDATES];
+  logic [OWN_CANDIDATES-1:0] cand_upgrade;
+  dc_way_t cand_way[OWN_CANDIDATES];
+  dc_set_t cand_set[OWN_CANDIDATES];
+  logic [MSHR_NUM-1:0] cand_line_match[OWN_CANDIDATES];
+  logic [MSHR_NUM-1:0] cand_way_match[OWN_CANDIDATES];
+  logic [WBB_NUM-1:0] cand_wbb[OWN_CANDIDATES];
+  logic [WBB_NUM-1:0] cand_wbb_maybe[OWN_CANDIDATES];
+  logic [OWN_HISTORY-1:0] cand_line_seen[OWN_CANDIDATES];
+  logic [LD_PIPES-1:0] cand_ls3_line_eq[OWN_CANDIDATES];
+  logic [LD_PIPES-1:0] cand_ls4_line_eq[OWN_CANDIDATES];
+
+  always_comb begin
+    cand_line[OWN_PORT] = i_own_line;
+    cand_colour[OWN_PORT] = i_own_colour;
+    cand_upgrade[OWN_PORT] = i_own_upgrade;
+    cand_way[OWN_PORT] = i_own_way;
+    cand_line[OWN_NEXT] = i_own_next_line;
+    cand_colour[OWN_NEXT] = i_own_next_colour;
+    cand_upgrade[OWN_NEXT] = i_own_next_upgrade;
+    cand_way[OWN_NEXT] = i_own_next_way;
+    for (int c = 0; c < OWN_CANDIDATES; c++) begin
+      cand_set[c] = set_of(cand_line[c][SET_LINE_BITS-1:0], cand_colour[c]);
+      for (int k = 0; k < MSHR_NUM; k++) begin
+        cand_line_match[c][k] = i_mshr_valid[k] && (i_mshr_line[k] == cand_line[c]);
+        cand_way_match[c][k] = i_mshr_valid[k] &&
+            (set_of(i_mshr_line[k][SET_LINE_BITS-1:0], i_mshr_colour[k]) == cand_set[c]) &&
+            (i_mshr_way[k] == cand_way[c]);
+      end
+      for (int j = 0; j < WBB_NUM; j++) begin
+        cand_wbb[c][j] = i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == cand_line[c]);
+        cand_wbb_maybe[c][j] = i_wbb_valid[j] && !i_wbb_known[j] && (i_wbb_set[j] == cand_set[c]);
+      end
+
+      // Matched against the history as it stands after this cycle's push
+      for (int h = 1; h < OWN_HISTORY; h++) begin
+        cand_line_seen[c][h] = (line_seen_r[line_push?h-1 : h] == cand_line[c]);
+      end
+      cand_line_seen[c][0] = line_push ? (line_push_line == cand_line[c]) :
+          (line_seen_r[0] == cand_line[c]);
+
+      for (int p = 0; p < LD_PIPES; p++) begin
+        cand_ls3_line_eq[c][p] = (ls3_line_r[p] == cand_line[c]);
+        cand_ls4_line_eq[c][p] = (ls4_line_r[p] == cand_line[c]);
+      end
+    end
+  end
+
+  logic own_keep;
+  logic own_source;
+
+  assign own_keep   = i_own_valid && !o_own_ready;
+  assign own_source = own_keep ? 1'(OWN_PORT) : 1'(OWN_NEXT);
+
+  logic req_valid_r;
+  line_addr_t req_line_r;
+  colour_t req_colour_r;
+  logic req_upgrade_r;
+  dc_way_t req_way_r;
+  logic [MSHR_NUM-1:0] req_line_match_r;
+  logic [MSHR_NUM-1:0] req_way_match_r;
+  logic [WBB_NUM-1:0] req_wbb_r;
+  logic [WBB_NUM-1:0] req_wbb_maybe_r;
+  logic [OWN_HISTORY-1:0] req_line_seen_r;
+  logic [LD_PIPES-1:0] req_ls4_line_eq_r;
+  logic [LD_PIPES-1:0] req_prev_line_eq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else begin
+      req_valid_r <= own_keep || i_own_next_valid;
+    end
+  end
+
+  // The LS3 match becomes the LS4 match, and the LS4 match is kept for the
+  // pipe that allocates in this cycle
+  always_ff @(posedge i_clk) begin
+    req_line_r <= cand_line[own_source];
+    req_colour_r <= cand_colour[own_source];
+    req_upgrade_r <= cand_upgrade[own_source];
+    req_way_r <= cand_way[own_source];
+    req_line_match_r <= cand_line_match[own_source];
+    req_way_match_r <= cand_way_match[own_source];
+    req_wbb_r <= cand_wbb[own_source];
+    req_wbb_maybe_r <= cand_wbb_maybe[own_source];
+    req_line_seen_r <= cand_line_seen[own_source];
+    req_ls4_line_eq_r <= cand_ls3_line_eq[own_source];
+    req_prev_line_eq_r <= cand_ls4_line_eq[own_source];
+  end
+
+  // Decision for the registered request
   dc_set_t own_set;
+  logic own_valid;
+  logic own_prev_line_eq;
   logic [MSHR_NUM-1:0] own_line_match;
-  logic [MSHR_NUM-1:0] own_way_match;
+  logic own_way_match;
   logic [MSHR_NUM-1:0] own_wait_match;
   logic [OWN_HISTORY-1:0] own_line_seen;
   logic [OWN_HISTORY-1:0] own_way_seen;
@@ -272,25 +388,25 @@ module gl_mshr_alloc
   logic own_blocked;
   logic own_eligible;
 
-  assign own_set = set_of(i_own_line[SET_LINE_BITS-1:0], i_own_colour);
+  assign own_valid = i_own_held && req_valid_r;
+  assign own_set = set_of(req_line_r[SET_LINE_BITS-1:0], req_colour_r);
+
+  // An MSHR that a pipe allocated in the previous cycle was compared as that
+  // pipe's LS4 line. One that the ownership port allocated was for another
+  // line, because a taken request leaves the port.
+  assign own_prev_line_eq = prev_valid_r && !prev_own_r && req_prev_line_eq_r[prev_pipe_r];
+  assign own_line_match = (req_line_match_r & i_mshr_valid) | (own_prev_line_eq ? prev_onehot : '0);
+  assign own_way_match = ((req_way_match_r & i_mshr_valid) != '0) ||
+      (prev_valid_r && (prev_set_r == own_set) && (prev_way_r == req_way_r));
+  assign own_line_seen = req_line_seen_r & line_seen_valid_r;
+  assign own_in_wbb = ((req_wbb_r & i_wbb_valid) != '0);
+  assign own_wbb_maybe = ((req_wbb_maybe_r & i_wbb_valid) != '0) ||
+      (prev_writeback_r && (prev_set_r == own_set));
 
   always_comb begin
-    for (int k = 0; k < MSHR_NUM; k++) begin
-      own_line_match[k] = i_mshr_valid[k] && (i_mshr_line[k] == i_own_line);
-      own_way_match[k] = i_mshr_valid[k] &&
-          (set_of(i_mshr_line[k][SET_LINE_BITS-1:0], i_mshr_colour[k]) == own_set) &&
-          (i_mshr_way[k] == i_own_way);
-    end
     for (int h = 0; h < OWN_HISTORY; h++) begin
-      own_line_seen[h] = line_seen_valid_r[h] && (line_seen_r[h] == i_own_line);
-      own_way_seen[h] = i_own_upgrade && way_seen_valid_r[h] && (way_seen_set_r[h] == own_set) &&
-          (way_seen_way_r[h] == i_own_way);
-    end
-    own_in_wbb = 1'b0;
-    own_wbb_maybe = 1'b0;
-    for (int j = 0; j < WBB_NUM; j++) begin
-      own_in_wbb |= i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == i_own_line);
-      own_wbb_maybe |= i_wbb_valid[j] && !i_wbb_known[j] && (i_wbb_set[j] == own_set);
+      own_way_seen[h] = req_upgrade_r && way_seen_valid_r[h] && (way_seen_set_r[h] == own_set) &&
+          (way_seen_way_r[h] == req_way_r);
     end
   end
 
@@ -301,25 +417,24 @@ module gl_mshr_alloc
   // push it out, and an event pushed out marks its whole set. A stale request
   // is taken without going to the L2 and completes with a fill_done for MSHR 0,
   // so the store buffer looks the line up again.
-  assign own_event = (i_install_valid && (i_install_line == i_own_line)) ||
-      (i_lost_valid && (i_lost_line == i_own_line));
+  assign own_event = (i_install_valid && (i_install_line == req_line_r)) ||
+      (i_lost_valid && (i_lost_line == req_line_r));
   assign own_wait_match = own_line_match & own_mergeable;
 
   // Another request evicts an Upgrade's way only in a cycle the Upgrade is not
   // taken as a new MSHR, so that eviction only needs to be remembered
-  assign own_way_taken = i_own_upgrade && o_alloc_valid && (o_alloc_set == own_set) &&
-      (o_alloc_way == i_own_way);
+  assign own_way_taken = req_upgrade_r && o_alloc_valid && (o_alloc_set == own_set) &&
+      (o_alloc_way == req_way_r);
   assign own_stale = ((own_line_match & i_mshr_done) != '0) || (own_line_seen != '0) ||
       (own_way_seen != '0) || line_spilled_r[own_set] ||
-      (i_own_upgrade && (way_spilled_r[own_set] || (own_way_match != '0))) || own_event ||
-      own_sticky_r;
-  assign own_wait = i_own_valid && (own_wait_match != '0);
-  assign own_stale_accept = i_own_valid && !own_wait && own_stale && !stale_valid_r;
-  assign own_need_alloc = i_own_valid && !own_wait && !own_stale && !own_in_wbb && !own_wbb_maybe;
-  assign own_blocked = !i_own_upgrade && ((prev_valid_r && (prev_set_r == own_set)) ||
+      (req_upgrade_r && (way_spilled_r[own_set] || own_way_match)) || own_event || own_sticky_r;
+  assign own_wait = own_valid && (own_wait_match != '0);
+  assign own_stale_accept = own_valid && !own_wait && own_stale && !stale_valid_r;
+  assign own_need_alloc = own_valid && !own_wait && !own_stale && !own_in_wbb && !own_wbb_maybe;
+  assign own_blocked = !req_upgrade_r && ((prev_valid_r && (prev_set_r == own_set)) ||
       (i_snoop_busy && (i_snoop_set == own_set)));
   assign own_proposed = own_proposed_r && (own_proposed_set_r == own_set);
-  assign own_eligible = own_need_alloc && !own_blocked && (i_own_upgrade || own_proposed);
+  assign own_eligible = own_need_alloc && !own_blocked && (req_upgrade_r || own_proposed);
 
   // One allocation slot: ownership request, then demand misses, then prefetches
   logic win_own;
@@ -343,12 +458,12 @@ module gl_mshr_alloc
   assign win[0] = !win_own && (demand_eligible[0] || (eligible[0] && !demand_eligible[1]));
   assign win[1] = !win_own && !win[0] && eligible[1];
   assign any_win = win_own || (win != '0);
-  assign win_upgrade = win_own && i_own_upgrade;
+  assign win_upgrade = win_own && req_upgrade_r;
 
   always_comb begin
     if (win_own) begin
-      win_line = i_own_line;
-      win_colour = i_own_colour;
+      win_line = req_line_r;
+      win_colour = req_colour_r;
       win_set = own_set;
       victim_valid = i_victim_valid[VICTIM_OWN];
       victim_way = i_victim_way[VICTIM_OWN];
@@ -373,35 +488,48 @@ module gl_mshr_alloc
   // A way filled in the last FRESH_CYCLES cycles is not evicted. Without this,
   // more store-buffer lines in one set than it has ways can evict each other's
   // ReadUnique fills before the store buffer looks them up and pins them, and
-  // loads to the line lose it before their replay reads it.
-  logic [DC_WAYS-1:0] fresh_ways;
+  // loads to the line lose it before their replay reads it. Each requester's
+  // proposal is checked before the winner is known, to keep the check off the
+  // path through the ownership decision.
+  dc_set_t request_set[VICTIM_REQS];
+  logic [VICTIM_REQS-1:0] request_fresh;
 
   always_comb begin
-    fresh_ways = '0;
-    for (int h = 0; h < FRESH_CYCLES; h++) begin
-      if (fresh_valid_r[h] && (fresh_set_r[h] == win_set)) begin
-        fresh_ways[fresh_way_r[h]] = 1'b1;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      request_set[p] = ls4_set[p];
+    end
+    request_set[VICTIM_OWN] = own_set;
+    for (int r = 0; r < VICTIM_REQS; r++) begin
+      logic [DC_WAYS-1:0] fresh_ways;
+      fresh_ways = '0;
+      for (int h = 0; h < FRESH_CYCLES; h++) begin
+        if (fresh_valid_r[h] && (fresh_set_r[h] == request_set[r])) begin
+          fresh_ways[fresh_way_r[h]] = 1'b1;
+        end
       end
+      request_fresh[r] = fresh_ways[i_victim_way[r]];
     end
   end
 
-  // Victims are proposed for the LS3 lines and for the ownership request. Once
-  // the request on the port has its proposal, or needs none, we propose for
-  // the line the store buffer shows after it instead. A request then allocates
-  // in the cycle it appears, and a burst of ownership requests keeps one
-  // allocation per cycle. A wrong guess costs the next request one cycle.
-  assign own_propose_ahead = i_own_next_valid &&
-      (!i_own_valid || i_own_upgrade || own_proposed);
+  // Victims are proposed for the LS3 lines and for the ownership request that
+  // is decided in the next cycle. Once the request being decided now has its
+  // proposal, or needs none, we guess that it is taken and propose for the
+  // next line. A request is then taken in its first cycle on the port, and a
+  // run of requests keeps one allocation per cycle. A wrong guess costs the
+  // request on the port one cycle.
+  assign own_propose_next = i_own_next_valid &&
+      (!i_own_valid || (own_valid && (req_upgrade_r || own_proposed)));
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       o_victim_set[p] = ls3_set[p];
     end
-    o_victim_set[VICTIM_OWN] = own_propose_ahead ? i_own_next_set : own_set;
+    o_victim_set[VICTIM_OWN] = own_propose_next ? cand_set[OWN_NEXT] : cand_set[OWN_PORT];
   end
 
   assign victim_dirty = (victim_state == LINE_M);
-  assign victim_fresh = fresh_ways[victim_way];
+  assign victim_fresh = win_own ? request_fresh[VICTIM_OWN] :
+      (win[0] ? request_fresh[0] : request_fresh[1]);
   assign writeback = !win_upgrade && victim_dirty;
   assign resources_ok = free_any &&
       (win_upgrade || (victim_valid && !victim_fresh && (!victim_dirty || wbb_free_any)));
@@ -416,11 +544,11 @@ module gl_mshr_alloc
   logic [LD_PIPES-1:0] joins_colour;
 
   always_comb begin
-    joins[0] = alloc_fire && win_own && (i_own_line == ls4_line_r[0]);
-    joins_colour[0] = (i_own_colour == ls4_colour_r[0]);
+    joins[0] = alloc_fire && win_own && req_ls4_line_eq_r[0];
+    joins_colour[0] = (req_colour_r == ls4_colour_r[0]);
     if (win_own) begin
-      joins[1] = alloc_fire && (i_own_line == ls4_line_r[1]);
-      joins_colour[1] = (i_own_colour == ls4_colour_r[1]);
+      joins[1] = alloc_fire && req_ls4_line_eq_r[1];
+      joins_colour[1] = (req_colour_r == ls4_colour_r[1]);
     end else begin
       joins[1] = alloc_fire && win[0] && pipes_line_eq_r;
       joins_colour[1] = pipes_colour_eq_r;
@@ -509,10 +637,10 @@ module gl_mshr_alloc
     o_new.id = new_id;
     o_new.line = win_line;
     o_new.colour = win_colour;
-    o_new.way = win_upgrade ? i_own_way : victim_way;
+    o_new.way = win_upgrade ? req_way_r : victim_way;
     if (!win_own) begin
       o_new.op = L2_REQ_READ_SHARED;
-    end else if (i_own_upgrade) begin
+    end else if (req_upgrade_r) begin
       o_new.op = L2_REQ_UPGRADE;
     end else begin
       o_new.op = L2_REQ_READ_UNIQUE;
@@ -539,7 +667,7 @@ module gl_mshr_alloc
       own_proposed_r <= i_own_valid || i_own_next_valid;
       prev_valid_r <= alloc_fire;
       prev_writeback_r <= alloc_fire && writeback;
-      own_sticky_r <= i_own_valid && !o_own_ready && (own_sticky_r || own_event || own_way_taken);
+      own_sticky_r <= own_valid && !o_own_ready && (own_sticky_r || own_event || own_way_taken);
       if (own_stale_accept) begin
         stale_valid_r <= 1'b1;
       end else if (i_stale_done_taken) begin
@@ -553,6 +681,9 @@ module gl_mshr_alloc
     prev_line_r <= win_line;
     prev_colour_r <= win_colour;
     prev_set_r <= win_set;
+    prev_way_r <= o_new.way;
+    prev_own_r <= win_own;
+    prev_pipe_r <= !win[0];
     own_proposed_set_r <= o_victim_set[VICTIM_OWN];
   end
 
@@ -576,9 +707,6 @@ module gl_mshr_alloc
 
   // Event history for stale ownership requests. An install and a snoop loss
   // in the same cycle are rare, so the loss then marks its set at once.
-  logic line_push;
-  line_addr_t line_push_line;
-  colour_t line_push_colour;
   logic [OWN_HISTORY-1:0] line_kept;
   logic [OWN_HISTORY-1:0] way_kept;
   logic [DC_SETS-1:0] line_spilled_nxt;
@@ -605,7 +733,7 @@ module gl_mshr_alloc
     end
     if (own_stale_accept) begin
       line_spilled_nxt[own_set] = 1'b0;
-      if (i_own_upgrade) begin
+      if (req_upgrade_r) begin
         way_spilled_nxt[own_set] = 1'b0;
       end
     end

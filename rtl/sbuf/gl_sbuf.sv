@@ -59,10 +59,14 @@ module gl_sbuf
     output colour_t o_own_colour,
     output logic o_own_upgrade,
     output dc_way_t o_own_way,
+    output logic o_own_held,
     input logic i_own_ready,
     input mshr_id_t i_own_mshr_id,
     output logic o_own_next_valid,
-    output dc_set_t o_own_next_set,
+    output line_addr_t o_own_next_line,
+    output colour_t o_own_next_colour,
+    output logic o_own_next_upgrade,
+    output dc_way_t o_own_next_way,
     input fill_done_t i_fill_done,
 
     // Lines leaving the cache, tags written by fills
@@ -316,7 +320,7 @@ module gl_sbuf
       .o_next_line(lookup_next_line)
   );
 
-  // Only the ownership port proposes ahead
+  // Only the ownership port shows its next request
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_lookup_next;
   assign unused_lookup_next = ^{lookup_next_valid, lookup_next_line};
@@ -385,7 +389,10 @@ module gl_sbuf
   );
 
   assign o_own_next_valid = own_next_valid;
-  assign o_own_next_set   = line_set[own_next_line];
+  assign o_own_next_line = line_addr_r[own_next_line];
+  assign o_own_next_colour = colour_r[own_next_line];
+  assign o_own_next_upgrade = upgrade_r[own_next_line];
+  assign o_own_next_way = way_r[own_next_line];
 
   logic head_own_valid;
   line_addr_t head_own_line;
@@ -398,6 +405,31 @@ module gl_sbuf
   assign o_own_colour = own_present ? colour_r[own_line_r] : head_own_colour;
   assign o_own_upgrade = own_present ? upgrade_r[own_line_r] : head_own_upgrade;
   assign o_own_way = own_present ? way_r[own_line_r] : head_own_way;
+
+  // The MSHRs decide a request from a copy they registered in the previous
+  // cycle: the request on the port if it was not taken, else the line the pick
+  // shows next. We tell them when the port shows that copy. The pick and the
+  // head engine both keep an untaken request unchanged, and the line picked
+  // next is the one the port shows after a taken request. The head engine
+  // announces nothing, so its request is decided from its second cycle.
+  logic own_kept_r;
+  logic own_line_kept_r;
+  logic own_head_kept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_kept_r <= 1'b0;
+      own_line_kept_r <= 1'b0;
+      own_head_kept_r <= 1'b0;
+    end else begin
+      own_kept_r <= o_own_valid && !i_own_ready;
+      own_line_kept_r <= own_present && !i_own_ready;
+      own_head_kept_r <= head_own_valid && !own_present && !i_own_ready;
+    end
+  end
+
+  assign o_own_held = (own_present && (own_line_kept_r || !own_kept_r)) ||
+      (head_own_valid && own_head_kept_r);
 
   // Cache events per line
   sbuf_vec_t left_line;
@@ -935,6 +967,21 @@ module gl_sbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drain_hold |-> valid_r[drain_hold_idx] && (line_addr_r[drain_hold_idx] == drain_hold_line) &&
           (state_r[drain_hold_idx] inside {DRAIN_IDLE, DRAIN_LOOKUP, DRAIN_READY}));
+  // A held request is the copy the MSHRs registered: the request on the port
+  // if it was not taken, else the line shown next
+  logic [$bits(line_addr_t)+$bits(colour_t)+$bits(dc_way_t):0] own_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    own_copy_r <= (o_own_valid && !i_own_ready) ?
+        {o_own_line, o_own_colour, o_own_upgrade, o_own_way} :
+        {o_own_next_line, o_own_next_colour, o_own_next_upgrade, o_own_next_way};
+  end
+
+  a_own_held_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_own_held |-> own_copy_r == {o_own_line, o_own_colour, o_own_upgrade, o_own_way});
+  a_own_line_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_present |-> o_own_held);
   a_head_pin_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pin_valid |-> valid_r == '0);
   for (genvar line = 0; line < SBUF_LINES; line++) begin : g_line_checks

@@ -332,8 +332,12 @@ module gl_lsu
   dc_way_t own_way;
   logic own_ready;
   mshr_id_t own_mshr_id;
+  logic own_held;
   logic own_next_valid;
-  dc_set_t own_next_set;
+  line_addr_t own_next_line;
+  colour_t own_next_colour;
+  logic own_next_upgrade;
+  dc_way_t own_next_way;
 
   // Victims, reservations, fills and snoops between the cache and the MSHRs
   dc_set_t victim_set[VICTIM_REQS];
@@ -807,10 +811,14 @@ module gl_lsu
       .o_own_colour(own_colour),
       .o_own_upgrade(own_upgrade),
       .o_own_way(own_way),
+      .o_own_held(own_held),
       .i_own_ready(own_ready),
       .i_own_mshr_id(own_mshr_id),
       .o_own_next_valid(own_next_valid),
-      .o_own_next_set(own_next_set),
+      .o_own_next_line(own_next_line),
+      .o_own_next_colour(own_next_colour),
+      .o_own_next_upgrade(own_next_upgrade),
+      .o_own_next_way(own_next_way),
       .i_fill_done(fill_done),
       .i_line_left(line_left),
       .i_tag_write_valid(fill.valid && fill.last && !fill_no_data),
@@ -935,10 +943,14 @@ module gl_lsu
       .i_own_colour(own_colour),
       .i_own_upgrade(own_upgrade),
       .i_own_way(own_way),
+      .i_own_held(own_held),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
       .i_own_next_valid(own_next_valid),
-      .i_own_next_set(own_next_set),
+      .i_own_next_line(own_next_line),
+      .i_own_next_colour(own_next_colour),
+      .i_own_next_upgrade(own_next_upgrade),
+      .i_own_next_way(own_next_way),
       .i_nc_valid(nc_valid),
       .i_nc_write(nc_write),
       .i_nc_addr(nc_addr),

@@ -539,6 +539,9 @@ void Bench::sb_drive() {
     t->i_own_colour = s.colour;
     t->i_own_upgrade = s.upgrade;
     t->i_own_way = uint8_t(s.way);
+    // The allocator decides from its copy of last cycle's request, so it is told when the
+    // request on the port is still that one
+    t->i_own_held = own_line_ == own_shown_;
   }
   sb_rr_ = (sb_rr_ + 1) % SBUF_LINES;
 
@@ -603,6 +606,7 @@ void Bench::sb_drive() {
 void Bench::sb_own_accept() {
   Vgl_dc_cluster_tb *t = top_.get();
   // Ownership request taken
+  own_shown_ = (own_line_ >= 0 && !t->o_own_ready) ? own_line_ : -1;
   if (own_line_ >= 0 && t->o_own_ready) {
     SbLine &s = sb_[own_line_];
     unsigned id = t->o_own_mshr_id;
@@ -898,6 +902,7 @@ void Bench::drive_idle() {
   t->i_own_colour = 0;
   t->i_own_upgrade = 0;
   t->i_own_way = 0;
+  t->i_own_held = 0;
 }
 
 void Bench::step() {
@@ -927,6 +932,7 @@ void Bench::step() {
       t->i_drain_bank_write = 1;
       t->i_own_valid = 1;
       t->i_own_line = rng_() & 0x3ffffff;
+      t->i_own_held = 1;
     }
     eval();
     if (rst_cycles_ >= 1) {
@@ -1180,7 +1186,7 @@ void Bench::reset(unsigned cycles, bool offers) {
   unexplained_.clear();
   l1_lines_.clear();
   dup_checks_.clear();
-  own_line_ = lookup_line_ = bank_line_ = rd_wait_line_ = -1;
+  own_line_ = own_shown_ = lookup_line_ = bank_line_ = rd_wait_line_ = -1;
   for (auto &x : load_ids_) x = IdTrack{};
   for (auto &x : own_ids_) x = IdTrack{};
   for (unsigned i = 0; i < cycles; i++) step();

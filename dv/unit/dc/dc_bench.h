@@ -260,6 +260,7 @@ class Bench {
   std::deque<LookupWait> lookup_waits_;
   int lookup_line_ = -1;
   int own_line_ = -1;
+  int own_shown_ = -1;
   int bank_line_ = -1;
   bool bank_write_ = false;
   uint64_t bank_wdata_ = 0;

@@ -134,8 +134,9 @@ in each exactly the predictor units that its options call for.
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) was run three
 times. The first run, before the store chains, gave 130,471 um2 and a worst setup slack of -880.8 ps on
 12,918 endpoints. The second, with the store chains and the early decode of L2 responses, gave 134,074
-um2, a predictor share of 14.1% and -769.0 ps on 9,793 endpoints. The third run is on the current RTL
-(every change since it is in testbench code or in assertions) and took 7,223 s. It carries the value
+um2, a predictor share of 14.1% and -769.0 ps on 9,793 endpoints. The third run was on the RTL before the
+MSHR allocator took the store buffer's ownership request from a register (every other change since it is
+in testbench code or in assertions) and took 7,223 s. It carries the value
 table's single write bus and late eviction, the smaller address-table datapath, the stricter use rule,
 and the registered ownership request, drain refusal and counter events.
 
@@ -190,8 +191,9 @@ it, 23 of them in the mutant stage.
   Every failing path now starts at the store buffer's ownership pick (`u_own_pick.o_line`), whose line
   the MSHRs compare in the same cycle before the miss response reaches the LDQ's replay state (128
   endpoints, -113.5 ps), the store buffer's hold (67, -72.7 ps) and, through the prefetch engine, a
-  counter event register (4, -166.5 ps). Registering the ownership request's line compare is the next
-  step and has not been tried.
+  counter event register (4, -166.5 ps). Since that run the allocator registers the ownership request
+  with its line compares, a cycle ahead for the line that the store buffer shows next, and decides from
+  those flops, so the pick's line now ends in a register (`doc/spec_cache.rst`). `make synth` has not been run on that change.
 - Hold fails by up to 20.7 ps on 9 endpoints before placement, where decode inputs drive the read enable
   and address pins of gl_mdp's SSIT macros through at most one cell. No hold buffering is done before
   placement.

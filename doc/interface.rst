@@ -319,6 +319,17 @@ atomic that is not aligned to its size raises address-misaligned, and an atomic 
 access fault. An error on the ownership request of an atomic and an error on the NcData of an I/O load
 complete the access on the head port with an access fault.
 
+The exception value rule below holds on the head port as on the other two completion ports. An atomic
+whose ownership request fails reports its own 64-bit effective address, never the physical address.
+Under Sv39 or Sv48 that is the virtual address, whose bits 63:48 equal bit 47 for any address that
+translated. Without translation (Bare mode, or M-mode) it is the physical address zero-extended, which is
+the same value. For example, an ``amoadd.d`` to virtual address 0xffff_ffc0_0000_1008, mapped under Sv39
+to physical address 0x8004_3008, whose ReadUnique comes back with an error completes with cause 7 and
+tval 0xffff_ffc0_0000_1008. The same access in M-mode to 0x8004_3008 completes with cause 7 and tval
+0x0000_0000_8004_3008. An ``lr.d`` in the same case reports cause 5 with the same tval, and an SC that
+holds its reservation but must ask for ownership reports cause 7 with its own address. The head port
+never reports a page fault.
+
 Cause codes are 4 (load address misaligned), 5 (load access fault), 13 (load page fault), and 6, 7 and 15
 for stores and AMOs. An atomic reports the store and AMO causes, except LR, which reports the load causes.
 The exception value (tval) is the whole 64-bit effective address, including an address that is non-canonical

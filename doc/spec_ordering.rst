@@ -411,6 +411,25 @@ raises address-misaligned, and an atomic to an I/O region raises an access fault
 causes (4, 5 and 13) and SC and AMO the store causes. Without an exception an atomic completes only on
 the head port.
 
+The STQ keeps no virtual address once a store is translated, but the exception value of an atomic that
+fails at the head must be its virtual address (``interface.rst``). One register is enough, because the
+head engine runs one atomic at a time, in program order. The STQ takes an atomic's translation only while
+no older atomic in the STQ is still waiting for the head engine to take it, and keeps the 64-bit
+effective address of that one atomic in the register. The engine copies the register in the cycle it
+takes the atomic (the cycle in which it leaves its idle state for it) and reports the copy on
+``o_head_cmpl_tval`` if the ownership request fails.
+
+An atomic whose address arrives behind such an older atomic, and that would translate without an
+exception, is parked like a DTLB miss with its virtual address in its entry. In the cycle after the head
+engine takes an atomic, an atomic leaves the STQ or a flush squashes entries, every parked atomic is
+replayed through the store-address pipe, and one that is still behind an older atomic is parked again.
+An exception found on the first pass is taken at once, because its exception value comes from the entry.
+For example, in an LR/SC loop the SC's address usually arrives while the LR is still in the STQ, so the SC
+is parked. When the engine takes the LR, the SC is replayed, so that its replay overlaps the LR's own
+access. The cost of the parking is given in the README's known issues. Loads that wait for a parked atomic's address wait until the replay,
+and loads that ran ahead of it are checked by the store-load search when the replayed address arrives,
+as for a DTLB miss.
+
 An atomic runs in ``gl_sbuf_amo`` when it is at the ROB head, is the head of both the LDQ and the STQ,
 has its data (except LR), and the store buffer, its input stage, the I/O store queue and the uncached
 port are all empty. The store buffer then has no line, so the atomic borrows the drain's lookup,
@@ -443,7 +462,7 @@ starts at the earliest two cycles after it reaches the head.
 
 An SC that finds no reservation for its line when it reaches the head raises ``o_head_started`` and
 completes with 1 without looking the line up. In ``prog_atomics``, whose lines stay in the cache, 2,913
-atomics and 10,738 other instructions commit in 48,358 cycles (``make test``).
+atomics and 10,738 other instructions commit in 49,602 cycles (``make test``).
 
 The atomic stays unperformed in the LDQ until it completes, so an acquire AMO or LR holds younger loads
 by the exposed-load check, and its release side is met because the store path is empty before it

@@ -205,7 +205,8 @@ Every error the LSU can see and its outcome:
    * - NcData with error for a ReadNC
      - Load access fault, precise, on the I/O load.
    * - Error on the ownership request of an atomic
-     - Access fault on the atomic, precise (cause 5 for LR, 7 for SC and AMO). Nothing is written.
+     - Access fault on the atomic, precise (cause 5 for LR, 7 for SC and AMO), with the atomic's effective
+       address as the exception value. Nothing is written.
    * - Prefetch that misses the DTLB, faults, targets I/O, finds the MSHR gate closed or meets a fill
        error
      - Dropped and counted. A prefetch never raises an exception or starts a walk.

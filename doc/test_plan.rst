@@ -921,6 +921,9 @@ Errors
      - ``prog_io_readnc_error``
    * - Access fault of an atomic to the I/O region (causes 5 and 7)
      - ``prog_amo_io``
+   * - Access fault of an atomic after an error on its ownership request, with its effective address as
+       the exception value, with and without translation
+     - None yet. No test makes the L2 answer an atomic's ownership request with an error.
 
 Reset
 ~~~~~

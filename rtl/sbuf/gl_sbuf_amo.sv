@@ -89,6 +89,7 @@ module gl_sbuf_amo
     output line_addr_t o_head_line,
 
     // Start, completion and writeback
+    output logic o_taken,
     output logic o_started,
     output rob_id_t o_started_rob_id,
     output logic o_cmpl_valid,
@@ -163,8 +164,13 @@ module gl_sbuf_amo
   paddr_t pa_r;
   colour_t colour_r;
   xlen_t st_data_r;
-  logic [VA_HIGH_WIDTH-1:0] va_high_r;
-  vaddr_t va_r;
+  xlen_t tval_r;
+
+  // Exception value: an I/O load's address comes from its LDQ entry and an
+  // atomic's from the STQ, both as the whole effective address
+  logic [VA_HIGH_WIDTH-1:0] io_va_high;
+
+  assign io_va_high = {VA_HIGH_WIDTH{i_translate && i_head_ld.va[VA_WIDTH-1]}};
 
   function automatic logic flush_hits(input rob_id_t rob_id);
     return i_flush_valid && (rob_older(i_flush_rob_id, rob_id, i_rob_head) ||
@@ -207,8 +213,7 @@ module gl_sbuf_amo
           i_head_st.pa;
       colour_r <= i_head_st.colour;
       st_data_r <= i_head_st.data;
-      va_r <= i_head_ld.va;
-      va_high_r <= (i_translate && i_head_ld.va[VA_WIDTH-1]) ? '1 : '0;
+      tval_r <= (i_head_ld.atomic == ATOMIC_NONE) ? {io_va_high, i_head_ld.va} : i_head_st.va;
     end
   end
 
@@ -627,13 +632,14 @@ module gl_sbuf_amo
   assign o_pin_way = way_r;
 
   assign o_started = (state_r == HEAD_START);
+  assign o_taken = (state_r == HEAD_IDLE) && (state_nxt != HEAD_IDLE) && (kind_r != KIND_IO);
   assign o_started_rob_id = rob_id_r;
 
   assign o_cmpl_valid = cmpl_fire;
   assign o_cmpl_rob_id = rob_id_r;
   assign o_cmpl_exc = exc_r;
   assign o_cmpl_cause = exc_r ? cause_r : EXC_NONE;
-  assign o_cmpl_tval = !exc_r ? '0 : (kind_r == KIND_IO) ? {va_high_r, va_r} : XLEN'(pa_r);
+  assign o_cmpl_tval = exc_r ? tval_r : '0;
 
   assign o_wb_valid = (state_r == HEAD_DONE) && !exc_r && has_dest_r;
   assign o_wb_ptag = ptag_r;

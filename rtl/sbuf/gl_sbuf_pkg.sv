@@ -88,11 +88,13 @@ package gl_sbuf_pkg;
   } head_ld_t;
 
   // STQ head entry. Ready means address known without exception, and data
-  // known unless the entry is an LR.
+  // known unless the entry is an LR. The effective address is kept for an
+  // atomic only.
   typedef struct packed {
     logic ready;
     rob_id_t rob_id;
     paddr_t pa;
+    xlen_t va;
     colour_t colour;
     mem_size_e size;
     amo_op_e amo_op;

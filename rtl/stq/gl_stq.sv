@@ -7,6 +7,9 @@
 // into place within the doubleword as soon as both are known. An atomic keeps
 // its entry until commit but never commits into the store buffer, because it
 // runs at the ROB head, and younger loads that overlap it wait until it has run.
+// An atomic is translated only while no older atomic waits for the head
+// engine, so that one register can keep the virtual address of the atomic
+// that the engine takes next, for the exception value of its access.
 module gl_stq
   import gl_pkg::*;
   import gl_stq_pkg::*;
@@ -61,9 +64,11 @@ module gl_stq
     // Younger-load search when a store address arrives
     output st_search_t o_st_search,
 
-    // Head entry for the accesses at the ROB head, and the head atomic having run
+    // Head entry for the accesses at the ROB head, the head atomic taken by the
+    // head engine, and the head atomic having run
     output gl_sbuf_pkg::head_st_t o_head,
     output logic [STQ_DEPTH-1:0] o_lr,
+    input logic i_head_taken,
     input logic i_head_done,
 
     // Entry state for the value predictor's use rule
@@ -106,6 +111,7 @@ module gl_stq
   stq_vec_t data_valid_r;
   stq_vec_t exc_r;
   stq_vec_t tlb_wait_r;
+  stq_vec_t order_wait_r;
   stq_vec_t replay_req_r;
   stq_vec_t cmpl_done_r;
   stq_vec_t io_r;
@@ -125,9 +131,11 @@ module gl_stq
   xlen_t data_r[STQ_DEPTH];
   exc_cause_e cause_r[STQ_DEPTH];
   logic [VA_HIGH_WIDTH-1:0] va_high_r[STQ_DEPTH];
+  xlen_t atomic_va_r;
 
   stq_ptr_t head_r;
   stq_ptr_t tail_r;
+  logic [STQ_IDX_WIDTH-1:0] head_idx;
   logic ready_r;
   logic [HOLD_WIDTH-1:0] hold_r;
 
@@ -179,6 +187,8 @@ module gl_stq
   logic [STQ_IDX_WIDTH-1:0] ls2_idx;
   logic ls2_write;
   logic ls2_translated;
+  logic ls2_defer;
+  logic ls2_known;
   logic ls2_accept;
   logic ls2_miss;
   logic ls2_exc;
@@ -222,9 +232,23 @@ module gl_stq
   assign ls2_write = i_st_ls2.valid && valid_r[ls2_idx];
   assign ls2_translated = !i_st_ls2.tlb_miss && !i_st_ls2.exc && !ls2_atomic_fault;
   assign ls2_accept = ls2_write && !squash[ls2_idx];
+
+  // An atomic behind an older one that the head engine has not taken yet keeps
+  // its virtual address and is replayed after the next release
+  logic head_taken_r;
+  logic atomic_release_r;
+  stq_vec_t atomic_blocking;
+  logic ls2_older_atomic;
+
+  assign atomic_blocking = valid_r & atomic_vec & ~(head_taken_r ? stq_decode(head_idx) : '0);
+  assign ls2_older_atomic = (atomic_blocking & stq_range(
+      head_r, '{wrap: wrap_r[ls2_idx], idx: ls2_idx}
+  )) != '0;
+  assign ls2_defer = ls2_atomic && ls2_translated && ls2_older_atomic;
+  assign ls2_known = ls2_translated && !ls2_defer;
   assign ls2_miss = ls2_accept && i_st_ls2.tlb_miss;
   assign ls2_exc = ls2_accept && !i_st_ls2.tlb_miss && (i_st_ls2.exc || ls2_atomic_fault);
-  assign ls2_ok = ls2_accept && ls2_translated;
+  assign ls2_ok = ls2_accept && ls2_known;
   assign ls2_onehot = ls2_write ? stq_decode(ls2_idx) : '0;
   assign ls2_mask = size_mask(i_st_ls2.size, i_st_ls2.pa[DW_OFFSET_WIDTH-1:0]);
 
@@ -246,7 +270,7 @@ module gl_stq
   // Data is shifted into place when its offset is known, either from the
   // entry or from an address arriving in the same cycle.
   always_comb begin
-    if (ls2_write && ls2_translated && (ls2_idx == data_idx)) begin
+    if (ls2_write && ls2_known && (ls2_idx == data_idx)) begin
       data_offset = i_st_ls2.pa[DW_OFFSET_WIDTH-1:0];
       data_placed = 1'b1;
     end else begin
@@ -260,7 +284,7 @@ module gl_stq
   logic  place_old_data;
   xlen_t placed_old_data;
 
-  assign place_old_data = ls2_write && ls2_translated && data_valid_r[ls2_idx] &&
+  assign place_old_data = ls2_write && ls2_known && data_valid_r[ls2_idx] &&
       !(data_write_en && (data_idx == ls2_idx));
   assign placed_old_data = data_r[ls2_idx] << (BYTE_BITS * i_st_ls2.pa[DW_OFFSET_WIDTH-1:0]);
 
@@ -390,7 +414,6 @@ module gl_stq
 
   // Head of the queue. Atomics and I/O stores leave through the same commit
   // path as plain stores, and the store buffer sees their kind in the record.
-  logic [STQ_IDX_WIDTH-1:0] head_idx;
   logic commit_fire;
 
   assign head_idx = head_r.idx;
@@ -415,6 +438,7 @@ module gl_stq
         (data_valid_r[head_idx] || lr_vec[head_idx]) && !performed_r[head_idx] && !atomic_wake_r;
     o_head.rob_id = rob_id_r[head_idx];
     o_head.pa = addr_r[head_idx];
+    o_head.va = atomic_va_r;
     o_head.colour = colour_r[head_idx];
     o_head.size = size_r[head_idx];
     o_head.amo_op = amo_op_r[head_idx];
@@ -438,6 +462,8 @@ module gl_stq
   stq_vec_t data_valid_nxt;
   stq_vec_t exc_nxt;
   stq_vec_t tlb_wait_nxt;
+  stq_vec_t order_wait_nxt;
+  stq_vec_t order_wake;
   stq_vec_t replay_req_nxt;
   stq_vec_t cmpl_done_nxt;
   stq_vec_t commit_onehot;
@@ -446,7 +472,8 @@ module gl_stq
 
   assign commit_onehot = commit_fire ? stq_decode(head_idx) : '0;
   assign accept_onehot = ls2_accept ? ls2_onehot : '0;
-  assign wake_onehot   = i_tlb_wake ? tlb_wait_r : '0;
+  assign wake_onehot = i_tlb_wake ? tlb_wait_r : '0;
+  assign order_wake = atomic_release_r ? order_wait_r : '0;
 
   always_comb begin
     valid_nxt = (valid_r & ~squash & ~commit_onehot) | disp_onehot;
@@ -457,8 +484,10 @@ module gl_stq
     // that response may be the one it was waiting for.
     tlb_wait_nxt = ((tlb_wait_r & ~wake_onehot & ~accept_onehot) |
                     ((ls2_miss && !i_tlb_wake) ? ls2_onehot : '0)) & ~squash & ~disp_onehot;
+    order_wait_nxt = ((order_wait_r & ~order_wake & ~accept_onehot) |
+                     ((ls2_accept && ls2_defer) ? ls2_onehot : '0)) & ~squash & ~disp_onehot;
     replay_req_nxt = ((replay_req_r & ~(replay_load ? replay_pick : '0) & ~accept_onehot) |
-                      wake_onehot | ((ls2_miss && i_tlb_wake) ? ls2_onehot : '0)) &
+                      wake_onehot | order_wake | ((ls2_miss && i_tlb_wake) ? ls2_onehot : '0)) &
         ~squash & ~disp_onehot;
     cmpl_done_nxt = (cmpl_done_r | cmpl_pick) & ~disp_onehot;
   end
@@ -479,6 +508,7 @@ module gl_stq
       data_valid_r <= '0;
       exc_r <= '0;
       tlb_wait_r <= '0;
+      order_wait_r <= '0;
       replay_req_r <= '0;
       cmpl_done_r <= '0;
     end else begin
@@ -487,6 +517,7 @@ module gl_stq
       data_valid_r <= data_valid_nxt;
       exc_r <= exc_nxt;
       tlb_wait_r <= tlb_wait_nxt;
+      order_wait_r <= order_wait_nxt;
       replay_req_r <= replay_req_nxt;
       cmpl_done_r <= cmpl_done_nxt;
     end
@@ -503,7 +534,7 @@ module gl_stq
         amo_op_r[entry] <= i_disp.amo_op;
       end
       if (ls2_onehot[entry]) begin
-        addr_r[entry] <= ls2_translated ? i_st_ls2.pa : PA_WIDTH'(i_st_ls2.va);
+        addr_r[entry] <= ls2_known ? i_st_ls2.pa : PA_WIDTH'(i_st_ls2.va);
         colour_r[entry] <= i_st_ls2.va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
         mask_r[entry] <= ls2_mask;
         io_r[entry] <= i_st_ls2.io;
@@ -515,6 +546,30 @@ module gl_stq
       end else if (place_old_data && ls2_onehot[entry]) begin
         data_r[entry] <= placed_old_data;
       end
+    end
+  end
+
+  // Effective address of the atomic that the head engine takes next
+  always_ff @(posedge i_clk) begin
+    if (ls2_ok && ls2_atomic) begin
+      atomic_va_r <= {i_st_ls2_va_high, i_st_ls2.va};
+    end
+  end
+
+  // Release of the register: the head engine took its atomic, or an atomic
+  // left. Every waiting atomic is replayed in the next cycle, and those that
+  // are still behind an older one wait again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_taken_r <= 1'b0;
+      atomic_release_r <= 1'b0;
+    end else begin
+      if (commit_fire || squash[head_idx]) begin
+        head_taken_r <= 1'b0;
+      end else if (i_head_taken) begin
+        head_taken_r <= 1'b1;
+      end
+      atomic_release_r <= i_head_taken || (commit_fire && atomic_vec[head_idx]) || squash_any;
     end
   end
 
@@ -691,6 +746,31 @@ module gl_stq
   a_state_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((addr_valid_r & exc_r) | (addr_valid_r & tlb_wait_r) | (tlb_wait_r & replay_req_r)) == '0);
+  a_order_wait_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (order_wait_r & (addr_valid_r | exc_r | tlb_wait_r | replay_req_r | ~atomic_vec)) == '0);
+  a_taken_at_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_taken |-> valid_r[head_idx] && atomic_vec[head_idx] && addr_valid_r[head_idx] &&
+          !head_taken_r);
+
+  // The register belongs to the one translated atomic that the engine has not
+  // taken, which is the oldest atomic
+  logic [STQ_IDX_WIDTH-1:0] atomic_va_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ls2_ok && ls2_atomic) begin
+      atomic_va_idx_r <= ls2_idx;
+    end
+  end
+
+  a_one_atomic_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      atomic_blocking & addr_valid_r
+  ));
+  a_atomic_address_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_taken |-> atomic_va_idx_r == head_idx);
 `endif
 
 endmodule

@@ -412,6 +412,7 @@ module gl_lsu
   // Accesses at the ROB head: atomics, LR/SC and I/O, with their uncached port
   gl_sbuf_pkg::head_ld_t head_ld;
   gl_sbuf_pkg::head_st_t head_st;
+  logic head_taken;
   logic head_done_valid;
   logic head_done_atomic;
   logic [LDQ_IDX_WIDTH-1:0] head_done_ldq_idx;
@@ -708,6 +709,7 @@ module gl_lsu
       .o_vp_addr_pending(stq_vp_addr_pending),
       .o_vp_dw(stq_vp_dw),
       .o_vp_atomic(stq_vp_atomic),
+      .i_head_taken(head_taken),
       .i_head_done(head_done_atomic),
       .i_commit_valid(i_commit_st_valid),
       .o_commit_ready(o_commit_st_ready),
@@ -832,6 +834,7 @@ module gl_lsu
       .i_flush_rob_id(i_flush_rob_id),
       .i_flush_inclusive(i_flush_inclusive),
       .i_translate(translate),
+      .o_head_taken(head_taken),
       .o_head_started(o_head_started),
       .o_head_started_rob_id(o_head_started_rob_id),
       .o_head_cmpl_valid(o_head_cmpl_valid),

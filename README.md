@@ -211,8 +211,11 @@ it, 23 of them in the mutant stage.
   other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).
 - The counters VT_HITS, the three prefetch counters, HITS, BANK_CONFLICTS, VIOLATIONS and
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
-- An ownership error on an atomic under translation reports the physical address as its exception
-  value, because the STQ keeps no virtual address.
+- Atomics pay for the exact exception value of an ownership error. An atomic whose address arrives while
+  an older atomic still waits for the head engine is translated again later, so programs that keep
+  several atomics in flight run slower. Measured with `make test` on the same harness before and after
+  this rule: `prog_atomics` 48,364 to 49,602 cycles, `prog_amo_ops` 16,115 to 17,908, `prog_lrsc` 8,226
+  to 8,824 and `prog_lrsc_snoop` 19,355 to 26,175 (not analysed further). No target covers atomics.
 - `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
   tests named there, because the RTL has no cover properties to count.
 - `make formal` covers seven units (`doc/test_plan.rst`). The load queue's ordering checks, the

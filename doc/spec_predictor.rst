@@ -133,11 +133,12 @@ clears it, and a flush clears every slot, because every load that has been looke
 younger than any dispatched instruction. A lookup in the cycle of a flush is not entered. Flushed
 instances leave the LDQ and the window in the same way, so the count stays right across a flush.
 
-The PC key is the 9-bit AT index. Two loads share a key exactly when they share an AT entry, and such
-loads evict each other's entry at every commit, so neither stays confident for long. Tag bits in the key
-would only keep their counts apart while that happens. A false match adds to the count and gives a wrong
-predicted address. The VT then misses, or the value is wrong and the check in LS3 catches it like any
-other wrong prediction. A false match can also withhold a prediction through the hold below.
+The PC key is the 9-bit AT index and the low 3 bits of the tag, 12 bits in all, so that each lane's 107
+compares and the adder tree that sums them fit in P0. Two different loads share a key only if they share
+an index and three tag bits, that is if their PCs agree in bits 16:1 and differ by a multiple of 128 KiB
+in a 64 MiB region, or alias through the folded upper bits. Such a false match only adds to the count,
+which gives a wrong predicted address. The VT then misses, or the value is wrong and the check in LS3
+catches it like any other wrong prediction.
 
 For example, let a loop load at PC 0x40 have last address 0x1000, stride 8 and distance 2, with two older
 instances in flight. It predicts 0x1000 + 8 x 2 + 8 = 0x1018, and its prefetch address is

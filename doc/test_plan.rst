@@ -83,8 +83,8 @@ timing.
 The model's confidence is an upper bound on the design's. It applies every rule of the training table
 except the one for a load that took a byte from the STQ, because whether a byte came from the STQ depends
 on when the older store committed relative to the load's last pass. That rule can only lower the design's
-confidence. The model computes the address-table index of every load PC, which is also its in-flight key, as
-``spec_predictor.rst`` gives it. Two PCs that share an entry change each other's predictions in
+confidence. The model computes the address-table index and the 12-bit in-flight key of every load PC as
+``spec_predictor.rst`` gives them. Two PCs that share an entry or a key change each other's predictions in
 ways the model does not follow, so the predictions of such PCs are not checked, and the run reports how
 many were skipped. The test programs are far smaller than the 128 KiB that such a collision needs, but the
 handler of misaligned accesses runs at its own PCs and can meet a program PC.

@@ -40,11 +40,16 @@ int64_t sign_extend(uint64_t value, unsigned bits) {
 
 bool fits_doubleword(uint64_t addr, unsigned size) { return (addr % 8) + size <= 8; }
 
-// Address-table index {row, bank}, which is also the key of the in-flight count, as specified
+// Address-table index {row, bank} and the 12-bit key of the in-flight count, as specified
 unsigned at_index(uint64_t pc) {
   unsigned bank = (pc >> 2) & 3;
   unsigned row = ((((pc >> 1) & 1) << 6) | ((pc >> 4) & 0x3f)) ^ ((pc >> 10) & 0x7f);
   return (row << 2) | bank;
+}
+
+unsigned at_key(uint64_t pc) {
+  unsigned tag = unsigned(((pc >> 10) ^ (pc >> 26) ^ (pc >> 42)) & 0xffff);
+  return (at_index(pc) << 3) | (tag & 7);
 }
 
 // gl_pkg amo_op_e code to the trace's operation
@@ -327,12 +332,12 @@ std::optional<uint64_t> VpModel::amo_value(const Store &store) const {
   return amo_result(amo_of(store.amo_op), store.size, *old, store.data & mask_of(store.size)) & mask_of(store.size);
 }
 
-// Two load PCs that share an address-table entry, and so an in-flight key, make each other's
+// Two load PCs that share an address-table entry or an in-flight key make each other's
 // predictions legal but unpredictable to this model, so their checks are skipped and counted
 void VpModel::note_pc(uint64_t pc) {
   if (!pcs_.insert(pc).second) return;
   for (uint64_t other : pcs_) {
-    if (other == pc || at_index(other) != at_index(pc)) continue;
+    if (other == pc || (at_index(other) != at_index(pc) && at_key(other) != at_key(pc))) continue;
     aliased_.insert(other);
     aliased_.insert(pc);
   }
@@ -590,7 +595,7 @@ std::string VpModel::summary() const {
   char text[1000];
   std::snprintf(text, sizeof text,
                 "vp model: %" PRIu64 " lookups, %" PRIu64 " at model confidence 7 (%" PRIu64 " of them not predicted), %" PRIu64
-                " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share an entry),"
+                " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share an entry or key),"
                 " largest in-flight count %u; committed loads %" PRIu64
                 " used %" PRIu64 " correct %" PRIu64 " (%" PRIu64 " of the wrong ones with an older store to the"
                 " doubleword in flight at lookup); store races %" PRIu64 ", used and faulted %" PRIu64

@@ -542,7 +542,7 @@ module gl_ldq
     end
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       o_at_key_valid[i] = AT_EN && valid_r[i];
-      o_at_key[i] = pc_key(at_index_r[i]);
+      o_at_key[i] = pc_key(at_index_r[i], at_tag_r[i]);
       o_at_key_hold[i] = o_at_key_valid[i] && exec_r[i] && (pred_wrong_r[i] || from_stq_r[i]);
     end
   end

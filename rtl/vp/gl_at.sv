@@ -239,7 +239,7 @@ module gl_at
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p0_index[lane] = at_index(i_dec_pc[lane]);
       p0_tag[lane]   = at_tag(i_dec_pc[lane]);
-      p0_key[lane]   = pc_key(p0_index[lane]);
+      p0_key[lane]   = pc_key(p0_index[lane], p0_tag[lane]);
     end
   end
 

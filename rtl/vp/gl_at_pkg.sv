@@ -11,9 +11,9 @@ package gl_at_pkg;
   localparam int AT_INDEX_WIDTH = AT_BANK_WIDTH + AT_ROW_WIDTH;
   localparam int AT_TAG_WIDTH = 16;
 
-  // In-flight counting key. Two loads of one index share an entry, so tag bits
-  // in the key would only separate loads that evict each other anyway.
-  localparam int PC_KEY_WIDTH = AT_INDEX_WIDTH;
+  // In-flight counting key: the index and the low tag bits
+  localparam int KEY_TAG_BITS = 3;
+  localparam int PC_KEY_WIDTH = AT_INDEX_WIDTH + KEY_TAG_BITS;
 
   // Not-yet-dispatched window, one slot per decode tag
   localparam int WINDOW_DEPTH = 1 << DEC_TAG_WIDTH;
@@ -100,8 +100,8 @@ package gl_at_pkg;
     return pc[25:10] ^ pc[41:26] ^ AT_TAG_WIDTH'(pc[47:42]);
   endfunction
 
-  function automatic pc_key_t pc_key(input at_index_t index);
-    return index;
+  function automatic pc_key_t pc_key(input at_index_t index, input at_tag_t tag);
+    return {tag[KEY_TAG_BITS-1:0], index};
   endfunction
 
   function automatic at_bank_t index_bank(input at_index_t index);

@@ -350,12 +350,12 @@ module gl_at_update
       queue_ptr_t age;
       age = queue_ptr_t'(i) - read_ptr_r;
       o_key_valid[i] = occupancy_t'(age) < occupancy_r;
-      o_key[i] = pc_key(queue_r[i].index);
+      o_key[i] = pc_key(queue_r[i].index, queue_r[i].tag);
       o_key_hold[i] = o_key_valid[i] && (queue_r[i].used_wrong || queue_r[i].from_stq);
     end
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
       o_key_valid[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane];
-      o_key[UPDATE_QUEUE_DEPTH+lane] = pc_key(u1_rec_r[lane].index);
+      o_key[UPDATE_QUEUE_DEPTH+lane] = pc_key(u1_rec_r[lane].index, u1_rec_r[lane].tag);
       o_key_hold[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane] &&
           (u1_rec_r[lane].used_wrong || u1_rec_r[lane].from_stq);
     end

@@ -1,3 +1,7 @@
+[tasks]
+youngest
+older
+
 [options]
 mode prove
 depth 3
@@ -6,8 +10,11 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL gl_pkg.sv gl_stq_pkg.sv gl_stq_fwd.sv gl_formal_reset.sv gl_stq_fwd_env.sv --top gl_stq_fwd_env
+youngest: read_slang -U SYNTHESIS -D FORMAL gl_pkg.sv gl_stq_pkg.sv gl_stq_fwd.sv gl_formal_reset.sv gl_stq_fwd_env.sv --top gl_stq_fwd_env
+older: read_slang -U SYNTHESIS -D FORMAL gl_pkg.sv gl_stq_pkg.sv gl_stq_fwd.sv gl_formal_reset.sv gl_stq_fwd_env.sv --top gl_stq_fwd_env -G QUEUE_MODEL=1
 prep -top gl_stq_fwd_env
+youngest: chformal -remove gl_stq_fwd_env/u_fwd.f_no_younger_forward
+older: chformal -remove gl_stq_fwd_env/u_fwd.f_pick_youngest
 
 [files]
 ../../rtl/common/gl_pkg.sv

@@ -235,6 +235,147 @@ module gl_ldq_order
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
+  // Store order counted on the ring of both wrap halves. A store lies before
+  // a load's boundary when the boundary is 1 to 48 slots after it, which
+  // includes the store a whole queue back.
+  localparam int RING_WIDTH = STQ_IDX_WIDTH + 2;
+
+  function automatic logic check_store_before(input stq_ptr_t store, input stq_ptr_t boundary);
+    logic [RING_WIDTH-1:0] store_pos;
+    logic [RING_WIDTH-1:0] boundary_pos;
+    logic [RING_WIDTH-1:0] distance;
+    store_pos = RING_WIDTH'(store.idx) + (store.wrap ? RING_WIDTH'(STQ_DEPTH) : '0);
+    boundary_pos = RING_WIDTH'(boundary.idx) + (boundary.wrap ? RING_WIDTH'(STQ_DEPTH) : '0);
+    if (boundary_pos >= store_pos) begin
+      distance = boundary_pos - store_pos;
+    end else begin
+      distance = boundary_pos + RING_WIDTH'(2 * STQ_DEPTH) - store_pos;
+    end
+    return (distance != '0) && (distance <= RING_WIDTH'(STQ_DEPTH));
+  endfunction
+
+  // Every younger overlapping load that took data, and the op in LS3, is flagged
+  logic [LDQ_DEPTH-1:0] check_store_flags;
+  logic store_flagged;
+
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      check_store_flags[i] = i_st_search.valid && i_exec[i] && (i_dw[i] == i_st_search.dw) &&
+          ((i_mask[i] & i_st_search.mask) != '0) &&
+          check_store_before(i_st_search.stq_ptr, i_stq_ptr[i]);
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (i_st_search.valid && ls3_live_r[p] && !ls3_st_wait_r[p] &&
+          (ls3_dw_r[p] == i_st_search.dw) && ((ls3_mask_r[p] & i_st_search.mask) != '0) &&
+          check_store_before(i_st_search.stq_ptr, ls3_stq_ptr_r[p])) begin
+        check_store_flags[i_ls3_idx[p]] = 1'b1;
+      end
+    end
+    store_flagged = ((check_store_flags & i_valid & ~i_free & ~violations) == '0);
+  end
+
+  // The request of the next cycle is no younger than any load flagged now or
+  // than the request it keeps, with ages counted from this cycle's head
+  logic [LDQ_DEPTH-1:0] check_flagged_r;
+  logic check_keep_r;
+  ldq_idx_t check_keep_idx_r;
+  ldq_idx_t check_head_r;
+  logic flush_oldest;
+  logic flush_moves_older;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_flagged_r <= '0;
+      check_keep_r <= 1'b0;
+    end else begin
+      check_flagged_r <= violations;
+      check_keep_r <= request_keep;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_keep_idx_r <= request_idx_r;
+    check_head_r <= i_head;
+  end
+
+  always_comb begin
+    flush_oldest = request_valid_r || (check_flagged_r == '0);
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      if (check_flagged_r[i] && ((request_idx_r - check_head_r) > (ldq_idx_t'(i) - check_head_r))) begin
+        flush_oldest = 1'b0;
+      end
+    end
+    flush_moves_older = !check_keep_r ||
+        (request_valid_r && ((request_idx_r - check_head_r) <= (check_keep_idx_r - check_head_r)));
+  end
+
+  // Loads behind an older unperformed load, found by a running OR in age order
+  logic [LDQ_DEPTH-1:0] unperformed_by_age;
+  logic [LDQ_DEPTH-1:0] older_unperformed_by_age;
+  logic [LDQ_DEPTH-1:0] check_behind;
+
+  always_comb begin
+    logic older;
+    older = 1'b0;
+    for (int age = 0; age < LDQ_DEPTH; age++) begin
+      unperformed_by_age[age] = i_valid[ldq_idx_t'(age)+i_head] && !i_performed[ldq_idx_t'(age)+i_head];
+      older_unperformed_by_age[age] = older;
+      older |= unperformed_by_age[age];
+    end
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      check_behind[i] = older_unperformed_by_age[ldq_idx_t'(i)-i_head];
+    end
+  end
+
+  // Exposed loads. From a chosen cycle on, while the cache reports a leaving
+  // line, we keep the loads that were behind an unperformed load in that
+  // cycle. A line-left event in the window flags each of them that took data
+  // from the line. Simulation opens a window whenever none is open; the formal
+  // environment picks the cycle.
+  logic exposed_pick;  // driven by the formal environment in formal runs
+  logic exposed_window_r;
+  logic [LDQ_DEPTH-1:0] exposed_set_r;
+  logic [LDQ_DEPTH-1:0] exposed_line;
+  logic exposed_kept;
+  logic exposed_flagged;
+
+`ifndef FORMAL
+  assign exposed_pick = !exposed_window_r;
+`endif
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exposed_window_r <= 1'b0;
+      exposed_set_r <= '0;
+    end else if (exposed_pick) begin
+      exposed_window_r <= 1'b1;
+      exposed_set_r <= check_behind & i_valid & ~i_free;
+    end else begin
+      exposed_window_r <= exposed_window_r && i_line_leave_pending;
+      exposed_set_r <= exposed_set_r & ~i_free;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      exposed_line[i] = (i_dw[i][DW_ADDR_WIDTH-1:DW_LINE_SHIFT] == line_prev_line_r);
+    end
+    exposed_kept = !exposed_window_r || ((exposed_set_r & ~behind_unperformed_r) == '0);
+    exposed_flagged = !(exposed_window_r && line_prev_valid_r) ||
+        ((exposed_set_r & exposed_line & i_exec & i_valid & ~i_free & ~violations) == '0);
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      f_store_flagged : assert (store_flagged);
+      f_flush_oldest : assert (flush_oldest);
+      f_flush_moves_older : assert (flush_moves_older);
+      f_exposed_kept : assert (exposed_kept);
+      f_exposed_flagged : assert (exposed_flagged);
+    end
+  end
+`else
   a_request_names_live_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_flush_req_valid |-> i_valid[request_idx_r] &&
@@ -244,6 +385,17 @@ module gl_ldq_order
     request_keep && !request_take |=> o_flush_req_valid && $stable(
       o_flush_req_rob_id
   ));
+  a_store_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_flagged);
+  a_flush_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_oldest);
+  a_flush_moves_older :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_moves_older);
+  a_exposed_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exposed_kept);
+  a_exposed_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exposed_flagged);
+`endif
 `endif
 
 endmodule

@@ -656,6 +656,118 @@ module gl_mshr_alloc
     end
   end
 
+  // Every LS4 miss is answered with a wait that ends. ALLOC and MERGE name
+  // the new MSHR or one that holds the line and colour and has taken no fill
+  // beat, LINE_BUSY one that holds the line, and FULL comes only while an MSHR
+  // or write-back entry is busy. A prefetch allocates or is dropped.
+  logic [LD_PIPES-1:0] outcome_named;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      mshr_id_t id;
+      logic held;
+      logic held_colour;
+      logic is_new;
+      logic is_new_colour;
+      id = o_miss_rsp[p].mshr_id;
+      held = i_mshr_valid[id] && !i_mshr_filling[id] && (i_mshr_line[id] == ls4_line_r[p]);
+      held_colour = held && (i_mshr_colour[id] == ls4_colour_r[p]);
+      is_new = o_new.valid && (o_new.id == id) && (o_new.line == ls4_line_r[p]);
+      is_new_colour = is_new && (o_new.colour == ls4_colour_r[p]);
+      case (o_miss_rsp[p].result)
+        MISS_ALLOC: outcome_named[p] = is_new_colour;
+        MISS_MERGE:
+        outcome_named[p] = !prefetch[p] &&
+            ((held_colour && (o_merge[p] == (MSHR_NUM'(1) << id))) ||
+             (is_new_colour && (o_merge[p] == '0)));
+        MISS_LINE_BUSY: outcome_named[p] = !prefetch[p] && (held || is_new) && (o_merge[p] == '0);
+        MISS_FULL:
+        outcome_named[p] = prefetch[p] || (i_busy_count != '0) || (i_wbb_valid != '0);
+        MISS_RETRY: outcome_named[p] = !prefetch[p];
+        default: outcome_named[p] = 1'b0;
+      endcase
+      outcome_named[p] = outcome_named[p] || !ls4_valid_r[p];
+    end
+  end
+
+  // The store buffer is answered with an MSHR that holds its line and is
+  // not yet done, with the new MSHR, or with the stale id
+  logic own_named;
+  logic own_new;
+
+  assign own_new = o_new.valid && o_new.own;
+  assign own_named = !o_own_ready ||
+      (i_mshr_valid[o_own_mshr_id] && !i_mshr_done[o_own_mshr_id] &&
+       (i_mshr_line[o_own_mshr_id] == i_own_line)) ||
+      (own_new && (o_new.id == o_own_mshr_id) && (o_new.line == i_own_line) &&
+       (o_new.colour == i_own_colour)) || (!own_new && (o_own_mshr_id == STALE_MSHR_ID));
+
+  // Each new MSHR has exactly one requester that was told it allocated
+  logic [1:0] new_owners;
+  logic one_owner;
+
+  always_comb begin
+    new_owners = 2'(own_new && o_own_ready);
+    for (int p = 0; p < LD_PIPES; p++) begin
+      new_owners += 2'(ls4_valid_r[p] && (o_miss_rsp[p].result == MISS_ALLOC));
+    end
+    one_owner = (new_owners == 2'(o_new.valid));
+  end
+
+  // An eviction never lands in the set of the previous cycle's allocation,
+  // and takes a victim that the cache checked this cycle for that set
+  logic check_new_valid_r;
+  dc_set_t check_new_set_r;
+  dc_set_t check_victim_set_r[VICTIM_REQS];
+  logic set_spaced;
+  logic victim_checked;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_new_valid_r <= 1'b0;
+    end else begin
+      check_new_valid_r <= o_new.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_new_set_r <= set_of(o_new.line[SET_LINE_BITS-1:0], o_new.colour);
+    check_victim_set_r <= o_victim_set;
+  end
+
+  always_comb begin
+    set_spaced = !(o_alloc_valid && check_new_valid_r && (o_alloc_set == check_new_set_r));
+    victim_checked = !o_alloc_valid;
+    for (int r = 0; r < VICTIM_REQS; r++) begin
+      victim_checked |= i_victim_valid[r] && (i_victim_way[r] == o_alloc_way) &&
+          (check_victim_set_r[r] == o_alloc_set) &&
+          (o_alloc_writeback == (i_victim_state[r] == LINE_M));
+    end
+  end
+
+  logic [LD_PIPES-1:0] merge_unfilled;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      merge_unfilled[p] = ((o_merge[p] & (i_mshr_filling | ~i_mshr_valid)) == '0);
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      f_outcome_named : assert (outcome_named == '1);
+      f_merge_unfilled : assert (merge_unfilled == '1);
+      f_own_named : assert (own_named);
+      f_one_owner : assert (one_owner);
+      f_alloc_free_entry : assert (!o_new.valid || !i_mshr_valid[o_new.id]);
+      f_alloc_new_line : assert (!o_new.valid || !new_line_present);
+      f_wbb_free_entry : assert (!o_wbb_new.valid || !i_wbb_valid[o_wbb_new.id]);
+      f_set_spaced : assert (set_spaced);
+      f_victim_checked : assert (victim_checked);
+    end
+  end
+`else
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe_checks
     a_ls3_line :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -666,10 +778,16 @@ module gl_mshr_alloc
       ls4_valid_r[p] |-> (o_miss_rsp[p].result != MISS_NONE));
     a_merge_before_fill :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_merge[p] & i_mshr_filling) == '0);
-    a_merge_live :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_merge[p] & ~mergeable) == '0);
+    a_merge_unfilled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_unfilled[p]);
   end
 
+  a_outcome_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome_named == '1);
+  a_own_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_named);
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_owner);
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_new.valid |-> !i_mshr_valid[o_new.id]);
   a_alloc_new_line :
@@ -677,6 +795,11 @@ module gl_mshr_alloc
   a_wbb_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wbb_new.valid |-> !i_wbb_valid[o_wbb_new.id]);
+  a_set_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_spaced);
+  a_victim_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) victim_checked);
+`endif
 `endif
 
 endmodule

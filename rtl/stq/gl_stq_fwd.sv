@@ -203,6 +203,7 @@ module gl_stq_fwd
   always_comb begin
     if (i_rst_n) begin
       f_pick_youngest : assert (pick_youngest == '1);
+      f_no_younger_forward : assert ((ls2_picked_any & ls2_not_older) == '0);
     end
   end
 `else

@@ -78,7 +78,7 @@ module gl_ldq_order_env
 
   // STQ positions
   logic [LDQ_DEPTH-1:0] slot_real;
-  logic [LD_PIPES-1:0] ls2_slot_real;
+  logic [ LD_PIPES-1:0] ls2_slot_real;
 
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin

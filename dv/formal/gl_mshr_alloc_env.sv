@@ -209,10 +209,40 @@ module gl_mshr_alloc_env
     end
   end
 
+  // The allocator's LS4 line matches and previous allocation against the
+  // entries. These let the induction close in one step.
+  logic matches_current;
+  logic matches_complete;
+  logic previous_current;
+
+  always_comb begin
+    matches_current  = 1'b1;
+    matches_complete = 1'b1;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      for (int k = 0; k < MSHR_NUM; k++) begin
+        logic line_eq;
+        logic colour_eq;
+        line_eq   = (line_r[k] == u_alloc.ls4_line_r[p]);
+        colour_eq = (colour_r[k] == u_alloc.ls4_colour_r[p]);
+        matches_current &= !(valid_r[k] && u_alloc.same_r[p][k]) || (line_eq && colour_eq);
+        matches_current &= !(valid_r[k] && u_alloc.other_r[p][k]) || (line_eq && !colour_eq);
+        matches_complete &= !(valid_r[k] && line_eq) || u_alloc.same_r[p][k] ||
+            u_alloc.other_r[p][k] || (u_alloc.prev_valid_r && (u_alloc.prev_id_r == mshr_id_t'(k)));
+      end
+    end
+    previous_current = !u_alloc.prev_valid_r ||
+        (valid_r[u_alloc.prev_id_r] && (phase_r[u_alloc.prev_id_r] == MSHR_SEND) &&
+         (line_r[u_alloc.prev_id_r] == u_alloc.prev_line_r) &&
+         (colour_r[u_alloc.prev_id_r] == u_alloc.prev_colour_r));
+  end
+
   always_comb begin
     if (i_rst_n) begin
       f_lines_unique : assert (lines_unique);
       f_counts_in_limit : assert (counts_in_limit);
+      f_matches_current : assert (matches_current);
+      f_matches_complete : assert (matches_complete);
+      f_previous_current : assert (previous_current);
     end
   end
 

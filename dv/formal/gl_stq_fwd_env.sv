@@ -74,7 +74,7 @@ module gl_stq_fwd_env
       logic [POS_WIDTH-1:0] from_pos;
       logic [POS_WIDTH-1:0] to_pos;
       from_pos = POS_WIDTH'(from.idx) + (from.wrap ? POS_WIDTH'(STQ_DEPTH) : '0);
-      to_pos = POS_WIDTH'(to.idx) + (to.wrap ? POS_WIDTH'(STQ_DEPTH) : '0);
+      to_pos   = POS_WIDTH'(to.idx) + (to.wrap ? POS_WIDTH'(STQ_DEPTH) : '0);
       return (to_pos >= from_pos) ? (to_pos - from_pos) : (to_pos + POS_WIDTH'(2 * STQ_DEPTH) - from_pos);
     endfunction
 
@@ -123,19 +123,27 @@ module gl_stq_fwd_env
       end
     end
 
+    // Legal load boundaries and flush tails
+    logic [POS_WIDTH-1:0] boundary_distance;
+    logic [POS_WIDTH-1:0] squash_distance;
+    logic boundary_ok;
+    logic squash_ok;
+
+    assign boundary_distance = distance(head_r, i_ls1_stq_ptr);
+    assign squash_distance = distance(head_r, i_squash_tail);
+    assign boundary_ok = (i_ls1_stq_ptr.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) &&
+        (boundary_distance <= POS_WIDTH'(STQ_DEPTH));
+    assign squash_ok = (i_squash_tail.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) &&
+        (squash_distance <= count) && (squash_distance >= POS_WIDTH'(commit_fire));
+
     assign head = head_r;
     assign entry_wrap = wrap_r;
 
     always_comb begin
       if (i_rst_n) begin
         f_ready_live : assume ((i_entry_ready & ~live) == '0);
-        f_boundary :
-        assume (!i_ls1_valid || ((i_ls1_stq_ptr.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) &&
-                                 (distance(head_r, i_ls1_stq_ptr) <= POS_WIDTH'(STQ_DEPTH))));
-        f_squash_tail :
-        assume (!i_squash || ((i_squash_tail.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) &&
-                              (distance(head_r, i_squash_tail) <= count) &&
-                              (distance(head_r, i_squash_tail) >= POS_WIDTH'(commit_fire))));
+        f_boundary : assume (!i_ls1_valid || boundary_ok);
+        f_squash_tail : assume (!i_squash || squash_ok);
         f_queue_pointers :
         assert ((head_r.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) &&
                 (tail_r.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) && (count <= POS_WIDTH'(STQ_DEPTH)));

@@ -15,7 +15,7 @@ limit=${FORMAL_LIMIT:-600}
 mkdir -p "$build" || exit 1
 build=$(cd "$build" && pwd)
 
-for tool in sby yosys yosys-smtbmc yices-smt2 timeout; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla timeout; do
   if ! command -v $tool > /dev/null; then
     echo "formal: $tool not found" >&2
     exit 1

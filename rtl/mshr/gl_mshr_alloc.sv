@@ -681,8 +681,7 @@ module gl_mshr_alloc
             ((held_colour && (o_merge[p] == (MSHR_NUM'(1) << id))) ||
              (is_new_colour && (o_merge[p] == '0)));
         MISS_LINE_BUSY: outcome_named[p] = !prefetch[p] && (held || is_new) && (o_merge[p] == '0);
-        MISS_FULL:
-        outcome_named[p] = prefetch[p] || (i_busy_count != '0) || (i_wbb_valid != '0);
+        MISS_FULL: outcome_named[p] = prefetch[p] || (i_busy_count != '0) || (i_wbb_valid != '0);
         MISS_RETRY: outcome_named[p] = !prefetch[p];
         default: outcome_named[p] = 1'b0;
       endcase

@@ -773,14 +773,15 @@ Cache and MSHRs
      - ``fill_race``
    * - Two misses to two lines of one set in one LS4 cycle, and an ownership request and a load miss to
        one line in one cycle (DR-14)
-     - ``dr14_one_allocation``
+     - ``dr14_one_allocation``, and ``make formal`` (``gl_mshr_alloc:lines``, ``:outcome``, ``:victim``)
    * - A victim proposal for the way that a drain lookup answers in the LS3 or LS4 cycle (DR-15)
-     - ``dr15_lookup_victim``
+     - ``dr15_lookup_victim``, and ``make formal`` (``gl_mshr_alloc:victim``) for the allocator's side
    * - A miss reaching LS4 at every cycle around the first and the last fill beat of its line's MSHR
        (DR-16)
-     - ``dr16_merge_at_last_beat``
+     - ``dr16_merge_at_last_beat``, and ``make formal`` (``gl_mshr_alloc:outcome``)
    * - A miss refused with every MSHR busy and woken by the last beat (DR-17)
-     - ``dr17_full_wake``, ``bw_stream_miss``
+     - ``dr17_full_wake``, ``bw_stream_miss``, and ``make formal`` (``gl_mshr_alloc:outcome``) for FULL
+       only while something is busy
    * - Loads completed from a fill beat, on both pipes, and one that finds no match and replays
      - Stimulated by ``dir_miss_stream``, ``perf_fill_bw_rotate`` and ``bw_stream_miss``. The
        cache-cluster bench prints how many loads ``bw_stream_miss`` served from the beat, and
@@ -1274,15 +1275,25 @@ Every property sits twice in the unit's assertion section. An immediate assertio
 FORMAL`` block is what Yosys reads, because it takes neither implications nor sequences. The same check
 as a concurrent assertion sits in the other branch, so every Verilator run of ``make test`` checks it as
 well. Where a check needs more than one expression, both forms read the same helper signals. For the
-tracked-entry checks the environment decides, through a free input, which push or allocation to follow.
-In simulation the unit follows the next one whenever it follows none.
+tracked-entry checks the environment decides, through a free input, which push or allocation to follow,
+and for the exposed-load check in which cycle its window opens. In simulation the unit follows the next
+one whenever it follows none, and opens a window whenever none is open.
 
-Every run uses Yices through ``smtbmc`` in ``prove`` mode, which is k-induction, so each result below
-holds for every trace and no run is bounded. The depth is the induction length. ``make formal`` runs two
-proofs at a time (``FORMAL_JOBS``), gives each 600 seconds, prints the table below and fails on any
-result other than a pass. A time-out or a run that cannot start fails too. A run listed in
+Every run uses ``smtbmc`` in ``prove`` mode, which is k-induction, so each result below holds for every
+trace and no run is bounded. The depth is the induction length. Where the induction needs a helper
+invariant, the helper is an assertion too and is proved like the others. ``make formal`` runs two proofs
+at a time (``FORMAL_JOBS``), gives each 600 seconds, prints the table below and fails on any result other
+than a pass. A time-out or a run that cannot start fails too. A run listed in
 ``dv/formal/known_failures.txt`` is reported as XFAIL and does not fail the target, and the list is
 empty.
+
+The MSHR allocator's proof is split into runs along a chain of helper invariants. ``free``, ``current``
+and ``complete`` prove that new entries are free and that the LS4 line matches registered in LS3 agree
+with the MSHRs. ``lines`` proves one MSHR per line and takes those as assumptions, ``counts`` takes all
+of them, and the last three runs take everything before them. This is sound because no run assumes a
+property that it or a later run proves. The allocator's and the load queue's runs use the Bitwuzla
+solver and the others Yices. Yices did not close the allocator's helper invariants in 600 seconds and
+took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a minute.
 
 .. list-table::
    :header-rows: 1
@@ -1300,13 +1311,13 @@ empty.
        Three and four entries, four-bit data.
      - 8, 10
      - pass
-     - 1 s, 1 s
+     - 1 s, 2 s
    * - ``gl_rr_arb:n4``, ``gl_rr_arb:n5``
      - At most one grant, only to a requester. A held request is passed over by at most N-1 advancing
        grants and is granted when it is next in turn. Four and five requesters.
      - 4
      - pass
-     - 1 s, 1 s
+     - 3 s, 3 s
    * - ``gl_dc_arb``
      - Every bank has one user: two loads share a bank only on one row, and the drain, a fill beat and
        a line-engine read never meet a load or each other on a bank (fill and engine only on different
@@ -1315,7 +1326,7 @@ empty.
        urgent drain leave. A value prefetch yields to the drain and to a load on the other pipe.
      - 2
      - pass
-     - 1 s
+     - 2 s
    * - ``gl_l2if:pool15``, ``gl_l2if:pool1``
      - No request or data message goes out without a credit, and the LSU's counters equal the credits
        counted from the link's own events, so none wraps. The L2 never holds more than 4 response or 2
@@ -1324,7 +1335,7 @@ empty.
        inside this proof too.
      - 8
      - pass
-     - 2 s, 3 s
+     - 3 s, 4 s
    * - ``gl_mshr_wbb``
      - A tracked entry keeps its set, line and data until it is freed. It sends one WriteBack request,
        only after its data is in and with its line, then beat 0 and beat 1 with the right halves of its
@@ -1332,30 +1343,113 @@ empty.
        512-bit lines.
      - 6
      - pass
-     - 34 s
+     - 77 s
    * - ``gl_dc_state:encoding``
      - A line is dirty only under E or M, and E or M only while valid. The proof watches one set that the
        solver chooses and holds, because the same invariant over all 256 sets at once did not close in
        600 seconds. Simulation checks all sets in every cycle.
      - 1
      - pass
-     - 35 s
+     - 48 s
    * - ``gl_dc_state:victim``
      - A proposed victim is never a way pinned by the store buffer or reserved by an MSHR.
      - 1
      - pass
-     - 30 s
-   * - ``gl_stq_fwd``
+     - 41 s
+   * - ``gl_stq_fwd:youngest``
      - Each forwarded byte comes from exactly one store that writes it, the nearest one below the load's
        boundary counted back around the ring, which is the youngest older store. 48 entries.
      - 3
      - pass
-     - 55 s
+     - 132 s
+   * - ``gl_stq_fwd:older``
+     - No store at or after the load's boundary is picked in LS2, judged by the wrap bits of that cycle,
+       so a younger store never forwards, also when a slot is committed and dispatched again between LS1
+       and LS2. 48 entries.
+     - 3
+     - pass
+     - 77 s
+   * - ``gl_ldq_order:store``
+     - A store search flags every load that took data, and the operation in LS3 unless it still had a
+       store-set dependence in LS2, whose doubleword matches and whose bytes overlap the store's when the
+       store lies 1 to 48 slots before the load's boundary. The check counts that distance on its own
+       instead of using ``stq_older``. 64 entries.
+     - 1
+     - pass
+     - 25 s
+   * - ``gl_ldq_order:flush``
+     - In the cycle after any load is flagged, the flush request is raised and names a load no younger
+       than every load flagged, counted from the head of the flagging cycle. A request that is kept is
+       replaced only by an older load.
+     - 1
+     - pass
+     - 13 s
+   * - ``gl_ldq_order:exposed``
+     - From a cycle that the solver picks, and for as long as the cache reports a leaving line, the loads
+       that were behind an unperformed load in that cycle stay in the kept set until they are freed, and a
+       line-left event in that time flags every one of them that took data from the line. Which loads are
+       behind is found by a running OR in age order, not by the unit's oldest-pick.
+     - 1
+     - pass
+     - 21 s
+   * - ``gl_mshr_alloc:free``
+     - Helper invariants: a new MSHR or write-back entry takes a free entry, and the previous cycle's
+       allocation holds its line and colour in phase SEND.
+     - 1
+     - pass
+     - 23 s
+   * - ``gl_mshr_alloc:current``
+     - Helper invariant: an LS4 line match registered in LS3 against an MSHR that is still valid agrees
+       with that MSHR's line and colour.
+     - 1
+     - pass
+     - 26 s
+   * - ``gl_mshr_alloc:complete``
+     - Helper invariant: every valid MSHR that holds an LS4 line was matched in LS3 or is the previous
+       cycle's allocation.
+     - 1
+     - pass
+     - 29 s
+   * - ``gl_mshr_alloc:lines``
+     - No two MSHRs hold one line, under any colour, and a new MSHR never takes a line that an MSHR
+       holds (DR-1 and DR-14).
+     - 1
+     - pass
+     - 122 s
+   * - ``gl_mshr_alloc:counts``
+     - No MSHR counts more than 8 merged loads, also when both pipes merge into it in one cycle.
+     - 1
+     - pass
+     - 65 s
+   * - ``gl_mshr_alloc:outcome``
+     - Every LS4 miss gets an answer whose wait ends. ALLOC names the new MSHR with the miss's line
+       and colour, MERGE that one or an MSHR that holds the line and colour and has not taken its first
+       fill beat, LINE_BUSY a new or unfilled MSHR that holds the line, and FULL comes only while an MSHR
+       or write-back entry is busy (DR-17). A prefetch only allocates or is dropped. No merge reaches an
+       MSHR that has taken a fill beat (DR-16), and each new MSHR has exactly one requester that was told
+       it allocated it (DR-14).
+     - 1
+     - pass
+     - 79 s
+   * - ``gl_mshr_alloc:own``
+     - The store buffer's request is accepted with an MSHR that holds its line and is not yet done, with
+       the new MSHR for its line and colour, or with the stale id 0.
+     - 1
+     - pass
+     - 24 s
+   * - ``gl_mshr_alloc:victim``
+     - An eviction never lands in the set of the previous cycle's allocation (DR-14), and it takes a way
+       that the cache checked in that cycle for that set, with a write-back exactly when the way is in M
+       (DR-15).
+     - 1
+     - pass
+     - 26 s
 
-The times were measured by ``make formal`` on eight cores shared with other jobs (load average about
-8), and the whole target took 95 seconds. With the machine at a load of about 20 the same run took 403
-seconds. ``make ci`` runs ``make formal`` after ``make test``. SymbiYosys, Yosys and the solvers are
-expected on ``PATH`` like the other Yosys tools, so ``.ci/run`` installs nothing for it.
+The times are from one run of ``make formal`` on eight cores shared with other jobs at a load average of
+about 16, which took 423 seconds in all. At a load of about 8 the runs before the load queue's and
+the allocator's took 95 seconds together. ``make ci`` runs ``make formal`` after ``make test``.
+SymbiYosys, Yosys and the solvers are expected on ``PATH`` like the other Yosys tools, so ``.ci/run``
+installs nothing for it, and ``dv/formal/run.sh`` fails when Yices or Bitwuzla is missing.
 
 The environments assume the following:
 
@@ -1376,7 +1470,21 @@ The environments assume the following:
        a line that the snoop pipe changes or that is evicted in that cycle, and a fill never lands on
        a line being evicted and always grants S, E or M. These are the guarantees of ``gl_dc``'s drain
        hold and of the neighbouring units' own assertions.
-   * - ``gl_fifo``, ``gl_rr_arb``, ``gl_dc_arb``, ``gl_stq_fwd``
+   * - ``gl_stq_fwd:older``
+     - The head and the wrap bits come from a model of the STQ's pointers. A commit advances the head of
+       a queue that is not empty, a dispatch writes the tail slot's wrap bit in a queue that is not full,
+       and a flush moves the tail back to any slot from the head on. A store is ready only in a live slot,
+       and a load in LS1 has its boundary on one of the 48 slots, at most a whole queue after the head
+       (``spec_ordering.rst``).
+   * - ``gl_ldq_order``
+     - STQ positions name one of the 48 slots.
+   * - ``gl_mshr_alloc``
+     - The MSHR state comes from a model of ``gl_mshr``'s entries. An allocation fills the named entry in
+       phase SEND with its line, colour, way and count, and the entry then moves through WAIT, FILL
+       (first beat), DONE (last beat) and free, at most one step a cycle, in cycles the solver picks.
+       Merges add to its count. LS3 shows the line and colour that LS2 showed in the cycle before. The
+       write-back buffer, victims, snoops, installs and the store buffer are free in every cycle.
+   * - ``gl_fifo``, ``gl_rr_arb``, ``gl_dc_arb``, ``gl_stq_fwd:youngest``
      - None beyond reset.
 
 Each property was also run against a broken copy of its unit, made by hand in a scratch folder and not
@@ -1391,15 +1499,31 @@ low half twice; the line state keeping dirty through a snoop downgrade, or propo
 every way is blocked; and the forwarding ignoring the wrapped part of the age range or misplacing the
 boundary.
 
+The new properties were checked the same way, with SymbiYosys in ``bmc`` mode on copies in a scratch
+folder that were not kept, and each broken copy failed: the flush request moving to a younger load
+(``f_flush_oldest``), the store search comparing ages the wrong way round (``f_store_flagged``), the kept
+set dropping its union while a line is leaving (``f_exposed_kept``), the forwarding taking every slot as
+older (``f_no_younger_forward``), the allocator merging into filling MSHRs (``f_merge_unfilled``),
+giving FULL with nothing busy (``f_outcome_named``), allocating in the set of the previous cycle's
+allocation (``f_set_spaced``), taking pipe 0's victim way for the store buffer (``f_victim_checked``),
+letting the store buffer wait on a finished MSHR (``f_own_named``), allocating a line whose MSHR has
+taken its first beat, or allocating the store buffer's line while its MSHR is done (``f_alloc_new_line``
+both times). Two faults survived a bounded run of five cycles, and neither is unsafe. Without the match
+against the previous cycle's allocation, a miss to that line is held off by the set rule and retries
+instead of merging, and without the join of pipe 1 to pipe 0's new MSHR, pipe 1 retries. Both cost time
+only.
+
 Left out of the formal runs:
 
-* ``gl_ldq_order`` has no formal run. Its properties (the flush request names the oldest violation
-  and only moves to older loads) need a model of the load queue's age order, free and performed bits
-  across cycles, which did not fit the time available. Its concurrent assertions still run in
-  simulation.
-* ``gl_stq_fwd``'s ``a_no_younger_forward`` stays simulation-only, because it compares the LS2 pick
-  with the wrap bits of the current cycle, and a formal run would need a model of the store queue's
-  allocation and commit between LS1 and LS2.
+* The allocator's runs do not prove that a stale or waiting ownership request is accepted in the end,
+  and the rule that a way filled in the last 16 cycles is not taken as a victim has no proof. The MSHR
+  model is not checked against ``gl_mshr`` itself, whose own assertions (``a_unique_line``,
+  ``a_count_limit``) run in simulation.
+* The exposed-load proof starts from a cycle that the solver picks. That ``gl_dc`` raises
+  ``o_line_leave_pending`` from the cycle in which the line becomes invalid until its event is not
+  proved, so the proof covers the load queue's half of the rule.
+* The store-load proof takes the operation in LS3 from the unit's own copy of the LS2 signals, and the
+  forwarding proof trusts the STQ to keep a store unready in a slot that is not live.
 * The arbiter's bound counts advancing cycles. In cycles without an advance its grant may move, and no
   proof bounds how long the requesters go without an advance.
 * The write-back buffer's progress is only that a due step is offered. Entries are served lowest

@@ -78,7 +78,7 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 The test command is `make ci`, which runs `make lint elab test formal mutants`. `.ci/run` installs the packages
 it needs (Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
 `qemu-user`) and calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`,
-SymbiYosys with the Yices solver for `make formal`, and eqy for `make mutants`.
+SymbiYosys with the Yices and Bitwuzla solvers for `make formal`, and eqy for `make mutants`.
 
 | Target | What it does |
 | --- | --- |
@@ -156,11 +156,12 @@ the assertion and statistics code under `` `ifndef SYNTHESIS `` (`dv/coverage/ex
 took 18 minutes from an empty build folder with `make -j8 coverage COV_JOBS=8` while little else ran.
 The target is not part of `make ci`, which would then take about an hour.
 
-`make formal` passes all eleven SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if,
-gl_mshr_wbb, gl_dc_state and gl_stq_fwd, each a complete k-induction proof (ordering, nothing lost or
-duplicated, credits, exclusive line states, forwarding from the youngest older store, and bounded
-progress), in 93 s on eight cores with other jobs running (`doc/test_plan.rst`). Each property is also a
-concurrent assertion that every simulation runs.
+`make formal` passes all 23 SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if, gl_mshr_wbb,
+gl_dc_state, gl_stq_fwd, gl_ldq_order and gl_mshr_alloc, each a complete k-induction proof (ordering,
+nothing lost or duplicated, credits, exclusive line states, forwarding from the youngest older store and
+never from a younger one, flushes from the oldest store-load or exposed load, one MSHR per line, no merge
+after the first fill beat, and bounded progress), in 423 s on eight cores at a load average of about 16
+(`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
 
 `make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is
@@ -213,9 +214,10 @@ it, 23 of them in the mutant stage.
   value, because the STQ keeps no virtual address.
 - `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
   tests named there, because the RTL has no cover properties to count.
-- `make formal` covers seven units (`doc/test_plan.rst`). The load queue's ordering checks, the
-  forwarding rule against younger stores and the MSHR allocator have no proof yet, and the arbiter's and
-  write-back buffer's progress bounds count only cycles in which they advance.
+- `make formal` covers nine units (`doc/test_plan.rst`). The arbiter's and write-back buffer's progress
+  bounds count only cycles in which they advance, no proof shows that an ownership request is accepted
+  in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
+  which the exposed-load rule needs, is not proved.
 - `make pnr` has not been run. At this size the layout will have to go unit by unit.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

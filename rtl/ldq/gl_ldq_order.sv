@@ -265,11 +265,10 @@ module gl_ldq_order
           check_store_before(i_st_search.stq_ptr, i_stq_ptr[i]);
     end
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (i_st_search.valid && ls3_live_r[p] && !ls3_st_wait_r[p] &&
-          (ls3_dw_r[p] == i_st_search.dw) && ((ls3_mask_r[p] & i_st_search.mask) != '0) &&
-          check_store_before(
-              i_st_search.stq_ptr, ls3_stq_ptr_r[p]
-          )) begin
+      logic store_older;
+      store_older = check_store_before(i_st_search.stq_ptr, ls3_stq_ptr_r[p]);
+      if (i_st_search.valid && ls3_live_r[p] && !ls3_st_wait_r[p] && store_older &&
+          (ls3_dw_r[p] == i_st_search.dw) && ((ls3_mask_r[p] & i_st_search.mask) != '0)) begin
         check_store_flags[i_ls3_idx[p]] = 1'b1;
       end
     end

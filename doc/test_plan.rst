@@ -1311,13 +1311,13 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        Three and four entries, four-bit data.
      - 8, 10
      - pass
-     - 1 s, 2 s
+     - 4 s, 2 s
    * - ``gl_rr_arb:n4``, ``gl_rr_arb:n5``
      - At most one grant, only to a requester. A held request is passed over by at most N-1 advancing
        grants and is granted when it is next in turn. Four and five requesters.
      - 4
      - pass
-     - 3 s, 3 s
+     - 4 s, 4 s
    * - ``gl_dc_arb``
      - Every bank has one user: two loads share a bank only on one row, and the drain, a fill beat and
        a line-engine read never meet a load or each other on a bank (fill and engine only on different
@@ -1326,7 +1326,7 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        urgent drain leave. A value prefetch yields to the drain and to a load on the other pipe.
      - 2
      - pass
-     - 2 s
+     - 4 s
    * - ``gl_l2if:pool15``, ``gl_l2if:pool1``
      - No request or data message goes out without a credit, and the LSU's counters equal the credits
        counted from the link's own events, so none wraps. The L2 never holds more than 4 response or 2
@@ -1335,7 +1335,7 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        inside this proof too.
      - 8
      - pass
-     - 3 s, 4 s
+     - 5 s, 6 s
    * - ``gl_mshr_wbb``
      - A tracked entry keeps its set, line and data until it is freed. It sends one WriteBack request,
        only after its data is in and with its line, then beat 0 and beat 1 with the right halves of its
@@ -1343,32 +1343,32 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        512-bit lines.
      - 6
      - pass
-     - 77 s
+     - 102 s
    * - ``gl_dc_state:encoding``
      - A line is dirty only under E or M, and E or M only while valid. The proof watches one set that the
        solver chooses and holds, because the same invariant over all 256 sets at once did not close in
        600 seconds. Simulation checks all sets in every cycle.
      - 1
      - pass
-     - 48 s
+     - 90 s
    * - ``gl_dc_state:victim``
      - A proposed victim is never a way pinned by the store buffer or reserved by an MSHR.
      - 1
      - pass
-     - 41 s
+     - 87 s
    * - ``gl_stq_fwd:youngest``
      - Each forwarded byte comes from exactly one store that writes it, the nearest one below the load's
        boundary counted back around the ring, which is the youngest older store. 48 entries.
      - 3
      - pass
-     - 132 s
+     - 352 s
    * - ``gl_stq_fwd:older``
      - No store at or after the load's boundary is picked in LS2, judged by the wrap bits of that cycle,
        so a younger store never forwards, also when a slot is committed and dispatched again between LS1
        and LS2. 48 entries.
      - 3
      - pass
-     - 77 s
+     - 286 s
    * - ``gl_ldq_order:store``
      - A store search flags every load that took data, and the operation in LS3 unless it still had a
        store-set dependence in LS2, whose doubleword matches and whose bytes overlap the store's when the
@@ -1376,14 +1376,14 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        instead of using ``stq_older``. 64 entries.
      - 1
      - pass
-     - 25 s
+     - 59 s
    * - ``gl_ldq_order:flush``
      - In the cycle after any load is flagged, the flush request is raised and names a load no younger
        than every load flagged, counted from the head of the flagging cycle. A request that is kept is
        replaced only by an older load.
      - 1
      - pass
-     - 13 s
+     - 19 s
    * - ``gl_ldq_order:exposed``
      - From a cycle that the solver picks, and for as long as the cache reports a leaving line, the loads
        that were behind an unperformed load in that cycle stay in the kept set until they are freed, and a
@@ -1391,36 +1391,36 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        behind is found by a running OR in age order, not by the unit's oldest-pick.
      - 1
      - pass
-     - 21 s
+     - 41 s
    * - ``gl_mshr_alloc:free``
      - Helper invariants: a new MSHR or write-back entry takes a free entry, and the previous cycle's
        allocation holds its line and colour in phase SEND.
      - 1
      - pass
-     - 23 s
+     - 43 s
    * - ``gl_mshr_alloc:current``
      - Helper invariant: an LS4 line match registered in LS3 against an MSHR that is still valid agrees
        with that MSHR's line and colour.
      - 1
      - pass
-     - 26 s
+     - 56 s
    * - ``gl_mshr_alloc:complete``
      - Helper invariant: every valid MSHR that holds an LS4 line was matched in LS3 or is the previous
        cycle's allocation.
      - 1
      - pass
-     - 29 s
+     - 43 s
    * - ``gl_mshr_alloc:lines``
      - No two MSHRs hold one line, under any colour, and a new MSHR never takes a line that an MSHR
        holds (DR-1 and DR-14).
      - 1
      - pass
-     - 122 s
+     - 369 s
    * - ``gl_mshr_alloc:counts``
      - No MSHR counts more than 8 merged loads, also when both pipes merge into it in one cycle.
      - 1
      - pass
-     - 65 s
+     - 191 s
    * - ``gl_mshr_alloc:outcome``
      - Every LS4 miss gets an answer whose wait ends. ALLOC names the new MSHR with the miss's line
        and colour, MERGE that one or an MSHR that holds the line and colour and has not taken its first
@@ -1430,24 +1430,25 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        it allocated it (DR-14).
      - 1
      - pass
-     - 79 s
+     - 200 s
    * - ``gl_mshr_alloc:own``
      - The store buffer's request is accepted with an MSHR that holds its line and is not yet done, with
        the new MSHR for its line and colour, or with the stale id 0.
      - 1
      - pass
-     - 24 s
+     - 34 s
    * - ``gl_mshr_alloc:victim``
      - An eviction never lands in the set of the previous cycle's allocation (DR-14), and it takes a way
        that the cache checked in that cycle for that set, with a write-back exactly when the way is in M
        (DR-15).
      - 1
      - pass
-     - 26 s
+     - 43 s
 
 The times are from one run of ``make formal`` on eight cores shared with other jobs at a load average of
-about 16, which took 423 seconds in all. At a load of about 8 the runs before the load queue's and
-the allocator's took 95 seconds together. ``make ci`` runs ``make formal`` after ``make test``.
+about 19, with a simulation build and ``make lint`` running beside it, which took 1,023 seconds in all.
+At a load of about 8 the runs before the load queue's and the allocator's took 95 seconds together.
+``make ci`` runs ``make formal`` after ``make test``.
 SymbiYosys, Yosys and the solvers are expected on ``PATH`` like the other Yosys tools, so ``.ci/run``
 installs nothing for it, and ``dv/formal/run.sh`` fails when Yices or Bitwuzla is missing.
 
@@ -1524,6 +1525,8 @@ Left out of the formal runs:
   proved, so the proof covers the load queue's half of the rule.
 * The store-load proof takes the operation in LS3 from the unit's own copy of the LS2 signals, and the
   forwarding proof trusts the STQ to keep a store unready in a slot that is not live.
+* At a load of about 19, ``gl_mshr_alloc:lines`` and ``gl_stq_fwd:youngest`` took about six minutes
+  each against the 600-second limit, so a machine that is loaded more heavily can time them out.
 * The arbiter's bound counts advancing cycles. In cycles without an advance its grant may move, and no
   proof bounds how long the requesters go without an advance.
 * The write-back buffer's progress is only that a due step is offered. Entries are served lowest

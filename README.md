@@ -160,8 +160,8 @@ The target is not part of `make ci`, which would then take about an hour.
 gl_dc_state, gl_stq_fwd, gl_ldq_order and gl_mshr_alloc, each a complete k-induction proof (ordering,
 nothing lost or duplicated, credits, exclusive line states, forwarding from the youngest older store and
 never from a younger one, flushes from the oldest store-load or exposed load, one MSHR per line, no merge
-after the first fill beat, and bounded progress), in 423 s on eight cores at a load average of about 16
-(`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
+after the first fill beat, and bounded progress), in 1,023 s on eight cores at a load average of about
+19 (`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
 
 `make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is

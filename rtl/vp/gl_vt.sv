@@ -93,6 +93,15 @@ module gl_vt
     end
   endfunction
 
+  function automatic vt_way_t lowest_way(input logic [VT_WAYS-1:0] ways);
+    lowest_way = '0;
+    for (int w = VT_WAYS - 1; w >= 0; w--) begin
+      if (ways[w]) begin
+        lowest_way = vt_way_t'(w);
+      end
+    end
+  endfunction
+
   // Lookups and probes. The macro samples the row at the edge that ends P2, and its data is
   // undefined if the write bus takes the same row at that edge, so such a lookup misses.
   logic [DEC_LOADS-1:0] read_enable;
@@ -102,16 +111,9 @@ module gl_vt
     for (int l = 0; l < DEC_LOADS; l++) begin
       vt_set_t set;
       logic [VT_WAYS-1:0] ways;
-      vt_way_t way;
-      set  = i_lookup_va[l][VT_TAG_LSB-1:VT_SET_LSB];
+      set = i_lookup_va[l][VT_TAG_LSB-1:VT_SET_LSB];
       ways = way_hits(i_lookup_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]);
-      way  = '0;
-      for (int w = VT_WAYS - 1; w >= 0; w--) begin
-        if (ways[w]) begin
-          way = vt_way_t'(w);
-        end
-      end
-      read_row[l] = entry_index(set, way);
+      read_row[l] = entry_index(set, lowest_way(ways));
       read_enable[l] = i_lookup_valid[l] && (ways != '0);
       o_lookup_hit[l] = read_enable[l] && !i_clear && !(write_enable && (write_row == read_row[l]));
       o_probe_hit[l] = (way_hits(i_probe_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]) != '0);
@@ -135,11 +137,18 @@ module gl_vt
     );
   end
 
+  // Update record: the store buffer's or an AMO or SC write. The two never meet,
+  // because an atomic starts with the store buffer empty and no younger store
+  // commits before it completes.
+  vt_update_t update;
+  vt_pa_t update_pa;
+
+  assign update = i_update.valid ? i_update : i_update_amo;
+  assign update_pa = update.dw[DW_ADDR_WIDTH-1:VT_SET_WIDTH];
+
   // Events of the previous cycle, for reads that saw the cache before the event landed
   logic update_prev_r;
   dw_addr_t update_dw_prev_r;
-  logic update_amo_prev_r;
-  dw_addr_t update_amo_dw_prev_r;
   logic snoop_prev_r;
   dc_set_t snoop_set_prev_r;
   logic clear_prev_r;
@@ -154,13 +163,11 @@ module gl_vt
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       update_prev_r <= 1'b0;
-      update_amo_prev_r <= 1'b0;
       snoop_prev_r <= 1'b0;
       evict_r <= 1'b0;
       clear_prev_r <= 1'b0;
     end else begin
-      update_prev_r <= i_update.valid;
-      update_amo_prev_r <= i_update_amo.valid;
+      update_prev_r <= update.valid;
       snoop_prev_r <= i_snoop_valid;
       evict_r <= i_evict_valid;
       clear_prev_r <= i_clear;
@@ -168,19 +175,18 @@ module gl_vt
   end
 
   always_ff @(posedge i_clk) begin
-    update_dw_prev_r <= i_update.dw;
-    update_amo_dw_prev_r <= i_update_amo.dw;
+    update_dw_prev_r <= update.dw;
     snoop_set_prev_r <= i_snoop_set;
     evict_set_r <= i_evict_set;
     evict_way_r <= i_evict_way;
   end
 
-  function automatic logic touched(
-      input dw_addr_t dw, input dc_set_t set, input logic update, input dw_addr_t update_dw,
-      input logic update_amo, input dw_addr_t update_amo_dw, input logic snoop,
-      input dc_set_t snoop_set, input logic evict, input dc_set_t evict_set, input logic clear);
-    return (update && (update_dw == dw)) || (update_amo && (update_amo_dw == dw)) ||
-        (snoop && (snoop_set == set)) || (evict && (evict_set == set)) || clear;
+  function automatic logic touched(input dw_addr_t dw, input dc_set_t set, input logic update_valid,
+                                   input dw_addr_t update_dw, input logic snoop,
+                                   input dc_set_t snoop_set, input logic evict,
+                                   input dc_set_t evict_set, input logic clear);
+    return (update_valid && (update_dw == dw)) || (snoop && (snoop_set == set)) ||
+        (evict && (evict_set == set)) || clear;
   endfunction
 
   // Fill guard, per load pipe. A read is poisoned by an event in its LS2 or LS3 cycle,
@@ -201,24 +207,12 @@ module gl_vt
       dw = i_ls2[p].pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
       set = i_ls2[p].va[LINE_OFFSET_WIDTH+:DC_SET_WIDTH];
       ls2_touched[p] = touched(
-        dw,
-        set,
-        i_update.valid,
-        i_update.dw,
-        i_update_amo.valid,
-        i_update_amo.dw,
-        i_snoop_valid,
-        i_snoop_set,
-        evict_r,
-        evict_set_r,
-        i_clear
+        dw, set, update.valid, update.dw, i_snoop_valid, i_snoop_set, evict_r, evict_set_r, i_clear
       ) || touched(
         dw,
         set,
         update_prev_r,
         update_dw_prev_r,
-        update_amo_prev_r,
-        update_amo_dw_prev_r,
         snoop_prev_r,
         snoop_set_prev_r,
         1'b0,
@@ -228,10 +222,8 @@ module gl_vt
       ls3_poisoned[p] = ls3_poison_r[p] || touched(
         ls3_dw_r[p],
         ls3_set_r[p],
-        i_update.valid,
-        i_update.dw,
-        i_update_amo.valid,
-        i_update_amo.dw,
+        update.valid,
+        update.dw,
         i_snoop_valid,
         i_snoop_set,
         evict_r,
@@ -336,15 +328,6 @@ module gl_vt
     end
   end
 
-  // Update record: the store buffer's or an AMO or SC write. The two never meet,
-  // because an atomic starts with the store buffer empty and no younger store
-  // commits before it completes.
-  vt_update_t update;
-  vt_pa_t update_pa;
-
-  assign update = i_update.valid ? i_update : i_update_amo;
-  assign update_pa = update.dw[DW_ADDR_WIDTH-1:VT_SET_WIDTH];
-
   // The valid way of the update's set that holds its doubleword
   vt_set_t update_set;
   logic [VT_WAYS-1:0] update_ways;
@@ -357,13 +340,9 @@ module gl_vt
       update_ways[w] = update.valid && valid_r[entry_index(update_set, vt_way_t'(w))] &&
           (entry_r[entry_index(update_set, vt_way_t'(w))].pa == update_pa);
     end
-    update_way = '0;
-    for (int w = VT_WAYS - 1; w >= 0; w--) begin
-      if (update_ways[w]) begin
-        update_way = vt_way_t'(w);
-      end
-    end
   end
+
+  assign update_way = lowest_way(update_ways);
 
   // Write bus: an allocation, else the update record's bytes
   always_comb begin

@@ -398,10 +398,8 @@ ways hit, the lowest wins. The hit is answered in P2, and the set and hit way go
 macro as its read row, so the whole doubleword comes out in D+3, where gl_at selects the bytes. A false
 hit on the hash is a wrong prediction, which the check in LS3 catches. Every coherence match uses the
 exact physical address or the cache location. The hashed tag is what keeps the predictor inside its area
-budget. The prefetch engine has one more tag port of the same kind, without data, to test whether the
-candidate of lane 0 is already covered. Lane 1's candidate is not probed, because a doubleword that the
-VT already holds and that is prefetched again only overwrites its own entry with current data, so the
-probe saves pipe slots and never affects correctness.
+budget. The prefetch engine has two more tag ports of the same kind, without data, to test whether a
+candidate is already covered.
 
 The macro samples its read row at the edge that ends P2, so a lookup sees the writes of every cycle
 before P2, as a table in flops read in P2 would. Its read data is undefined when the same row is written
@@ -521,8 +519,8 @@ Value prefetch engine
 ---------------------
 
 The prefetch engine takes the prefetch address of every prediction made at confidence 7, whether or not
-the VT hit, and registers it. In the next cycle it drops the address if one of its 8 entries already
-holds that doubleword, if the VT holds it (lane 0 only), or if all 8 entries are busy. Otherwise an entry takes it. Up to two
+the VT hit, and registers it. In the next cycle it drops the address if the VT or one of its 8 entries
+already holds that doubleword, or if all 8 entries are busy. Otherwise an entry takes it. Up to two
 candidates are taken per cycle.
 
 An entry is idle, ready to issue, in the pipe, or waiting for a fill. The lowest ready entry issues the

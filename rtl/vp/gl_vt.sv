@@ -102,7 +102,7 @@ module gl_vt
     end
   endfunction
 
-  // Lookups. The macro samples the row at the edge that ends P2, and its data is
+  // Lookups and probes. The macro samples the row at the edge that ends P2, and its data is
   // undefined if the write bus takes the same row at that edge, so such a lookup misses.
   logic [DEC_LOADS-1:0] read_enable;
   vt_index_t read_row[DEC_LOADS];
@@ -116,15 +116,8 @@ module gl_vt
       read_row[l] = entry_index(set, lowest_way(ways));
       read_enable[l] = i_lookup_valid[l] && (ways != '0);
       o_lookup_hit[l] = read_enable[l] && !i_clear && !(write_enable && (write_row == read_row[l]));
+      o_probe_hit[l] = (way_hits(i_probe_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]) != '0);
     end
-  end
-
-  // Only lane 0's candidate is probed. A doubleword the table holds that lane 1 prefetches
-  // again overwrites its own entry with current data, so a second probe would only save
-  // pipe slots.
-  always_comb begin
-    o_probe_hit = '0;
-    o_probe_hit[0] = (way_hits(i_probe_va[0][VA_WIDTH-1:DW_OFFSET_WIDTH]) != '0);
   end
 
   // Data, one copy per lookup lane
@@ -429,14 +422,11 @@ module gl_vt
     end
   end
 
-  // The guard takes the hit and its way from the cache result, the data comes with the fill,
-  // and lane 1 has no probe
+  // The guard takes the hit and its way from the cache result, the data comes with the fill
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{i_dc_ls3[0].fill_race, i_dc_ls3[0].state, i_dc_ls3[0].data,
                            i_dc_ls3[1].fill_race, i_dc_ls3[1].state, i_dc_ls3[1].data};
-  logic unused_probe;
-  assign unused_probe = ^i_probe_va[1];
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

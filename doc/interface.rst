@@ -70,15 +70,17 @@ Decode lookup and prediction
      - The predicted value, already sized and sign- or zero-extended. Late output, valid 0.7 ns into the
        cycle at WC.
 
-A lookup in cycle D is answered in cycle D+3 on the same lane and with the lookup's decode tag.
-``o_pred_valid`` and ``o_pred_tag`` come from flops. ``o_pred_value`` comes from the value table's data
-macro through the byte select and sign extension, so it is a late output, valid no later than 0.7 ns
-after the edge that starts D+3 at the WC corner, and the core must not sample it earlier. The SDC gives
-it a maximum output delay of 2,353 - 700 = 1,653 ps against 706 ps for the other outputs. The value
-holds until the end of D+3, so a load dispatched in D+3 still takes it. ``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
+A lookup in cycle D is answered in cycle D+3, on the same lane and with the lookup's decode tag.
+``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
 in one doubleword, for which the store-set predictor names no store in flight, and which no store or
 atomic in the STQ withholds (the use rule in ``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
 is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
+
+``o_pred_valid`` and ``o_pred_tag`` come from flops. ``o_pred_value`` comes from the value table's data
+macro through the byte select and sign extension, so it is a late output, valid no later than 0.7 ns
+after the edge that starts D+3 at the WC corner, and the core must not sample it earlier. The SDC gives
+it a maximum output delay of 2,353 - 700 = 1,653 ps, against 706 ps for the other outputs. The value
+holds until the end of D+3, so a load dispatched in D+3 still takes it.
 
 The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU
 counts such loads as older instances, so the core must dispatch, or flush, every load it looked up, in

@@ -405,10 +405,10 @@ The macro samples its read row at the edge that ends P2, so a lookup sees the wr
 before P2, as a table in flops read in P2 would. Its read data is undefined when the same row is written
 at that edge, and the RAM wrapper's simulation model returns X there (a garbage pattern in Verilator).
 We therefore compare each lane's read row with the write bus's row in P2, and a lookup whose row is
-written in its P2 cycle, by an update or an allocation, misses and makes no prediction. For example, a
-store to a doubleword held in set 5, way 2 that enters the store buffer in the P2 cycle of a lookup of
-that doubleword writes row 22 at the edge that ends P2, so the lookup reports a miss. The same lookup one
-cycle later reads the new bytes.
+written in its P2 cycle, by an update or an allocation, misses and makes no prediction. For example, if
+a prefetch fill replaces set 5, way 2 (row 22) in the P2 cycle of a lookup whose tag matches the old
+entry in that way, the row is written at the edge that ends P2 and the lookup reports a miss. A lookup of
+the same address one cycle later compares against the new entry's tag and, on a hit, reads the new data.
 
 Allocation
 ~~~~~~~~~~
@@ -430,10 +430,10 @@ VT on every instance keeps rewriting one way, and a store to its doubleword upda
 An allocation shares one data write bus with the update record described below, and the allocation has
 priority. The bus writes one row of both data macros per cycle, and the update's byte mask becomes the
 macros' bit write mask. In a cycle with both, the update record invalidates the entry it matches instead
-of writing its bytes, so no committed store is left out of the table. The update's doubleword is never the allocation's own,
-because the fill guard drops an allocation whose doubleword is updated in its LS3 cycle. An allocation
-also takes its way over every invalidation of that way in the same cycle, since it replaces the way's
-contents.
+of writing its bytes, so no committed store is left out of the table. The update's doubleword is never
+the allocation's own, because the fill guard drops an allocation whose doubleword is updated in its LS3
+cycle. An allocation also takes its way over every invalidation of that way in the same cycle, since it
+replaces the way's contents.
 
 Coherence
 ~~~~~~~~~

@@ -228,9 +228,9 @@ domain, and the L2 and the L2 TLB must be reset with the LSU, because the L2 wou
 and line ownership that the LSU has forgotten. Resetting the LSU alone is not supported. What the ports
 do during and after reset is stated in ``interface.rst``.
 
-Reset clears flops only. The tag and data macros, the address-table macros, the value-table data macros and the SSIT macros keep
-their contents, which are unreachable behind cleared valid bits, so no sweep is needed and one reset cycle
-is enough.
+Reset clears flops only. The tag and data macros, the address-table macros, the value-table data
+macros and the SSIT macros keep their contents, which are unreachable behind cleared valid bits, so no
+sweep is needed and one reset cycle is enough.
 
 .. list-table::
    :header-rows: 1

@@ -21,7 +21,7 @@ The script exits non-zero when the flow fails, when a report or one of its secti
 
 ## Flow settings
 
-`config.mk` reads the RTL file list from `rtl/gl_lsu.f` and the lists it includes, so the flow always sees the same files and build defines as lint and simulation. It adds `SYNTHESIS` and `GL_ASAP7_MACROS`, which maps every RAM wrapper over 4,096 bits onto `fakeram_256x64` (one-port) or `fakeregfile_128x64` (1R1W). The slang frontend reads the design, and Yosys runs without its own ABC pass in `synth` (`SYNTH_ARGS = -noabc`) because the flow maps the logic with ABC afterwards anyway.
+`config.mk` reads the RTL file list from `rtl/gl_lsu.f` and the lists it includes, so the flow always sees the same files and build defines as lint and simulation. It adds `SYNTHESIS` and `GL_ASAP7_MACROS`, which maps every RAM wrapper over 4,096 bits onto `fakeram_256x64` (one-port) or `fakeregfile_128x64` (1R1W), and the masked 1R1W wrapper's 64 x 64 arrays (the value table's data) onto `fakeregfile_64x64`. The slang frontend reads the design, and Yosys runs without its own ABC pass in `synth` (`SYNTH_ARGS = -noabc`) because the flow maps the logic with ABC afterwards anyway.
 
 Synthesis is hierarchical. `keep_units.tcl` marks every unit module so that it is never flattened into the top, and the area table adds up the cells below each unit's instance. Cells that sit directly in `gl_lsu` are listed as `gl_lsu_top`.
 
@@ -35,6 +35,7 @@ The flow stops when Yosys infers an indexed array above `SYNTH_MEMORY_MAX_BITS`.
 | --- | --- | --- | --- |
 | inputs | 471 ps (20%) | 20 ps | driven from the core's issue and dispatch flops and the L2 link, so they arrive early in the cycle |
 | outputs | 706 ps (30%) | -10 ps | wakeup, writeback and completion feed the core's bypass and ROB logic, which needs the larger share |
+| `o_pred_value` | 1,653 ps | -10 ps | a late output from the value table's data macro, which the core takes no earlier than 700 ps into the cycle |
 
 The minimum delays assume that the other side launches from a fast flop 20 ps after the edge and needs 10 ps of hold on our outputs. Inputs are driven by a `BUFx2` and every output carries 2 fF.
 

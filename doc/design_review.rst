@@ -111,10 +111,11 @@ test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the r
        read port and no lookup predicts.
      - high
      - A four-entry write-through buffer of recent updates serves update reads.
-     - Built in ``gl_at_update``. ``vp_tight_loop`` runs a one-load loop against the coverage and
-       accuracy targets. It passes (``make test``). Lookups lost to update reads are not counted.
-       ``vp_record_fields`` trains six entries in turn, so updates meet their entries in the buffer
-       slots that the next writes push out. It passes (``make tb-tests``).
+     - Built in ``gl_at_update`` with two entries, which hold the writes of the cycle of a bank read.
+       ``vp_tight_loop`` runs a one-load loop against the coverage and accuracy targets. It passes
+       (``make test``). Lookups lost to update reads are not counted. ``vp_record_four`` and
+       ``vp_record_fields`` train four and six entries in turn, so updates meet their entries in the
+       buffer slots that the next writes push out. They pass (``make tb-tests``).
    * - DR-12
      - The address table, value table and prefetch engine come to 10.5% of the LSU area once the table
        logic and read ports are counted.

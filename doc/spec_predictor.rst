@@ -22,10 +22,17 @@ Address table
 -------------
 
 The AT has 512 entries in four banks of 128 rows. Each bank is one read and one write port wide and is
-built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 87
-of the 128 bits of a row. Valid bits are in flops, cleared by reset only. Each bank's valid bits are read
-in the cycle of its macro read, at the same row, and the bit is registered beside the macro output, so a
-lookup and an update see the valid bit and the entry of the same moment.
+built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 88
+of the 128 bits of a row, its valid bit included, so a lookup and an update see the valid bit and the
+entry of the same moment.
+
+The macros cannot be cleared at reset, so the AT sweeps them afterwards. From the first cycle after reset
+every bank writes an invalid entry into one row a cycle, in rows 0 to 127, and a read made before the
+sweep ends counts as invalid whatever the row holds. The sweep pauses in any cycle in which an update
+writes a bank, so it takes 128 cycles plus one for every such cycle, and lookups in that time make no
+prediction. An update written ahead of the sweep is cleared again when the sweep reaches its row, so the
+training of loads that commit during the sweep can be lost. This costs only predictions, and it saves the
+512 valid flops and their four 128-to-1 read selects.
 
 .. list-table::
    :header-rows: 1
@@ -34,6 +41,9 @@ lookup and an update see the valid bit and the entry of the same moment.
    * - Field
      - Bits
      - Contents
+   * - Valid
+     - 1
+     - Set by every update write, cleared by the reset sweep.
    * - Tag
      - 16
      - PC[25:10] xor PC[41:26] xor PC[47:42].
@@ -213,12 +223,13 @@ What the AT knew at lookup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 P2 writes four facts into the lookup's window slot: whether the entry was confident, whether its stride
-was zero, whether the VT hit, and bits 15:0 of the predicted address. At dispatch the LDQ copies them from
-the slot of the load's decode tag, and computes the AT index and tag from the dispatched PC. A load
-dispatched before D+3 copies an empty slot and trains as if it had not been predicted. At commit the LDQ
-compares the kept address bits with the committed address, and calls the address right when they match.
-Comparing 16 bits rather than 48 can only call a wrong address right when the two differ by a multiple of
-64 KiB, and the effect is one step of prefetch distance.
+was zero, whether the VT hit, and an 8-bit check of the predicted address, which is bits 7:0 xor bits
+15:8. At dispatch the LDQ copies them from the slot of the load's decode tag, and computes the AT index
+and tag from the dispatched PC. A load dispatched before D+3 copies an empty slot and trains as if it had
+not been predicted. At commit the LDQ forms the same check of the committed address, and calls the address
+right when the two match. A wrong address passes only if bits 15:0 of the two addresses xor to two equal
+bytes (for example 0x2000 and 0x2101, or any two addresses 64 KiB apart), so a count that is a few
+strides off is still seen. The effect of a false match is one step of prefetch distance.
 
 The LDQ also keeps, per entry, whether the load completed with ``o_ld_cmpl_flush_younger`` (a used
 prediction that was wrong) and whether any byte of its last data came from the STQ. A predicted load
@@ -296,7 +307,8 @@ At the end of a simulation ``gl_at`` prints two report lines: its lookups, those
 update reads, the confident lookups, VT hits and predictions, the usable predictions withheld by the
 store match, by an atomic and by the store-dependent condition (each counted once, in that order), and
 then the training records, how many were
-confident and how many of those had the right address, and the chained pairs.
+confident and how many of those had the right address, the chained pairs and the largest number of
+records the queue held.
 
 Address prediction measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

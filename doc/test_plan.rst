@@ -1000,14 +1000,17 @@ before to 2 cycles after a prefetch fill of another doubleword takes the value t
    * - A one-load tight loop (DR-11)
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
    * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)
-     - ``vp_record_fields`` (coverage and accuracy targets). Six loads of one record are trained in turn,
-       mostly two a cycle, so an update's last write is often in the buffer while U1 writes a pair,
-       which pushes both slots out. The update must then read its bank, and the RTL assertion
-       ``a_base_without_read_buffered`` checks that every update that skipped its read finds its entry
-       in the buffer in U1. The record stays in place, so the model has 24,510 of the 24,576 lookups at
-       confidence 7 and the test requires 90% coverage instead of 40%. It measures 99.54% at 100%
-       accuracy (``make tb-tests``). An update that trains on a wrong entry restarts its confidence,
-       which costs about a third of the predictions (mutant m58 in ``dv/mutants/README.md``).
+     - ``vp_record_four`` and ``vp_record_fields`` (coverage and accuracy targets), four and six loads of
+       one record trained in turn, mostly two a cycle. With four loads the two pairs often leave the
+       queue with a cycle between them, so an update finds its entry in the buffer in the cycle that the
+       other pair in U1 pushes it out, and must read its bank. With six, an update's last write has
+       mostly left the buffer already. The RTL assertion ``a_base_without_read_buffered`` checks that
+       every update that skipped its read finds its entry in the buffer in U1. The record stays in
+       place, so the model has nearly every lookup at confidence 7 (24,510 of 24,576 for six loads) and
+       the tests require 90% coverage instead of 40%. They measure 97.13% and 97.20% at 100% accuracy
+       (``make tb-tests``). Loads that commit during the address table's reset sweep lose their
+       training, which costs about 2% here. An update that trains on a wrong entry restarts its
+       confidence, which costs about a third of the predictions (mutant m58 in ``dv/mutants/README.md``).
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
      - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs
    * - A store commits to a predicted address between prediction and verification

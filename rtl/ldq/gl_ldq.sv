@@ -566,7 +566,7 @@ module gl_ldq
       commit_train[k].from_stq = from_stq_r[slot];
       commit_train[k].confident = at_info_r[slot].confident;
       commit_train[k].vt_hit = at_info_r[slot].vt_hit;
-      commit_train[k].pred_right = at_info_r[slot].pred_check == va_r[slot][PRED_CHECK_WIDTH-1:0];
+      commit_train[k].pred_right = at_info_r[slot].pred_check == addr_check(va_r[slot]);
     end
   end
 

@@ -149,11 +149,19 @@ module gl_at
   at_entry_t bank_rdata[AT_BANKS];
   logic [AT_BANKS-1:0] update_re;
   at_row_t update_raddr[AT_BANKS];
+  logic [AT_BANKS-1:0] update_we;
+  at_row_t update_waddr[AT_BANKS];
+  at_entry_t update_wdata[AT_BANKS];
   logic [AT_BANKS-1:0] bank_we;
   at_row_t bank_waddr[AT_BANKS];
   at_entry_t bank_wdata[AT_BANKS];
-  logic [AT_BANKS-1:0][AT_ROWS-1:0] entry_valid_r;
-  logic [AT_BANKS-1:0] bank_rvalid_r;
+  logic [AT_BANKS-1:0] bank_swept_r;
+  logic [AT_BANKS-1:0] bank_rvalid;
+
+  // Reset sweep
+  logic sweep_r;
+  at_row_t sweep_row_r;
+  logic sweep_write;
 
   // Update keys for the count
   logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_valid;
@@ -286,24 +294,43 @@ module gl_at
     );
   end
 
-  // Valid bits, read beside the macros so that each bank needs one read mux
+  // Valid bits sit in the rows, so after reset every bank clears one row a
+  // cycle, in cycles without an update write, and no read finds a valid entry
+  // until the sweep is done. An update written in that time can be cleared
+  // again by the sweep, which only loses its training.
+  assign sweep_write = sweep_r && (update_we == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      entry_valid_r <= '0;
-    end else begin
-      for (int bank = 0; bank < AT_BANKS; bank++) begin
-        if (bank_we[bank]) begin
-          entry_valid_r[bank][bank_waddr[bank]] <= 1'b1;
-        end
+      sweep_r <= 1'b1;
+      sweep_row_r <= '0;
+    end else if (sweep_write) begin
+      sweep_row_r <= sweep_row_r + 1'b1;
+      if (sweep_row_r == at_row_t'(AT_ROWS - 1)) begin
+        sweep_r <= 1'b0;
       end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      bank_we[bank] = update_we[bank] || sweep_write;
+      bank_waddr[bank] = update_we[bank] ? update_waddr[bank] : sweep_row_r;
+      bank_wdata[bank] = update_we[bank] ? update_wdata[bank] : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < AT_BANKS; bank++) begin
       if (bank_re[bank]) begin
-        bank_rvalid_r[bank] <= entry_valid_r[bank][bank_raddr[bank]];
+        bank_swept_r[bank] <= !sweep_r;
       end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      bank_rvalid[bank] = bank_swept_r[bank] && bank_rdata[bank].valid;
     end
   end
 
@@ -332,10 +359,10 @@ module gl_at
       .o_read_en(update_re),
       .o_read_row(update_raddr),
       .i_read_data(bank_rdata),
-      .i_read_valid(bank_rvalid_r),
-      .o_write_en(bank_we),
-      .o_write_row(bank_waddr),
-      .o_write_data(bank_wdata),
+      .i_read_valid(bank_rvalid),
+      .o_write_en(update_we),
+      .o_write_row(update_waddr),
+      .o_write_data(update_wdata),
       .o_key_valid(update_key_valid),
       .o_key(update_key),
       .o_key_hold(update_key_hold)
@@ -368,7 +395,7 @@ module gl_at
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p1_entry[lane] = bank_rdata[index_bank(p1_index_r[lane])];
       p1_confident[lane] = p1_valid_r[lane] && p1_granted_r[lane] &&
-          bank_rvalid_r[index_bank(p1_index_r[lane])] && (p1_entry[lane].tag == p1_tag_r[lane]) &&
+          bank_rvalid[index_bank(p1_index_r[lane])] && (p1_entry[lane].tag == p1_tag_r[lane]) &&
           (p1_entry[lane].conf == CONF_MAX);
       p1_pred_va[lane] = predict(p1_entry[lane].last, p1_entry[lane].stride, p1_count_r[lane]);
       p1_pf_offset[lane] = pf_offset_t'(signed'(PF_OFFSET_WIDTH'(signed'(p1_entry[lane].stride))) *
@@ -550,7 +577,7 @@ module gl_at
             confident: p2_confident_r[lane],
             stride_zero: p2_stride_zero_r[lane],
             vt_hit: p2_vt_hit[lane],
-            pred_check: p2_pred_va_r[lane][PRED_CHECK_WIDTH-1:0]
+            pred_check: addr_check(p2_pred_va_r[lane])
         };
       end
       if (i_dec_valid[lane]) begin

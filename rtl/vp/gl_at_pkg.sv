@@ -34,8 +34,8 @@ package gl_at_pkg;
   // VT byte writes per cycle: the store buffer's and the atomic unit's
   localparam int VT_WRITERS = 2;
 
-  // Low predicted-address bits kept to tell at commit whether the address was right
-  localparam int PRED_CHECK_WIDTH = 16;
+  // Check bits of a predicted address, kept to tell at commit whether it was right
+  localparam int PRED_CHECK_WIDTH = 8;
 
   localparam logic [CONF_WIDTH-1:0] CONF_MAX = '1;
   localparam logic [PF_DIST_WIDTH-1:0] DIST_MIN = PF_DIST_WIDTH'(1);
@@ -54,6 +54,7 @@ package gl_at_pkg;
 
   // One AT row, as stored in the macros
   typedef struct packed {
+    logic    valid;
     at_tag_t tag;
     vaddr_t  last;
     stride_t stride;
@@ -112,6 +113,12 @@ package gl_at_pkg;
     return index[AT_INDEX_WIDTH-1:AT_BANK_WIDTH];
   endfunction
 
+  // Address bits 15:0 folded in half. Two addresses that differ by a few
+  // strides still differ here, as they would in bits 15:0.
+  function automatic logic [PRED_CHECK_WIDTH-1:0] addr_check(input vaddr_t va);
+    return va[PRED_CHECK_WIDTH-1:0] ^ va[2*PRED_CHECK_WIDTH-1:PRED_CHECK_WIDTH];
+  endfunction
+
   // A difference fits the stride field when the bits above it repeat its sign
   function automatic logic stride_fits(input vaddr_t diff);
     logic [VA_WIDTH-STRIDE_WIDTH:0] upper;
@@ -150,6 +157,7 @@ package gl_at_pkg;
   function automatic at_entry_t entry_new(input at_train_t rec);
     return
     '{
+        valid: 1'b1,
         tag: rec.tag,
         last: rec.va,
         stride: '0,

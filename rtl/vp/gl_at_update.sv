@@ -234,6 +234,7 @@ module gl_at_update
         (first_diff[STRIDE_WIDTH-1:0] == base[0].stride);
     if (first_hit) begin
       result[0] = '{
+          valid: 1'b1,
           tag: first.tag,
           last: first.va,
           stride: first_same ? base[0].stride : first_diff[STRIDE_WIDTH-1:0],
@@ -274,6 +275,7 @@ module gl_at_update
     second_same = second_hit && second_fits && second_stride_match;
     if (second_hit) begin
       result[1] = '{
+          valid: 1'b1,
           tag: second.tag,
           last: second.va,
           stride: second_same ? second_base_stride : second_stride,
@@ -378,13 +380,18 @@ module gl_at_update
   longint stat_confident;
   longint stat_right;
   longint stat_chained;
+  int stat_most_queued;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_trained <= 0;
       stat_confident <= 0;
       stat_right <= 0;
       stat_chained <= 0;
+      stat_most_queued <= 0;
     end else begin
+      if (int'(occupancy_r) > stat_most_queued) begin
+        stat_most_queued <= int'(occupancy_r);
+      end
       stat_trained <= stat_trained + longint'(push_count);
       stat_confident <= stat_confident + longint'(i_train[0].valid && i_train[0].confident) +
           longint'(i_train[1].valid && i_train[1].confident);
@@ -396,8 +403,8 @@ module gl_at_update
   end
 
   final begin
-    $display("gl_at: trained %0d confident %0d address right %0d chained pairs %0d", stat_trained,
-             stat_confident, stat_right, stat_chained);
+    $display("gl_at: trained %0d confident %0d address right %0d chained pairs %0d most queued %0d",
+             stat_trained, stat_confident, stat_right, stat_chained, stat_most_queued);
   end
 
   if (UPDATE_QUEUE_DEPTH != (1 << UPDATE_QUEUE_PTR_WIDTH)) begin : g_depth_check

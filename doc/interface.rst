@@ -19,11 +19,12 @@ offered in that time is not taken. An access offered in the first cycle in which
 taken normally.
 
 Reset invalidates every cache line (dirty data is lost), empties every queue and the store buffer, cancels
-walks and prefetches, and clears the predictor tables. The address table is cleared by a sweep of at
-least 128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits that the LSU holds on the L2 link are
-zero during reset. After reset the LSU returns 4 response credits and 2 snoop credits to the L2, one pulse
-per cycle on each from the first cycle after reset, and the L2 returns its request and data credits once it
-leaves its own reset. The LSU and its L2 link are one reset domain, so the L2 must be reset with the LSU.
+walks and prefetches, and clears the predictor tables. The address table is cleared by a sweep in the
+128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits
+that the LSU holds on the L2 link are zero during reset. After reset the LSU returns 4 response credits
+and 2 snoop credits to the L2, one pulse per cycle on each from the first cycle after reset, and the L2
+returns its request and data credits once it leaves its own reset. The LSU and its L2 link are one reset
+domain, so the L2 must be reset with the LSU.
 
 Decode lookup and prediction
 ----------------------------

@@ -26,13 +26,13 @@ built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros
 of the 128 bits of a row, its valid bit included, so a lookup and an update see the valid bit and the
 entry of the same moment.
 
-The macros cannot be cleared at reset, so the AT sweeps them afterwards. From the first cycle after reset
-every bank writes an invalid entry into one row a cycle, in rows 0 to 127, and a read made before the
-sweep ends counts as invalid whatever the row holds. The sweep pauses in any cycle in which an update
-writes a bank, so it takes 128 cycles plus one for every such cycle, and lookups in that time make no
-prediction. An update written ahead of the sweep is cleared again when the sweep reaches its row, so the
-training of loads that commit during the sweep can be lost. This costs only predictions, and it saves the
-512 valid flops and their four 128-to-1 read selects.
+The macros cannot be cleared at reset, so the AT sweeps them afterwards. In the 128 cycles after reset
+every bank writes an invalid entry into one row a cycle, rows 0 to 127, and a read made before the sweep
+ends counts as invalid whatever the row holds, so lookups in that time make no prediction. The sweep owns
+the write ports, and an update that reaches U1 in that time is not written, so the training of loads that
+commit during the sweep is lost. Letting updates go first would let a loop that commits every cycle hold
+the sweep off for good. The cost is a few predictions after each reset, and it saves the 512 valid flops
+and their four 128-to-1 read selects.
 
 .. list-table::
    :header-rows: 1

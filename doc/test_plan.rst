@@ -1007,9 +1007,9 @@ before to 2 cycles after a prefetch fill of another doubleword takes the value t
        mostly left the buffer already. The RTL assertion ``a_base_without_read_buffered`` checks that
        every update that skipped its read finds its entry in the buffer in U1. The record stays in
        place, so the model has nearly every lookup at confidence 7 (24,510 of 24,576 for six loads) and
-       the tests require 90% coverage instead of 40%. They measure 97.13% and 97.20% at 100% accuracy
+       the tests require 90% coverage instead of 40%. They measure 98.77% and 98.98% at 100% accuracy
        (``make tb-tests``). Loads that commit during the address table's reset sweep lose their
-       training, which costs about 2% here. An update that trains on a wrong entry restarts its
+       training, which costs about half a percent here (99.54% for six loads before the sweep). An update that trains on a wrong entry restarts its
        confidence, which costs about a third of the predictions (mutant m58 in ``dv/mutants/README.md``).
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
      - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs

@@ -161,7 +161,6 @@ module gl_at
   // Reset sweep
   logic sweep_r;
   at_row_t sweep_row_r;
-  logic sweep_write;
 
   // Update keys for the count
   logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_valid;
@@ -295,16 +294,14 @@ module gl_at
   end
 
   // Valid bits sit in the rows, so after reset every bank clears one row a
-  // cycle, in cycles without an update write, and no read finds a valid entry
-  // until the sweep is done. An update written in that time can be cleared
-  // again by the sweep, which only loses its training.
-  assign sweep_write = sweep_r && (update_we == '0);
-
+  // cycle for 128 cycles, and no read finds a valid entry until that is done.
+  // The sweep owns the write ports meanwhile and update writes are dropped,
+  // because a loop that commits every cycle would otherwise hold it off.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_r <= 1'b1;
       sweep_row_r <= '0;
-    end else if (sweep_write) begin
+    end else if (sweep_r) begin
       sweep_row_r <= sweep_row_r + 1'b1;
       if (sweep_row_r == at_row_t'(AT_ROWS - 1)) begin
         sweep_r <= 1'b0;
@@ -314,9 +311,9 @@ module gl_at
 
   always_comb begin
     for (int bank = 0; bank < AT_BANKS; bank++) begin
-      bank_we[bank] = update_we[bank] || sweep_write;
-      bank_waddr[bank] = update_we[bank] ? update_waddr[bank] : sweep_row_r;
-      bank_wdata[bank] = update_we[bank] ? update_wdata[bank] : '0;
+      bank_we[bank] = update_we[bank] || sweep_r;
+      bank_waddr[bank] = sweep_r ? sweep_row_r : update_waddr[bank];
+      bank_wdata[bank] = sweep_r ? '0 : update_wdata[bank];
     end
   end
 

@@ -184,6 +184,11 @@ it, 23 of them in the mutant stage.
   estimate, because its 8,600 flops alone take about 3,200 um2 and two lookups, two probes and the
   update compare read them. Keeping the data in a register-file macro would save most of the rest but
   moves the prediction a cycle later.
+- The address table's logic has since been cut without changing a size, the two lookups a cycle, the
+  prediction timing or the use rule: the in-flight key is the 9-bit AT index, the write-through buffer
+  holds two entries, the valid bits sit in the macros' spare columns and are cleared by a sweep in the
+  128 cycles after reset, and the predicted-address check kept per load is 8 bits. `make synth`
+  has not been run on these changes, so the share above is still the last measured one.
 - Setup timing at 425 MHz is not met. The best figure is the third run above, -166.5 ps on 199
   endpoints, after the flush and ROB-head inputs were taken off the allocator and the value table and the
   counter events and drain refusal were registered (-769.0 ps on 9,793 endpoints in the second run).

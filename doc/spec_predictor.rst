@@ -296,12 +296,17 @@ bank has one write port.
 
 Lookups have the read port of a bank first, and updates use it in the other cycles. When the queue holds 4
 or more records at the start of a cycle, updates take the read ports they need before lookups, which then
-make no prediction. Updates are never dropped, because the LSU cannot refuse a load commit. The queue drains
-two records per cycle as long as its oldest two are in different banks or share an entry. Two loads that
+make no prediction. Updates are never dropped from the queue, because the LSU cannot refuse a load
+commit, and only the reset sweep above discards their writes. The queue drains two records per cycle as
+long as its oldest two are in different banks or share an entry. Two loads that
 commit in one cycle and are less than 16 bytes apart are always in different banks, so a sustained stream
 of one-bank pairs needs a taken branch between the two loads of every commit group and more than four
 distinct loads in the loop. The assertion ``a_no_update_dropped`` checks in simulation that the queue never
 overflows. It has not failed in the tests run so far, but no proof bounds the queue for every program.
+In the 40 predictor tests of the default build (``vp_*`` and ``reg_reset_one_cycle``, ``make tb-tests``)
+the queue never held more than 4 records. A queue of 4 with a watermark of 2 was tried and cost
+``vp_record_four`` a quarter of its predictions (72.84% against its 90% floor), because updates then take
+the read ports from lookups twice as early.
 
 At the end of a simulation ``gl_at`` prints two report lines: its lookups, those lost to lane 0 and to
 update reads, the confident lookups, VT hits and predictions, the usable predictions withheld by the

@@ -166,7 +166,8 @@ concurrent assertion that every simulation runs.
 own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is
 listed as a known failure (`dv/mutants/README.md`). m51 left the table when its line went, and m58 and
 m59 were drawn in its place. `.ci/run` took 42 minutes on eight cores with a synthesis running beside
-it, 23 of them in the mutant stage.
+it, 23 of them in the mutant stage. After the address-table cuts, `dv/mutants/run.sh at` killed all four
+rows of the address table, m48 among them, so no row of the table survives (`dv/mutants/README.md`).
 
 ## Known issues
 

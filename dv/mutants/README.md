@@ -66,7 +66,7 @@ In `.ci/run` on c7c22fb, on the 8-core machine with a synthesis running beside i
 
 ## Status
 
-The latest run of every row but m58 and m59 was the mutant stage of `make ci`, run by `.ci/run` on a clean clone of c7c22fb. Every test of the table passed on the unmodified tree. Of the 38 rows of that run, 33 were killed, m19, m20 and m41 were proved equivalent by eqy, m51 survived with its waiver and m48 survived and is listed in dv/tests/known_failures.txt. No row was line-gone, no-build, base-fails or timeout. Since then m51 has left the table and m58 and m59 have joined it (see Rows drawn on 03224b6), so the table now holds 39 rows, of which 35 are killed, three are equivalent, m48 survives and none is waived.
+The latest run of every row but m58 and m59 was the mutant stage of `make ci`, run by `.ci/run` on a clean clone of c7c22fb. Every test of the table passed on the unmodified tree. Of the 38 rows of that run, 33 were killed, m19, m20 and m41 were proved equivalent by eqy, m51 survived with its waiver and m48 survived and is listed in dv/tests/known_failures.txt. No row was line-gone, no-build, base-fails or timeout. Since then m51 has left the table and m58 and m59 have joined it (see Rows drawn on 03224b6), so the table now holds 39 rows, of which 35 are killed, three are equivalent, m48 survives and none is waived. The four rows of at were then run again on the address-table cuts (see Rows of at run again), and all four are killed, so none of the 39 rows survives.
 
 | id | unit | file | test | status |
 | --- | --- | --- | --- | --- |
@@ -98,7 +98,7 @@ The latest run of every row but m58 and m59 was the mutant stage of `make ci`, r
 | m45 | ldq | gl_ldq_replay.sv | `dir_random_flush` | killed |
 | m46 | dc | gl_dc.sv | `unit-dc:random_mixed_relookup:2` | killed |
 | m47 | stq | gl_stq.sv | `dir_random_flush` | killed |
-| m48 | at | gl_at.sv | `reg_reset_one_cycle` | survived |
+| m48 | at | gl_at.sv | `reg_reset_one_cycle` | killed |
 | m49 | at | gl_at_update.sv | `vp_tight_loop` | killed |
 | m50 | at | gl_at_update.sv | `vp_stride_sum2_wu8` | killed |
 | m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived (line since gone) |
@@ -108,10 +108,10 @@ The latest run of every row but m58 and m59 was the mutant stage of `make ci`, r
 | m55 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed |
 | m56 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed |
 | m57 | stq | gl_stq.sv | `dir_random_flush` | killed |
-| m58 | at | gl_at_update.sv | `vp_record_fields` | killed |
+| m58 | at | gl_at_update.sv | `vp_record_four` | killed |
 | m59 | vt | gl_vt.sv | `vp_snoop_prefetch` | killed |
 
-m48 resets `p2_valid_r` of gl_at to ones. P2's other flops have no reset, so after a reset of a single cycle P2 can still hold a confident lookup from before the reset. It then looks up the value table, which the reset has cleared, so no prediction is made, and offers the prefetch engine one stale candidate, which at most adds a prefetch that the cleared DTLB drops. No check sees that. After a longer reset P2 holds nothing confident. m48 survived both `vp_stride_scale_d8` and `reg_reset_one_cycle`, a trace run across a one-cycle reset, and no eqy proof of it has been tried.
+m48 resets `p2_valid_r` of gl_at to ones. P2's other flops have no reset, so after a reset of a single cycle P2 can still hold a confident lookup from before the reset. It then looks up the value table, which the reset has cleared, so no prediction is made, and offers the prefetch engine one stale candidate, which at most adds a prefetch that the cleared DTLB drops. No check sees that. After a longer reset P2 holds nothing confident. m48 survived both `vp_stride_scale_d8` and `reg_reset_one_cycle`, a trace run across a one-cycle reset, and no eqy proof of it has been tried. The assertion `a_p2_outputs_from_lookup` of gl_at, added since, now catches it (see Rows of at run again).
 
 ### Earlier runs
 
@@ -163,3 +163,18 @@ m58 makes U0 of gl_at_update count the one or two oldest slots of the write-thro
 | m58, built with `--no-assert` | fails `vp_coverage>=90` | 66.35% | 16,322 | 100% |
 
 `MUT_JOBS=1 MUT_BUILD_JOBS=2 dv/mutants/run.sh m58` on 0292a1c killed the row on the assertion, and the unmodified tree passed the test in the same run. The last row is a hand build of the mutant without assertions, to show that the coverage floor of the test catches the fault too. The floor of 90% sits below the 99.7% of lookups that the reference model finds at confidence 7 (24,510 of 24,576), which leaves room for the prefetch warm-up, and well above the 40% of the requirements, which the mutant still meets.
+
+### Rows of at run again
+
+The address table was then cut down: the in-flight key became the AT index, the write-through buffer went from four entries to two, the valid bits moved into the macros with a reset sweep, and the predicted-address check became 8 bits. The shrunken buffer changes what m50 and m58 do, so every row of at was run again with `MUT_JOBS=1 MUT_BUILD_JOBS=2 dv/mutants/run.sh at` on c24c15b. The unmodified tree passed all four tests, and all four rows are killed.
+
+| id | what the fault does | caught by | status |
+| --- | --- | --- | --- |
+| m48 | After a one-cycle reset P2 offers the value table and the prefetch engine a stale confident lookup. | `a_p2_outputs_from_lookup` in `reg_reset_one_cycle`, in the first cycle after the reset | killed |
+| m49 | Updates always take the read ports from lookups. | `a_urgent_updates_read` in `vp_tight_loop`, from cycle 8 | killed |
+| m50 | A pair of writes enters the buffer with lane 1's index lost. | `a_base_without_read_buffered` in `vp_stride_sum2_wu8`, at cycle 12,420 | killed |
+| m58 | U0 counts buffer slots that the writes of the cycle push out. | `a_base_without_read_buffered` in `vp_record_four`, from cycle 38 | killed |
+
+`a_p2_outputs_from_lookup` requires that a VT lookup or a prefetch candidate leaves P2 only for a lookup made on its lane two cycles before, counted from reset by two flops of its own. It fires only if the lookup in P1 during the reset cycle was confident, which `reg_reset_one_cycle` has because its kernel, stride_scale_d8, is predicted on 98% of its loads. A reset in a cycle without such a lookup would leave m48 unseen.
+
+With two buffer entries, `vp_record_fields` no longer meets m58's case. Six entries in turn push an update's last write out of the buffer before it is needed, so m58 survived that test in a run on 9c09674. `vp_record_four` trains four entries of one record. Its two pairs often leave the queue with a cycle between them, so an update finds its entry in the buffer in the cycle that the other pair in U1 pushes it out, which is m58's case, and the row now names that test.

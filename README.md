@@ -170,7 +170,8 @@ after the first fill beat, and bounded progress), in 1,023 s on eight cores at a
 own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is
 listed as a known failure (`dv/mutants/README.md`). m51 left the table when its line went, and m58 and
 m59 were drawn in its place. `.ci/run` took 42 minutes on eight cores with a synthesis running beside
-it, 23 of them in the mutant stage.
+it, 23 of them in the mutant stage. After the address-table cuts, `dv/mutants/run.sh at` killed all four
+rows of the address table, m48 among them, so no row of the table survives (`dv/mutants/README.md`).
 
 ## Known issues
 
@@ -189,6 +190,11 @@ it, 23 of them in the mutant stage.
   update compare read them. The value table's data has since moved into two fakeregfile_64x64 macros,
   with the value as a late output in D+3. `make synth` has not been run on that change, so the figures
   above are from before it.
+- The address table's logic has since been cut without changing a size, the two lookups a cycle, the
+  prediction timing or the use rule: the write-through buffer holds two entries, the valid bits sit in
+  the macros' spare columns and are cleared by a sweep in the 128 cycles after reset, and the
+  predicted-address check kept per load is 8 bits. `make synth` has not been run on these changes, so
+  the share above is still the last measured one.
 - Setup timing at 425 MHz is not met. The best figure is the third run above, -166.5 ps on 199
   endpoints, after the flush and ROB-head inputs were taken off the allocator and the value table and the
   counter events and drain refusal were registered (-769.0 ps on 9,793 endpoints in the second run).

@@ -14,6 +14,8 @@ constexpr unsigned ROB_IDS = 256;
 constexpr unsigned IMM_MASK = 0xfff;
 constexpr unsigned FAULT_RETRIES = 4;
 constexpr unsigned PREDICTION_LATENCY = 3;
+// What the core drives on i_disp_ld_pred_value before the late value has arrived
+constexpr uint64_t LATE_PLACEHOLDER = 0xdead'0000'0000'beefull;
 constexpr uint64_t MERGE_PC_OFFSET = 0x100;
 constexpr uint64_t COMMIT_WINDOW = 4;
 
@@ -754,7 +756,7 @@ void CoreModel::choose_dispatch(const LsuOutputs &now, LsuInputs &in) {
   int loads_before_store = -1;
   while (!front_.empty() && count < config_.dispatch_width) {
     Uop &uop = front_.front();
-    if (uop.decode_cycle + config_.decode_to_dispatch > cycle_) break;
+    if (uop.decode_cycle + uop.dispatch_delay > cycle_) break;
     if (rob_.size() >= config_.rob_entries) break;
     bool load = is_load_like(uop);
     bool store = is_store_like(uop);
@@ -797,15 +799,23 @@ void CoreModel::choose_dispatch(const LsuOutputs &now, LsuInputs &in) {
         if (older.ldq == uop.ldq && is_load_like(older))
           fail("LDQ slot " + std::to_string(uop.ldq) + " offered while still held");
 
-      // a prediction that has arrived is used
+      // A prediction that has arrived is used. One that arrived in this cycle has no value yet,
+      // so the lane gets a placeholder that late_inputs replaces
       auto prediction = uop.ld_tag >= 0 ? predictions_.find(static_cast<uint8_t>(uop.ld_tag))
                                         : predictions_.end();
       if (prediction != predictions_.end() && uop.kind == Kind::trace &&
           uop.rec.cls == InstClass::load && needs_ptag && chance(config_.use_prediction_rate)) {
         uop.pred_used = true;
-        uop.pred_value = prediction->second.second;
         stats_.predictions_used++;
-        if (uop.expected_known && uop.pred_value != uop.expected) stats_.predictions_wrong++;
+        if (prediction->second.value_known) {
+          uop.pred_value = prediction->second.value;
+          if (uop.expected_known && uop.pred_value != uop.expected) stats_.predictions_wrong++;
+        } else {
+          uop.pred_value = LATE_PLACEHOLDER;
+          decided_.late_value[lane] = true;
+          decided_.late_lane[lane] = prediction->second.lane;
+          decided_.late_seq[lane] = uop.seq;
+        }
       }
 
       in.disp_ld_valid[lane] = true;
@@ -875,6 +885,10 @@ void CoreModel::choose_decode(LsuInputs &in) {
     if ((load && loads == DEC_LOADS) || (is_store && store)) break;
 
     uop.decode_cycle = cycle_;
+    uop.dispatch_delay = config_.decode_to_dispatch;
+    if (config_.decode_to_dispatch_max > config_.decode_to_dispatch)
+      uop.dispatch_delay += static_cast<unsigned>(
+          random_() % (config_.decode_to_dispatch_max - config_.decode_to_dispatch + 1));
     if (load) {
       unsigned lane = loads++;
       uop.ld_tag = next_dec_tag_;
@@ -914,7 +928,8 @@ void CoreModel::eval_inputs(const LsuOutputs &now, LsuInputs &in) {
   decided_ = Decisions{};
   if (done_) return;
 
-  // predictions returned this cycle can be used by dispatch in this cycle
+  // Predictions returned this cycle can be used by dispatch in this cycle. The valid flag and the
+  // tag come from a flop, the value only late in the cycle (late_inputs)
   for (unsigned lane = 0; lane < DEC_LOADS; lane++) {
     if (!now.pred_valid[lane]) continue;
     stats_.predictions_received++;
@@ -923,7 +938,10 @@ void CoreModel::eval_inputs(const LsuOutputs &now, LsuInputs &in) {
     if (lookup->second.first + PREDICTION_LATENCY != cycle_ || lookup->second.second != lane)
       fail("prediction for tag " + std::to_string(now.pred_tag[lane]) + " on lane " +
            std::to_string(lane) + " does not come three cycles after its lookup");
-    predictions_[now.pred_tag[lane]] = {cycle_, now.pred_value[lane]};
+    Prediction prediction;
+    prediction.cycle = cycle_;
+    prediction.lane = lane;
+    predictions_[now.pred_tag[lane]] = prediction;
   }
 
   while (!quarantine_.empty() && quarantine_.front().second + config_.ptag_quarantine <= cycle_) {
@@ -941,6 +959,37 @@ void CoreModel::eval_inputs(const LsuOutputs &now, LsuInputs &in) {
   choose_decode(in);
 }
 
+// Cycle: late outputs
+
+bool CoreModel::late_inputs(const LsuOutputs &settled, LsuInputs &in) {
+  if (done_) return false;
+
+  // values of this cycle's predictions, kept for loads dispatched later
+  for (auto &entry : predictions_) {
+    Prediction &prediction = entry.second;
+    if (prediction.cycle != cycle_ || prediction.value_known) continue;
+    prediction.value = settled.pred_value[prediction.lane];
+    prediction.value_known = true;
+  }
+
+  // loads dispatched with them in this cycle
+  bool changed = false;
+  for (unsigned lane = 0; lane < DEC_LOADS; lane++) {
+    if (!decided_.late_value[lane]) continue;
+    unsigned from = decided_.late_lane[lane];
+    uint64_t value = settled.pred_value[from];
+    decided_.taken[from] = true;
+    decided_.taken_value[from] = value;
+    Uop *uop = find_seq(decided_.late_seq[lane]);
+    if (!uop) fail("load dispatched on lane " + std::to_string(lane) + " left the ROB in its dispatch cycle");
+    uop->pred_value = value;
+    if (uop->expected_known && value != uop->expected) stats_.predictions_wrong++;
+    in.disp_ld_pred_value[lane] = value;
+    changed = true;
+  }
+  return changed;
+}
+
 // Cycle: outputs
 
 void CoreModel::sample_outputs(const LsuOutputs &out) {
@@ -949,6 +998,12 @@ void CoreModel::sample_outputs(const LsuOutputs &out) {
     stats_.cycles++;
     return;
   }
+
+  // a value handed back in its own cycle must not depend on the dispatch that took it
+  for (unsigned lane = 0; lane < DEC_LOADS; lane++)
+    if (decided_.taken[lane] && out.pred_value[lane] != decided_.taken_value[lane])
+      fail("o_pred_value on lane " + std::to_string(lane) + " changed from " + hex(decided_.taken_value[lane]) +
+           " to " + hex(out.pred_value[lane]) + " when the load that used it was dispatched");
 
   // dispatch happened only with ready high
   if (decided_.dispatched_loads > 0 && !out.disp_ld_ready)

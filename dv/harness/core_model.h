@@ -160,8 +160,10 @@ struct CoreConfig {
   unsigned commit_width = 4;
   unsigned front_entries = 16;
 
-  // timing
+  // timing; each instruction waits a random number of cycles from decode_to_dispatch up to
+  // decode_to_dispatch_max (no wider range when that is lower)
   unsigned decode_to_dispatch = 3;
+  unsigned decode_to_dispatch_max = 0;
   unsigned alu_latency = 1;
   unsigned flush_response_max = 3;
   unsigned ptag_quarantine = 8;
@@ -258,6 +260,12 @@ class CoreModel {
   void eval_inputs(const LsuOutputs &now, LsuInputs &in);
   void sample_outputs(const LsuOutputs &out);
 
+  // o_pred_value is a late output, valid only late in the cycle of its o_pred_valid. Once the
+  // inputs have settled, take this cycle's predicted values and finish the inputs of the loads
+  // that dispatch with them in the same cycle. True when an input changed, and the caller then
+  // applies the inputs again before sample_outputs
+  bool late_inputs(const LsuOutputs &settled, LsuInputs &in);
+
   // Restart from the first trace record, as after a reset of the LSU
   void reset();
 
@@ -326,6 +334,7 @@ class CoreModel {
 
     // decode
     uint64_t decode_cycle = 0;
+    unsigned dispatch_delay = 0;
     int ld_tag = -1;
     int st_tag = -1;
 
@@ -482,7 +491,15 @@ class CoreModel {
   std::vector<PendingFlush> pending_flushes_;
   std::vector<WakeupCheck> wakeup_checks_;
   std::vector<WakeupCheck> issue_checks_;
-  std::map<uint8_t, std::pair<uint64_t, uint64_t>> predictions_;
+  // Predictions by decode tag: the cycle and lane of o_pred_valid, and the value once it was
+  // sampled late in that cycle
+  struct Prediction {
+    uint64_t cycle = 0;
+    unsigned lane = 0;
+    bool value_known = false;
+    uint64_t value = 0;
+  };
+  std::map<uint8_t, Prediction> predictions_;
   std::map<uint8_t, std::pair<uint64_t, unsigned>> lookups_;
 
   // decisions of this cycle, checked in sample_outputs
@@ -498,6 +515,13 @@ class CoreModel {
     unsigned commits = 0;
     bool commit_store = false;
     bool flushed = false;
+    // load lanes dispatched with a prediction that arrived in this cycle: its lane and the load
+    bool late_value[DEC_LOADS] = {false, false};
+    unsigned late_lane[DEC_LOADS] = {0, 0};
+    uint64_t late_seq[DEC_LOADS] = {0, 0};
+    // lanes whose o_pred_value was taken in late_inputs, and the value taken
+    bool taken[DEC_LOADS] = {false, false};
+    uint64_t taken_value[DEC_LOADS] = {0, 0};
   } decided_;
 };
 

@@ -227,6 +227,12 @@ void L2Model::owe_credit(Credit &credit, unsigned count) {
 
 bool L2Model::pick_error(uint8_t rsp_op, uint8_t req_op, uint64_t line_addr) {
   uint64_t nth = rsp_count_[rsp_op]++;
+  if (req_op == REQ_READ_UNIQUE || req_op == REQ_UPGRADE) {
+    uint64_t grant = ownership_count_++;
+    if (std::find(config_.ownership_errors.begin(), config_.ownership_errors.end(), grant) !=
+        config_.ownership_errors.end())
+      return true;
+  }
   for (const DirectedError &directed : config_.directed_errors) {
     if (directed.op != rsp_op) continue;
     if (directed.req_op >= 0 && directed.req_op != req_op) continue;

@@ -155,6 +155,9 @@ struct L2Config {
   std::array<double, RSP_OPS> error_rate{};  // per response op
   int error_req_op = -1;                     // random errors only on responses to this request op
   std::vector<DirectedError> directed_errors;
+  // Ownership grants (Grant or GrantData for a ReadUnique or Upgrade) that carry the error flag,
+  // counted from 0 over the run
+  std::vector<uint64_t> ownership_errors;
   uint64_t seed = 1;
 };
 
@@ -454,6 +457,7 @@ class L2Model {
   int current_job_ = -1;
   unsigned fills_outstanding_ = 0;
   std::array<uint64_t, RSP_OPS> rsp_count_{};
+  uint64_t ownership_count_ = 0;
   std::vector<ErrorEvent> error_log_;
   std::vector<NcAccess> nc_log_;
   std::vector<LineEvent> line_events_;

@@ -157,6 +157,23 @@ bool Scoreboard::access_fault(const TraceRecord &record, unsigned cause, uint64_
   if (!crosses && tval != record.addr) fail(where + ": tval " + hex(tval));
   if (fill_error_window_ && cycle_ > fill_error_window_ && since < cycle_ - fill_error_window_)
     since = cycle_ - fill_error_window_;
+  // Each ownership error explains one fault of an atomic to its line, which runs again
+  bool atomic = record.cls == InstClass::amo || record.cls == InstClass::sc || record.cls == InstClass::lr;
+  unsigned atomic_cause = record.cls == InstClass::lr ? CAUSE_LD_ACCESS : CAUSE_ST_ACCESS;
+  if (atomic && cause == atomic_cause && !expected.exception && !expected.io) {
+    const std::vector<ErrorEvent> &errors = l2_.errors();
+    for (size_t i = 0; i < errors.size(); i++) {
+      const ErrorEvent &event = errors[i];
+      bool ownership = (event.rsp_op == RSP_GRANT || event.rsp_op == RSP_GRANT_DATA) &&
+                       (event.req_op == REQ_READ_UNIQUE || event.req_op == REQ_UPGRADE);
+      if (!ownership || event.line != line_of(expected.pa) || event.cycle < since || precise_errors_.count(i)) continue;
+      precise_errors_.insert(i);
+      stats_.ownership_error_faults++;
+      return true;
+    }
+    fail(where + ": no ownership error on the line to explain it");
+    return false;
+  }
   if (cause == CAUSE_LD_ACCESS && expected.fill_error_fault_allowed &&
       l2_.fill_error_between(line_of(expected.pa), since, cycle_)) {
     stats_.fill_error_faults++;

@@ -53,6 +53,7 @@ struct ScoreboardStats {
   uint64_t lines_compared = 0;
   uint64_t io_accesses = 0;
   uint64_t nc_error_faults = 0;
+  uint64_t ownership_error_faults = 0;
   uint64_t skipped_faults = 0;
   uint64_t store_path_checks = 0;
 };
@@ -86,9 +87,11 @@ class Scoreboard {
   // but not after one
   bool page_fault(uint64_t vaddr, bool store);
   void sfence(uint64_t vaddr);
-  // Legal only as the fill error of a load, or the NcData error of an I/O load; since is the earliest
-  // cycle the error may be from
+  // Legal only as the fill error of a load, the NcData error of an I/O load, or the error on an
+  // atomic's ownership grant for its line; since is the earliest cycle the error may be from
   bool access_fault(const TraceRecord &record, unsigned cause, uint64_t tval, uint64_t since);
+  // An error of l2.errors() that an atomic took as its precise access fault, so it is not logged
+  bool precise_error(size_t index) const { return precise_errors_.count(index) != 0; }
   // A fault the reference model raises too, such as an atomic to an I/O region: the handler skips the
   // instruction, so the trace record at index is never applied
   bool expected_fault(size_t index, const TraceRecord &record, unsigned cause, uint64_t tval);
@@ -120,6 +123,7 @@ class Scoreboard {
   std::set<uint64_t> repaired_;  // VA pages, in units of the mapping's page size
   std::set<uint64_t> fenced_;    // repaired pages with an SFENCE.VMA since
   std::set<size_t> skipped_;     // trace records whose instruction the handler skipped
+  std::set<size_t> precise_errors_;
   size_t store_path_checked_ = 0;
   ScoreboardStats stats_;
 };

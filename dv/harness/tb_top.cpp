@@ -74,6 +74,7 @@ struct Options {
   std::array<double, RSP_OPS> error_rates{};
   int error_req_op = -1;
   std::vector<DirectedError> errors;
+  std::vector<uint64_t> ownership_errors;
   double delay_rate = 0;
   unsigned delay_max = 8;
   bool beat_gap = false;
@@ -105,6 +106,8 @@ struct Options {
   double early_loads = -1;  // below 0: 0.5 in trace runs and random directed lists, else 0
   double issue_shuffle = 0;
   unsigned alu_latency = 1;
+  unsigned dispatch_delay_min = 3;
+  unsigned dispatch_delay_max = 3;
   int build_bits = -1;
 
   // Translation
@@ -159,7 +162,8 @@ struct Options {
                "usage: tb_top --name NAME (--elf F --log F | --directed TEST) [--seed N]\n"
                "  L2:     --latency N --req-credits N --wb-credits N --snp-data-credits N --rsp-credits N\n"
                "          --snp-credits N --error-rate P --error-OP P (OP grant|grantdata|wback|ncdata|ncack)\n"
-               "          --error-req REQ --error-at OP:N[:REQ] --error-line OP:LINE_PA --delay-rate P --delay-max N\n"
+               "          --error-req REQ --error-at OP:N[:REQ] --error-line OP:LINE_PA --error-own N[,N...]\n"
+               "          --delay-rate P --delay-max N\n"
                "          --beat-gap\n"
                "          --grant-shared P --grant-modified P\n"
                "  agent:  --agent --agent-period N --agent-written --agent-symbols S1,S2 --release-agent OLD\n"
@@ -167,7 +171,7 @@ struct Options {
                "          --agent-litmus mp|mp_fence|mp_ptr|corr|sb|lb --agent-gap N\n"
                "  core:   --flush-rate P --backpressure P --window N --reset-at CYCLE --reset-cycles N\n"
                "          --max-cycles N --watchdog N --interrupt-sweep N --early-loads P\n"
-               "          --issue-shuffle P --alu-latency N --build-bits N\n"
+               "          --issue-shuffle P --alu-latency N --dispatch-delay MIN[:MAX] --build-bits N\n"
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
@@ -179,7 +183,7 @@ struct Options {
                "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
-               "          refetches, head_flush_requests, flush_misses, sc_retries)\n");
+               "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults)\n");
   std::exit(2);
 }
 
@@ -245,7 +249,7 @@ Options parse(int argc, char **argv) {
         options.snp_credit_use = std::min(credits, LSU_SNP_CREDITS);
       } else if (key == "error-rate") options.error_rate = std::stod(value);
       else if (key == "error-req") options.error_req_op = req_op_of(value);
-      else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line")
+      else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line" && key != "error-own")
         options.error_rates[size_t(rsp_op_of(key.substr(6)))] = std::stod(value);
       else if (key == "error-at" || key == "error-line") {
         DirectedError error;
@@ -261,6 +265,13 @@ Options parse(int argc, char **argv) {
         if (key == "error-at") error.nth = int64_t(parse_number(rest));
         else error.line = int64_t(parse_number(rest) >> LINE_SHIFT);
         options.errors.push_back(error);
+      } else if (key == "error-own") {
+        for (size_t start = 0; start <= value.size();) {
+          size_t comma = value.find(',', start);
+          if (comma == std::string::npos) comma = value.size();
+          options.ownership_errors.push_back(parse_number(value.substr(start, comma - start)));
+          start = comma + 1;
+        }
       } else if (key == "delay-rate") options.delay_rate = std::stod(value);
       else if (key == "delay-max") options.delay_max = unsigned(parse_number(value));
       else if (key == "beat-gap") options.beat_gap = true;
@@ -287,6 +298,13 @@ Options parse(int argc, char **argv) {
       else if (key == "agent-gap") options.litmus_gap = unsigned(parse_number(value));
       else if (key == "early-loads") options.early_loads = std::stod(value);
       else if (key == "alu-latency") options.alu_latency = unsigned(parse_number(value));
+      else if (key == "dispatch-delay") {
+        size_t colon = value.find(':');
+        options.dispatch_delay_min = unsigned(parse_number(value.substr(0, colon)));
+        options.dispatch_delay_max =
+            colon == std::string::npos ? options.dispatch_delay_min : unsigned(parse_number(value.substr(colon + 1)));
+        if (options.dispatch_delay_max < options.dispatch_delay_min) usage("--dispatch-delay needs MIN:MAX with MIN <= MAX");
+      }
       else if (key == "issue-shuffle") options.issue_shuffle = std::stod(value);
       else if (key == "build-bits") options.build_bits = int(parse_number(value));
       else if (key == "flush-rate") options.flush_rate = std::stod(value);
@@ -607,6 +625,7 @@ class Driver {
   virtual ~Driver() = default;
   virtual void eval_inputs(const LsuOutputs &now, LsuInputs &in) = 0;
   virtual void sample_outputs(const LsuOutputs &out) = 0;
+  virtual bool late_inputs(const LsuOutputs &, LsuInputs &) { return false; }
   virtual void reset() = 0;
   virtual bool done() const = 0;
   virtual bool hung() const { return false; }
@@ -624,6 +643,7 @@ class CoreDriver : public Driver {
   CoreModel &core() { return core_; }
   void eval_inputs(const LsuOutputs &now, LsuInputs &in) override { core_.eval_inputs(now, in); }
   void sample_outputs(const LsuOutputs &out) override { core_.sample_outputs(out); }
+  bool late_inputs(const LsuOutputs &settled, LsuInputs &in) override { return core_.late_inputs(settled, in); }
   void reset() override { core_.reset(); }
   bool done() const override { return core_.done(); }
   uint64_t loads_committed() const override { return core_.stats().committed_loads; }
@@ -1658,6 +1678,7 @@ int main(int argc, char **argv) {
   l2_config.grant_exclusive = options.grant_exclusive;
   l2_config.grant_modified = options.grant_modified;
   l2_config.error_rate = options.error_rates;
+  l2_config.ownership_errors = options.ownership_errors;
   l2_config.error_req_op = options.error_req_op;
   l2_config.directed_errors = options.errors;
   l2_config.seed = options.seed * 7919 + 1;
@@ -1877,6 +1898,8 @@ int main(int argc, char **argv) {
       core_config.interrupt_period = options.interrupt_sweep;
       core_config.early_load_rate = options.early_loads;
       core_config.alu_latency = options.alu_latency;
+      core_config.decode_to_dispatch = options.dispatch_delay_min;
+      core_config.decode_to_dispatch_max = options.dispatch_delay_max;
       core_config.issue_shuffle_rate = options.issue_shuffle;
       core_config.satp = privilege.satp;
       core_config.priv = uint8_t(privilege.priv);
@@ -2398,8 +2421,19 @@ int main(int argc, char **argv) {
     dut->i_reg_wdata = port.wdata();
     dut->i_clk = 0;
     dut->eval();
-
     read_core(*dut, settled);
+
+    // Loads dispatched with a prediction of this cycle take its value late, so the inputs settle twice
+    try {
+      if (core_running && driver->late_inputs(settled, in)) {
+        apply_core(*dut, in);
+        dut->eval();
+        read_core(*dut, settled);
+      }
+    } catch (const std::exception &error) {
+      failures.fail(cycle, "core", error.what());
+      abort_reason = "core model stopped";
+    }
     LsuToL2 link{};
     LsuToTlb walk_port{};
     read_link(*dut, link, walk_port);
@@ -2572,8 +2606,9 @@ int main(int argc, char **argv) {
   std::string counter_line;
   std::vector<uint64_t> lost_lines;
   const ErrorEvent *logged = nullptr;
-  for (const ErrorEvent &event : l2.errors()) {
-    if (event.cycle < last_reset_end) continue;
+  for (size_t index = 0; index < l2.errors().size(); index++) {
+    const ErrorEvent &event = l2.errors()[index];
+    if (event.cycle < last_reset_end || scoreboard.precise_error(index)) continue;
     bool ownership = (event.rsp_op == RSP_GRANT || event.rsp_op == RSP_GRANT_DATA) &&
                      (event.req_op == REQ_READ_UNIQUE || event.req_op == REQ_UPGRADE);
     bool imprecise = ownership || event.rsp_op == RSP_WB_ACK || event.rsp_op == RSP_NC_ACK;
@@ -2614,8 +2649,14 @@ int main(int argc, char **argv) {
         failures.fail(cycle, "registers", "ERR_INFO " + std::to_string(values[REG_ERR_INFO]) + ", expected " +
                                               std::to_string(info));
     } else if (status & 1) {
-      failures.fail(cycle, "registers", "ERR_STATUS logs an error that was never injected (ERR_ADDR " +
-                                            hex(values[REG_ERR_ADDR]) + ")");
+      bool precise = false;
+      for (size_t index = 0; index < l2.errors().size(); index++)
+        precise |= scoreboard.precise_error(index) && (values[REG_ERR_ADDR] >> LINE_SHIFT) == l2.errors()[index].line;
+      failures.fail(cycle, "registers",
+                    precise ? "ERR_STATUS logs the ownership error at " + hex(values[REG_ERR_ADDR]) +
+                                  ", which an atomic took as its precise access fault"
+                            : "ERR_STATUS logs an error that was never injected (ERR_ADDR " +
+                                  hex(values[REG_ERR_ADDR]) + ")");
     }
     if (err_irq != ((status & 3) != 0))
       failures.fail(cycle, "registers", std::string("o_err_irq is ") + (err_irq ? "high" : "low") + " with ERR_STATUS " +
@@ -2701,6 +2742,10 @@ int main(int argc, char **argv) {
       known = core_model != nullptr;
       value = double(head_flushes.meetings());
     }
+    if (target.figure == "ownership_error_faults") {
+      known = traced;
+      value = double(scoreboard.stats().ownership_error_faults);
+    }
     if (target.figure == "refetches") {
       known = true;
       value = double(ports.counts().refetches);
@@ -2732,9 +2777,11 @@ int main(int argc, char **argv) {
     std::printf("violations with store sets enabled %" PRIu64 ", disabled %" PRIu64 " in %" PRIu64 " committed loads\n",
                 mdp_on_violations, mdp_off_violations, mdp_off_loads);
   std::printf("tlb: %" PRIu64 " walks, %" PRIu64 " page faults, %" PRIu64 " out of order; scoreboard: %" PRIu64
-              " loads checked, %" PRIu64 " lines compared, %" PRIu64 " store-path checks\n",
+              " loads checked, %" PRIu64 " lines compared, %" PRIu64 " store-path checks, %" PRIu64
+              " atomic faults on an ownership error\n",
               tlb.stats().walks, tlb.stats().page_faults, tlb.stats().out_of_order, scoreboard.stats().loads_checked,
-              scoreboard.stats().lines_compared, scoreboard.stats().store_path_checks);
+              scoreboard.stats().lines_compared, scoreboard.stats().store_path_checks,
+              scoreboard.stats().ownership_error_faults);
   if (!counter_line.empty()) std::printf("%s\n", counter_line.c_str());
   if (options.reg_traffic)
     std::printf("register port: %" PRIu64 " accesses, %" PRIu64 " reads answered in the first cycle of a reset, %" PRIu64

@@ -186,6 +186,7 @@ void VpModel::check_predictions(const LsuOutputs &out) {
       continue;
     }
     lookup.answered = true;
+    lookup.value = out.pred_value[lane];
 
     // An atomic in the STQ through P2 withholds every prediction. One dispatched by the lookup cycle
     // and not committed before this cycle was there; the store rule depends on when the STQ learns the
@@ -396,8 +397,10 @@ void VpModel::commit(const LsuInputs &in) {
     if (load.pred_used) {
       stats_.used++;
       if (written_recently(load.va)) stats_.used_written++;
-      if (load.wb_seen && load.wb_value == load.pred_value) stats_.correct++;
-      else if (load.store_in_flight) stats_.wrong_store_in_flight++;
+      if (load.wb_seen && load.wb_value == load.pred_value) {
+        stats_.correct++;
+        (load.dispatch_delay == PREDICTION_LATENCY ? stats_.correct_d3 : stats_.correct_later)++;
+      } else if (load.store_in_flight) stats_.wrong_store_in_flight++;
     }
     train(load);
   }
@@ -493,6 +496,17 @@ void VpModel::dispatch(const LsuInputs &in, const LsuOutputs &out) {
     if (found != lookups_.end() && found->second.pc == load.pc) {
       load.candidates = found->second.candidates;
       load.store_in_flight = found->second.store_in_flight;
+      load.dispatch_delay = cycle_ - found->second.cycle;
+    }
+
+    // A used prediction is the value o_pred_value gave for this lookup, from D+3 on
+    if (load.pred_used) {
+      if (found == lookups_.end() || found->second.pc != load.pc || !found->second.answered)
+        fail("load at pc " + hex(load.pc) + " dispatched with a used prediction that was never made");
+      else if (found->second.value != load.pred_value)
+        fail("load at pc " + hex(load.pc) + " dispatched " + std::to_string(load.dispatch_delay) +
+             " cycles after its lookup with the value " + hex(load.pred_value) + ", predicted " +
+             hex(found->second.value));
     }
     loads_.push_back(load);
   }
@@ -559,6 +573,8 @@ bool VpModel::figure(const std::string &name, double &value) const {
   else if (name == "vp_accuracy" && s.used) value = 100.0 * double(s.correct) / double(s.used);
   else if (name == "pred_latency" && s.predictions) value = double(s.latency_sum) / double(s.predictions);
   else if (name == "vp_used") value = double(s.used);
+  else if (name == "vp_correct_d3") value = double(s.correct_d3);
+  else if (name == "vp_correct_later") value = double(s.correct_later);
   else if (name == "vp_store_races") value = double(s.store_races);
   else if (name == "vp_wrong_store_in_flight") value = double(s.wrong_store_in_flight);
   else if (name == "vp_used_faulted") value = double(s.used_faulted);
@@ -585,8 +601,10 @@ std::string VpModel::figures() const {
     std::snprintf(text, sizeof text, "%.3f%%", 100.0 * double(s.correct) / double(s.used));
     accuracy = text;
   }
-  std::snprintf(text, sizeof text, " vp_loads=%" PRIu64 " vp_used=%" PRIu64 " vp_correct=%" PRIu64 " vp_coverage=%s vp_accuracy=%s",
-                s.loads, s.used, s.correct, coverage.c_str(), accuracy.c_str());
+  std::snprintf(text, sizeof text,
+                " vp_loads=%" PRIu64 " vp_used=%" PRIu64 " vp_correct=%" PRIu64 " vp_correct_d3=%" PRIu64
+                " vp_correct_later=%" PRIu64 " vp_coverage=%s vp_accuracy=%s",
+                s.loads, s.used, s.correct, s.correct_d3, s.correct_later, coverage.c_str(), accuracy.c_str());
   return text;
 }
 

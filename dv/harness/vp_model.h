@@ -22,6 +22,9 @@ struct VpStats {
   uint64_t loads = 0;
   uint64_t used = 0;
   uint64_t correct = 0;
+  // used and correct, by the cycle of dispatch: in D+3 with the value of its own cycle, or later
+  uint64_t correct_d3 = 0;
+  uint64_t correct_later = 0;
 
   uint64_t lookups = 0;
   uint64_t predictions = 0;
@@ -108,6 +111,7 @@ class VpModel {
     uint64_t newest = 0;
     std::vector<Candidate> candidates;
     bool answered = false;
+    uint64_t value = 0;
     bool store_in_flight = false;
   };
 
@@ -120,6 +124,7 @@ class VpModel {
     bool has_dest = false;
     bool pred_used = false;
     uint64_t pred_value = 0;
+    uint64_t dispatch_delay = 0;
     int lookup = -1;  // decode tag, while its lookup record lasts
     std::vector<Candidate> candidates;
     bool issued = false;

@@ -1230,6 +1230,278 @@ module gl_vp_unit_tb;
     $display("update_beside_fill: %0d checked lookup hits", watch_hits);
   endtask
 
+  // Lookups on both lanes in one cycle, results sampled once the inputs have settled
+  task automatic lookup_pair(input vaddr_t va0, input vaddr_t va1, output logic [DEC_LOADS-1:0] hit,
+                             output xlen_t data[DEC_LOADS]);
+    lookup_valid = '1;
+    lookup_va[0] = va0;
+    lookup_va[1] = va1;
+    #1;
+    hit = lookup_hit;
+    data = lookup_data;
+    cycles(1);
+    lookup_valid = '0;
+  endtask
+
+  // A hit must return the value of memory as the lookup's cycle sees it
+  task automatic check_hit(input logic hit, input xlen_t data, input vaddr_t va, input string what);
+    if (hit && data != committed(dw_of(va))) begin
+      fail($sformatf("%s: lookup of %h returned %h, memory holds %h", what, va, data,
+                     committed(dw_of(va))));
+    end
+  endtask
+
+  // Doublewords of VT set 3 (address bits 6:3), each on its own cache line
+  function automatic vaddr_t set_member(input int index);
+    return BASE + 48'h50_0000 + 48'h80 * index + 48'h18;
+  endfunction
+
+  // Prefetch one doubleword into the table and wait until it is there
+  task automatic prefetch_into_table(input vaddr_t va, input string what);
+    install(va);
+    candidate(va);
+    settle(what);
+    expect_lookup(va, 1'b1, what);
+  endtask
+
+  // Wait for the falling edge of the cycle in which a prefetch fill of dw takes the write bus
+  task automatic wait_fill_cycle(input dw_addr_t dw, input string what);
+    int waited;
+    waited = 0;
+    #1;
+    while (!(pf_fill.valid && pf_fill_taken && pf_fill.dw == dw) && waited < 200) begin
+      cycles(1);
+      #1;
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("%s: no fill of dw %h", what, dw));
+  endtask
+
+  // Which of the set's residents a fill replaced: those that no longer hit
+  task automatic residents_missing(input vaddr_t residents[VT_WAYS], output logic [VT_WAYS-1:0] gone);
+    for (int w = 0; w < VT_WAYS; w++) begin
+      logic  hit;
+      xlen_t data;
+      lookup(residents[w], hit, data);
+      check_hit(hit, data, residents[w], "resident");
+      gone[w] = !hit;
+    end
+  endtask
+
+  // A prefetch fill of a new doubleword O into a full set, with a store to a resident S in the
+  // fill cycle. Sometimes the fill replaces S's own way, otherwise another one, and S's entry is
+  // invalidated either way. Lookups of S and O run in the fill cycle and in the next
+  task automatic test_update_beside_fill_rows();
+    localparam int ATTEMPTS = 16;
+    vaddr_t residents[VT_WAYS];
+    int next_member;
+    int same_row;
+    int other_row;
+
+    for (int w = 0; w < VT_WAYS; w++) begin
+      residents[w] = set_member(w);
+      prefetch_into_table(residents[w], "fill the set");
+    end
+    next_member = VT_WAYS;
+    same_row = 0;
+    other_row = 0;
+
+    for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+      int stored_way;
+      vaddr_t stored;
+      vaddr_t fresh;
+      logic [DEC_LOADS-1:0] hit_same;
+      logic [DEC_LOADS-1:0] hit_next;
+      xlen_t data_same[DEC_LOADS];
+      xlen_t data_next[DEC_LOADS];
+      logic [VT_WAYS-1:0] gone;
+      int victim;
+      string what;
+
+      // The stored resident moves on by one each round and skips one more every four rounds, so
+      // that whatever way the replacement pointer starts at, some rounds store to its victim
+      stored_way = (attempt + attempt / VT_WAYS) % VT_WAYS;
+      stored = residents[stored_way];
+      fresh = set_member(next_member++);
+      what = $sformatf("attempt %0d", attempt);
+      install(fresh);
+
+      fork
+        candidate(fresh);
+        begin
+          wait_fill_cycle(dw_of(fresh), what);
+          fork
+            store(stored, 8'hff, {32'h5eed_0000 | 32'(attempt), 32'h0bad_f00d});
+            lookup_pair(stored, fresh, hit_same, data_same);
+          join
+          lookup_pair(stored, fresh, hit_next, data_next);
+        end
+      join
+      settle(what);
+
+      // The fill took one way, and the update invalidated S's entry if the fill did not replace it
+      residents_missing(residents, gone);
+      victim = -1;
+      for (int w = 0; w < VT_WAYS; w++) begin
+        if (gone[w] && w != stored_way) victim = w;
+      end
+      if (!gone[stored_way]) begin
+        fail($sformatf("%s: the entry of %h survived a store beside the fill", what, stored));
+      end
+      if ($countones(gone) != (victim < 0 ? 1 : 2)) begin
+        fail($sformatf("%s: residents gone %b after one fill and one update", what, gone));
+      end
+
+      if (victim < 0) begin
+        same_row++;
+        if (hit_same[0]) begin
+          fail($sformatf("%s: lookup of %h hit in the cycle its row was written", what, stored));
+        end
+      end else begin
+        other_row++;
+        check_hit(hit_same[0], data_same[0], stored, {what, ", same cycle"});
+      end
+      if (hit_same[1]) fail($sformatf("%s: %h hit before its fill was written", what, fresh));
+      if (hit_next[0]) fail($sformatf("%s: %h hit after the store beside the fill", what, stored));
+      if (!hit_next[1]) fail($sformatf("%s: %h missed in the cycle after its fill", what, fresh));
+      check_hit(hit_next[1], data_next[1], fresh, {what, ", next cycle"});
+
+      // Bring S back into the way it left, so the set is full again
+      drain(stored);
+      cycles(2);
+      residents[victim < 0 ? stored_way : victim] = fresh;
+      if (victim >= 0) prefetch_into_table(stored, {what, ", refill"});
+    end
+    $display("update_beside_fill_rows: %0d fills replaced the stored entry's row, %0d another row",
+             same_row, other_row);
+    if (same_row == 0 || other_row == 0) begin
+      fail($sformatf("the fills replaced the stored row %0d times and another row %0d times",
+                     same_row, other_row));
+    end
+  endtask
+
+  // A lookup whose row is written at the edge that ends its cycle makes no prediction: by a store's
+  // update, by a fill that replaces the way, and by a demand fill that rewrites its own way. In the
+  // next cycle the row reads back the value just written
+  task automatic test_same_row_read_write();
+    byte_mask_t masks[3];
+    vaddr_t residents[VT_WAYS];
+    vaddr_t held;
+    int collisions;
+
+    // Update
+    masks = '{8'hff, 8'h3c, 8'h01};
+    held = BASE + 48'h60_0028;
+    prefetch_into_table(held, "update");
+    foreach (masks[m]) begin
+      logic [DEC_LOADS-1:0] hit_same;
+      logic [DEC_LOADS-1:0] hit_next;
+      xlen_t data_same[DEC_LOADS];
+      xlen_t data_next[DEC_LOADS];
+      fork
+        store(held, masks[m], {32'h7777_0000 | 32'(m), 32'h1357_9bdf});
+        lookup_pair(held, held, hit_same, data_same);
+      join
+      lookup_pair(held, held, hit_next, data_next);
+      if (hit_same != '0) begin
+        fail($sformatf("update mask %h: lookup hit %b in the cycle of the update", masks[m], hit_same));
+      end
+      if (hit_next != '1) begin
+        fail($sformatf("update mask %h: lookup hit %b in the cycle after it", masks[m], hit_next));
+      end
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        check_hit(hit_next[lane], data_next[lane], held, $sformatf("update mask %h", masks[m]));
+      end
+      drain(held);
+      cycles(2);
+    end
+
+    // Fill over a valid way: two residents looked up in the fill cycle, the one replaced must miss
+    for (int w = 0; w < VT_WAYS; w++) begin
+      residents[w] = set_member(16 + w);
+      prefetch_into_table(residents[w], "fill the set");
+    end
+    collisions = 0;
+    for (int attempt = 0; attempt < 2 * VT_WAYS; attempt++) begin
+      int first;
+      int second;
+      vaddr_t fresh;
+      logic [DEC_LOADS-1:0] hit_same;
+      xlen_t data_same[DEC_LOADS];
+      logic [VT_WAYS-1:0] gone;
+      string what;
+
+      first = attempt % VT_WAYS;
+      second = (attempt + 1 + attempt / VT_WAYS) % VT_WAYS;
+      fresh = set_member(24 + attempt);
+      what = $sformatf("fill %0d", attempt);
+      install(fresh);
+      fork
+        candidate(fresh);
+        begin
+          wait_fill_cycle(dw_of(fresh), what);
+          lookup_pair(residents[first], residents[second], hit_same, data_same);
+        end
+      join
+      settle(what);
+      residents_missing(residents, gone);
+      if ($countones(gone) != 1) fail($sformatf("%s: residents gone %b after one fill", what, gone));
+      check_hit(hit_same[0], data_same[0], residents[first], what);
+      check_hit(hit_same[1], data_same[1], residents[second], what);
+      for (int w = 0; w < VT_WAYS; w++) begin
+        if (gone[w]) begin
+          if ((w == first && hit_same[0]) || (w == second && hit_same[1])) begin
+            fail($sformatf("%s: lookup of %h hit in the cycle its way was replaced", what,
+                           residents[w]));
+          end
+          if (w == first || w == second) collisions++;
+          residents[w] = fresh;
+        end
+      end
+      expect_lookup(fresh, 1'b1, what);
+    end
+    if (collisions == 0) fail("no lookup met the fill that replaced its way");
+
+    // Demand fill that rewrites the way of its own doubleword
+    vpf_enable = 1'b0;
+    demand_enable = 1'b1;
+    held = BASE + 48'h61_0010;
+    install(held);
+    for (int pass = 0; pass < 4; pass++) begin
+      logic [DEC_LOADS-1:0] hit_same;
+      logic [DEC_LOADS-1:0] hit_next;
+      xlen_t data_same[DEC_LOADS];
+      xlen_t data_next[DEC_LOADS];
+      int waited;
+      issue_valid[0] = 1'b1;
+      issue_base[0] = 64'(held);
+      cycles(1);
+      issue_valid[0] = 1'b0;
+      waited = 0;
+      #1;
+      while (!demand_fill.valid && waited < 20) begin
+        cycles(1);
+        #1;
+        waited++;
+      end
+      if (waited >= 20) fail($sformatf("demand pass %0d never filled", pass));
+      lookup_pair(held, held, hit_same, data_same);
+      lookup_pair(held, held, hit_next, data_next);
+      if (pass > 0 && hit_same != '0) begin
+        fail($sformatf("demand pass %0d: lookup hit %b in the cycle of the fill", pass, hit_same));
+      end
+      if (hit_next != '1) begin
+        fail($sformatf("demand pass %0d: lookup hit %b in the cycle after it", pass, hit_next));
+      end
+      for (int lane = 0; lane < DEC_LOADS; lane++) begin
+        check_hit(hit_same[lane], data_same[lane], held, "demand fill");
+        check_hit(hit_next[lane], data_next[lane], held, "demand fill");
+      end
+      cycles(3);
+    end
+    $display("same_row_read_write: %0d lookups met the fill that replaced their way", collisions);
+  endtask
+
   // Random candidates, stores, drains, snoops, core loads, fill errors, context changes and
   // engine switches over a small set of lines, checked by the per-cycle entry check and by the
   // counters adding up at the end
@@ -1356,6 +1628,8 @@ module gl_vp_unit_tb;
       "demand_fill_one_entry": test_demand_fill_one_entry();
       "random": test_random(seed);
       "update_beside_fill": test_update_beside_fill();
+      "update_beside_fill_rows": test_update_beside_fill_rows();
+      "same_row_read_write": test_same_row_read_write();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(10);

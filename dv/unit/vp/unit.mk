@@ -28,6 +28,8 @@ VPU_TESTS := \
   pf_drops:1 \
   demand_fill_one_entry:1 \
   update_beside_fill:1 \
+  update_beside_fill_rows:1 \
+  same_row_read_write:1 \
   random:1 \
   random:2 \
   random:3

@@ -378,3 +378,66 @@ them by hand. The table gives what was built for each finding.
        stores rarely hit a live entry. An update that hits a live entry in a fill cycle invalidates it.
      - The coverage and accuracy figures of ``make test`` (``vp_stride_*``, ``vp_invariant_store``).
        No separate count of updates turned into invalidations.
+
+Fifth round: value-table data in register-file macros
+-----------------------------------------------------
+
+``make synth`` measured the predictor at 12.68% of the LSU against the 10% limit, with the value table at
+9,471 um2, so its data moved into two fakeregfile_64x64 macros, one per lookup lane. A first draft also let
+the prefetch engine issue two prefetches a cycle for the kernels with two loads per iteration. A reviewer
+with only the requirements and the plan worked cases through the change by hand. The table gives what was
+built for each finding and the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - Two prefetches issued in one cycle return to LS3 together and meet the value table's single
+       write bus, so one fill is always lost. The second issue path, coverage probe and compare with the
+       outstanding entries add area that the change is meant to save.
+     - high
+     - Dropped. The engine issues one prefetch a cycle as before, and the ``stride_sum2`` kernels stay
+       below the coverage target for that reason.
+     - The area per submodule of ``make synth``, and the coverage of ``vp_stride_sum2_bu64``,
+       ``vp_stride_sum2_d16``, ``vp_stride_sum2_h24`` and ``vp_stride_sum2_wu8`` in ``make test``.
+       The first three are known failures below 40%.
+   * - DR-20
+     - The draft read "an allocation, else one update record" as if the update waited. A store's update
+       held behind two fills lets a lookup in the next cycle read the old row after the store committed.
+     - high
+     - The allocation takes the bus, and an update that meets it invalidates its entry in the same
+       cycle. At most one update record comes per cycle. A lookup whose row is written in its P2 cycle
+       makes no prediction.
+     - Unit bench ``update_beside_fill_rows``: a store to a resident of a full set in the cycle a
+       prefetch fill takes the bus, with the fill replacing the stored entry's row in some rounds and
+       another row in the others, and lookups of both doublewords in that cycle and the next. Also
+       ``update_beside_fill`` and the bench's check of every entry against the committed image.
+   * - DR-21
+     - Each lane's data array is 64 x 64 = 4,096 bits, and the wrapper maps only arrays over 4,096 bits
+       to macros, so synthesis would keep the flops and save nothing.
+     - medium
+     - The wrapper maps the value table's arrays onto fakeregfile_64x64 by name, with the bit write
+       mask.
+     - The macro list and the area of gl_vt in ``make synth``. The unit bench ``same_row_read_write``
+       reads a row in the cycle a store's update, a fill over a valid way or a demand fill of the same
+       doubleword writes it. The lookup must make no prediction, so the macro model's undefined read
+       data never reaches a hit, and the row must read back the new value in the next cycle. In every
+       trace run the predictor model checks the value of each ``o_pred_valid`` against the committed
+       image, and the scoreboard checks every committed load.
+   * - DR-22
+     - The value now reaches the core about 0.6 ns into D+3 instead of at a flop's clock-to-output. A core
+       budget written from "leaves a flop at D+3" fails by about 0.5 ns.
+     - medium
+     - The valid flag and the tag stay on a flop. The value is a late output, valid about 0.7 ns into
+       D+3 at WC, in ``interface.rst``, the SDC and the core model.
+     - The output delay of ``o_pred_value`` in ``make synth``. In the harness the core model takes the
+       value only after the inputs of D+3 have settled. ``vp_dispatch_d3``, ``vp_dispatch_later`` and
+       ``vp_dispatch_mixed`` dispatch predicted loads in D+3, from D+4 to D+8, and in D+3 or D+4 with
+       flushes, and the predictor model checks each used value against the prediction it checked
+       against the committed image.

@@ -660,6 +660,16 @@ Its directed tests are:
        otherwise. With a prefetch of the stored doubleword one cycle behind the fill, it must not write
        the old bytes. A lookup of the stored doubleword in every cycle may miss, but a hit must return
        the committed value.
+   * - ``update_beside_fill_rows``
+     - A prefetch fill of a new doubleword goes into a full set while a store updates one of the set's
+       entries in the same cycle, 16 times. The fill must replace the stored entry's way in some rounds
+       and another way in the others, and the stored entry must be gone afterwards. Lookups of both
+       doublewords run in the fill cycle and the next. The stored one must miss in the fill cycle when
+       its way was replaced, and the new one must miss in the fill cycle and hit in the next.
+   * - ``same_row_read_write``
+     - A lookup in the cycle its row is written, by a store's update (three byte masks), by a fill over
+       a valid way and by a demand fill that rewrites its own way, must miss, and the row must read
+       back the new value in the next cycle.
    * - ``random`` (seeds 1 to 3)
      - 6,000 cycles of random candidates on both lanes, stores and drains, snoops, core loads, bank
        denials, fill errors, context changes and engine switches over twelve lines in four cache sets.

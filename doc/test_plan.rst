@@ -65,6 +65,16 @@ same L1 set ({colour, PA[11:6]}), since 128 cycles before the LR. The fill stand
 which clears the reservation and has no message of its own. The figure ``sc_retries`` counts the loops
 run again.
 
+An instruction dispatches no earlier than three cycles after its decode, so a load can dispatch in D+3
+with the prediction of that cycle. ``--dispatch-delay MIN:MAX`` draws each instruction's wait from MIN to
+MAX cycles instead (3 by default), and dispatch stays in program order, so a load with a short draw waits
+for an older one with a long draw. The core model takes ``o_pred_valid`` and ``o_pred_tag`` as the cycle
+starts, but ``o_pred_value`` is a late output, so it reads the value only once the inputs of D+3 have
+settled. A load dispatched in D+3 first drives a placeholder on ``i_disp_ld_pred_value``, and the harness
+then drives the late value and settles the inputs again before the clock edge. A load dispatched later
+takes the copy that the core model kept at the end of D+3. The run fails if ``o_pred_value`` changes when
+the dispatch that takes it is driven, because the value must not depend on the inputs of its own cycle.
+
 The page-fault handler of the core model maps the page and then executes SFENCE.VMA for the faulting
 address, once the store path is empty, before it executes the instruction again. The LSU may keep the fault
 of a walk until an SFENCE.VMA, as the RISC-V privileged specification allows without Svvptc. A page that
@@ -103,6 +113,11 @@ For every ``o_pred_valid`` in cycle t the model checks the following:
   While an AMO or SC is under way at the ROB head, the value it writes is accepted as well.
 * No atomic (AMO, LR or SC) that was dispatched in or before the lookup cycle is still uncommitted, because
   an atomic in the STQ withholds every prediction.
+
+At dispatch the model also checks that a load with ``i_disp_ld_pred_used`` carries exactly the value that
+``o_pred_value`` gave for its decode tag in D+3, the value checked above, whether the load is dispatched in
+D+3 or later. It counts the used predictions that proved right by the cycle of their dispatch, as the
+figures ``vp_correct_d3`` and ``vp_correct_later``.
 
 Any recent version is accepted because the design counts the instances whose updates it cannot see yet, so
 all versions of a steady stride give the same address, and after a change of stride an older version
@@ -430,6 +445,17 @@ core model then follows the program's own loop instead of failing:
   took a WriteBack of the line since the LR. Otherwise the run fails, and so it does after 16 failures in a row.
 * An atomic to the I/O region faults, and the handler skips it. The programs give such atomics operands that
   leave memory as it was, so the trace stays right.
+
+``--error-own N,N,...`` sets the error flag on the ownership grants with those numbers, counting every
+Grant or GrantData for a ReadUnique or Upgrade from 0 over the run. ``amo_own_error`` runs eight atomics
+(AMOs of both widths and an LR/SC pair) on lines that nothing has read, and a fence keeps the loads that read
+them back until the end, so each attempt of an atomic sends exactly one ownership request. The
+``atomic_own_error`` tests put the error on every other grant. Each atomic must then complete on the head
+port with the access fault of its kind (7, or 5 for LR) and with its effective address as tval, which
+under Sv39 and Sv48 differs from the physical address. The handler runs it again and the next grant
+succeeds. The scoreboard accepts such a fault only against an ownership error on the atomic's line that no
+other fault has taken, and the figure ``ownership_error_faults`` counts them, exactly 8 in these tests. An
+error taken this way is precise, so it loses no store and ERR_STATUS must not log it (``registers.rst``).
 
 The L2 model has a device at the base of the I/O region (``dv/harness/io_device.h``). Its doubleword at
 0x40_0000_0100 is a FIFO, and every ReadNC of it pops one entry, whatever the size. A ReadNC answered with an
@@ -921,6 +947,9 @@ Errors
      - ``prog_io_readnc_error``
    * - Access fault of an atomic to the I/O region (causes 5 and 7)
      - ``prog_amo_io``
+   * - Precise access fault of an atomic on an error on its ownership grant (cause 7 for AMO, 5 for LR),
+       with the effective address as tval, translation off and on
+     - ``atomic_own_error_bare``, ``atomic_own_error_sv39``, ``atomic_own_error_sv48``
 
 Reset
 ~~~~~
@@ -982,7 +1011,12 @@ The unit bench ``unit-vp`` covers a store entering the store buffer around a pre
 a prefetch fill, prefetches across 40 cycles of busy pipes, a context change with prefetches outstanding,
 the four-MSHR gate, the single value-table entry per doubleword of DR-18, and a store update 2 cycles
 before to 2 cycles after a prefetch fill of another doubleword takes the value table's write bus
-(``update_beside_fill``, AR-1).
+(``update_beside_fill``, AR-1). Two tests cover the data macros, and ``spec_predictor.rst`` describes
+them. ``update_beside_fill_rows`` (DR-20) puts a store's update beside a fill that replaces the stored
+entry's way in some rounds and another way in the others. ``same_row_read_write`` (DR-21) looks up rows in
+the cycle a store, a fill or a demand fill writes them. In both, a lookup whose row is written at the edge
+that samples its read must miss, so the undefined read data of the macro model never reaches a hit, and
+the value of every hit is checked in the next cycle against the memory that the lookup saw.
 
 .. list-table::
    :header-rows: 1
@@ -997,6 +1031,12 @@ before to 2 cycles after a prefetch fill of another doubleword takes the value t
        candidates away or cannot get an MSHR and a pipe slot in time.
    * - Prediction exactly three cycles after its lookup (DR-13)
      - Checked on every prediction of every trace run, and measured by ``vp_latency``
+   * - A predicted load dispatched in D+3, with the late value of that cycle, and one dispatched later
+       with the core's copy (DR-22)
+     - ``vp_dispatch_d3`` (every wait 3 cycles, at least 100 right predictions used in D+3),
+       ``vp_dispatch_later`` (waits of 4 to 8 cycles, at least 100 used later and none in D+3) and
+       ``vp_dispatch_mixed`` (waits of 3 or 4 cycles with flushes and backpressure, at least 100 of each),
+       all with the 99.5% accuracy target. The floors show that each run reached its case in volume.
    * - A one-load tight loop (DR-11)
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
    * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)

@@ -1263,25 +1263,16 @@ module gl_vp_unit_tb;
     $display("update_beside_fill: %0d checked lookup hits", watch_hits);
   endtask
 
-  // Lookups on both lanes in one cycle, results sampled once the inputs have settled
-  task automatic lookup_pair(input vaddr_t va0, input vaddr_t va1, output logic [DEC_LOADS-1:0] hit,
-                             output xlen_t data[DEC_LOADS]);
+  // Lookups on both lanes in one cycle. The data of every hit is checked in the next cycle by the
+  // lookup check above
+  task automatic lookup_pair(input vaddr_t va0, input vaddr_t va1, output logic [DEC_LOADS-1:0] hit);
     lookup_valid = '1;
     lookup_va[0] = va0;
     lookup_va[1] = va1;
     #1;
     hit = lookup_hit;
-    data = lookup_data;
     cycles(1);
     lookup_valid = '0;
-  endtask
-
-  // A hit must return the value of memory as the lookup's cycle sees it
-  task automatic check_hit(input logic hit, input xlen_t data, input vaddr_t va, input string what);
-    if (hit && data != committed(dw_of(va))) begin
-      fail($sformatf("%s: lookup of %h returned %h, memory holds %h", what, va, data,
-                     committed(dw_of(va))));
-    end
   endtask
 
   // Doublewords of VT set 3 (address bits 6:3), each on its own cache line
@@ -1295,6 +1286,14 @@ module gl_vp_unit_tb;
     candidate(va);
     settle(what);
     expect_lookup(va, 1'b1, what);
+  endtask
+
+  // Fill one set with four members from first on
+  task automatic fill_value_set(input int first, output vaddr_t residents[VT_WAYS]);
+    for (int w = 0; w < VT_WAYS; w++) begin
+      residents[w] = set_member(first + w);
+      prefetch_into_table(residents[w], "fill the set");
+    end
   endtask
 
   // Wait for the falling edge of the cycle in which a prefetch fill of dw takes the write bus
@@ -1315,8 +1314,8 @@ module gl_vp_unit_tb;
     for (int w = 0; w < VT_WAYS; w++) begin
       logic  hit;
       xlen_t data;
-      lookup(residents[w], hit, data);
-      check_hit(hit, data, residents[w], "resident");
+      xlen_t seen;
+      lookup(residents[w], hit, data, seen);
       gone[w] = !hit;
     end
   endtask
@@ -1331,10 +1330,7 @@ module gl_vp_unit_tb;
     int same_row;
     int other_row;
 
-    for (int w = 0; w < VT_WAYS; w++) begin
-      residents[w] = set_member(w);
-      prefetch_into_table(residents[w], "fill the set");
-    end
+    fill_value_set(0, residents);
     next_member = VT_WAYS;
     same_row = 0;
     other_row = 0;
@@ -1345,8 +1341,6 @@ module gl_vp_unit_tb;
       vaddr_t fresh;
       logic [DEC_LOADS-1:0] hit_same;
       logic [DEC_LOADS-1:0] hit_next;
-      xlen_t data_same[DEC_LOADS];
-      xlen_t data_next[DEC_LOADS];
       logic [VT_WAYS-1:0] gone;
       int victim;
       string what;
@@ -1365,9 +1359,9 @@ module gl_vp_unit_tb;
           wait_fill_cycle(dw_of(fresh), what);
           fork
             store(stored, 8'hff, {32'h5eed_0000 | 32'(attempt), 32'h0bad_f00d});
-            lookup_pair(stored, fresh, hit_same, data_same);
+            lookup_pair(stored, fresh, hit_same);
           join
-          lookup_pair(stored, fresh, hit_next, data_next);
+          lookup_pair(stored, fresh, hit_next);
         end
       join
       settle(what);
@@ -1392,12 +1386,10 @@ module gl_vp_unit_tb;
         end
       end else begin
         other_row++;
-        check_hit(hit_same[0], data_same[0], stored, {what, ", same cycle"});
       end
       if (hit_same[1]) fail($sformatf("%s: %h hit before its fill was written", what, fresh));
       if (hit_next[0]) fail($sformatf("%s: %h hit after the store beside the fill", what, stored));
       if (!hit_next[1]) fail($sformatf("%s: %h missed in the cycle after its fill", what, fresh));
-      check_hit(hit_next[1], data_next[1], fresh, {what, ", next cycle"});
 
       // Bring S back into the way it left, so the set is full again
       drain(stored);
@@ -1429,38 +1421,29 @@ module gl_vp_unit_tb;
     foreach (masks[m]) begin
       logic [DEC_LOADS-1:0] hit_same;
       logic [DEC_LOADS-1:0] hit_next;
-      xlen_t data_same[DEC_LOADS];
-      xlen_t data_next[DEC_LOADS];
       fork
         store(held, masks[m], {32'h7777_0000 | 32'(m), 32'h1357_9bdf});
-        lookup_pair(held, held, hit_same, data_same);
+        lookup_pair(held, held, hit_same);
       join
-      lookup_pair(held, held, hit_next, data_next);
+      lookup_pair(held, held, hit_next);
       if (hit_same != '0) begin
         fail($sformatf("update mask %h: lookup hit %b in the cycle of the update", masks[m], hit_same));
       end
       if (hit_next != '1) begin
         fail($sformatf("update mask %h: lookup hit %b in the cycle after it", masks[m], hit_next));
       end
-      for (int lane = 0; lane < DEC_LOADS; lane++) begin
-        check_hit(hit_next[lane], data_next[lane], held, $sformatf("update mask %h", masks[m]));
-      end
       drain(held);
       cycles(2);
     end
 
     // Fill over a valid way: two residents looked up in the fill cycle, the one replaced must miss
-    for (int w = 0; w < VT_WAYS; w++) begin
-      residents[w] = set_member(16 + w);
-      prefetch_into_table(residents[w], "fill the set");
-    end
+    fill_value_set(16, residents);
     collisions = 0;
     for (int attempt = 0; attempt < 2 * VT_WAYS; attempt++) begin
       int first;
       int second;
       vaddr_t fresh;
       logic [DEC_LOADS-1:0] hit_same;
-      xlen_t data_same[DEC_LOADS];
       logic [VT_WAYS-1:0] gone;
       string what;
 
@@ -1473,14 +1456,12 @@ module gl_vp_unit_tb;
         candidate(fresh);
         begin
           wait_fill_cycle(dw_of(fresh), what);
-          lookup_pair(residents[first], residents[second], hit_same, data_same);
+          lookup_pair(residents[first], residents[second], hit_same);
         end
       join
       settle(what);
       residents_missing(residents, gone);
       if ($countones(gone) != 1) fail($sformatf("%s: residents gone %b after one fill", what, gone));
-      check_hit(hit_same[0], data_same[0], residents[first], what);
-      check_hit(hit_same[1], data_same[1], residents[second], what);
       for (int w = 0; w < VT_WAYS; w++) begin
         if (gone[w]) begin
           if ((w == first && hit_same[0]) || (w == second && hit_same[1])) begin
@@ -1503,8 +1484,6 @@ module gl_vp_unit_tb;
     for (int pass = 0; pass < 4; pass++) begin
       logic [DEC_LOADS-1:0] hit_same;
       logic [DEC_LOADS-1:0] hit_next;
-      xlen_t data_same[DEC_LOADS];
-      xlen_t data_next[DEC_LOADS];
       int waited;
       issue_valid[0] = 1'b1;
       issue_base[0] = 64'(held);
@@ -1518,17 +1497,13 @@ module gl_vp_unit_tb;
         waited++;
       end
       if (waited >= 20) fail($sformatf("demand pass %0d never filled", pass));
-      lookup_pair(held, held, hit_same, data_same);
-      lookup_pair(held, held, hit_next, data_next);
+      lookup_pair(held, held, hit_same);
+      lookup_pair(held, held, hit_next);
       if (pass > 0 && hit_same != '0) begin
         fail($sformatf("demand pass %0d: lookup hit %b in the cycle of the fill", pass, hit_same));
       end
       if (hit_next != '1) begin
         fail($sformatf("demand pass %0d: lookup hit %b in the cycle after it", pass, hit_next));
-      end
-      for (int lane = 0; lane < DEC_LOADS; lane++) begin
-        check_hit(hit_same[lane], data_same[lane], held, "demand fill");
-        check_hit(hit_next[lane], data_next[lane], held, "demand fill");
       end
       cycles(3);
     end

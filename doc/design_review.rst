@@ -404,9 +404,10 @@ built for each finding and the tests that cover it.
      - high
      - Dropped. The engine issues one prefetch a cycle as before, and the ``stride_sum2`` kernels stay
        below the coverage target for that reason.
-     - The area per submodule of ``make synth``, and the coverage of ``vp_stride_sum2_bu64``,
-       ``vp_stride_sum2_d16``, ``vp_stride_sum2_h24`` and ``vp_stride_sum2_wu8`` in ``make test``.
-       The first three are known failures below 40%.
+     - The area per submodule of ``make synth``, which was not run with these tests, and the coverage
+       of ``vp_stride_sum2_bu64``, ``vp_stride_sum2_d16``, ``vp_stride_sum2_h24`` and
+       ``vp_stride_sum2_wu8``. The first three are known failures at 20.07%, 36.62% and 34.45%, and
+       ``vp_stride_sum2_wu8`` reaches 73.47% (``make tb-tests``).
    * - DR-20
      - The draft read "an allocation, else one update record" as if the update waited. A store's update
        held behind two fills lets a lookup in the next cycle read the old row after the store committed.
@@ -417,7 +418,8 @@ built for each finding and the tests that cover it.
      - Unit bench ``update_beside_fill_rows``: a store to a resident of a full set in the cycle a
        prefetch fill takes the bus, with the fill replacing the stored entry's row in some rounds and
        another row in the others, and lookups of both doublewords in that cycle and the next. Also
-       ``update_beside_fill`` and the bench's check of every entry against the committed image.
+       ``update_beside_fill`` and the bench's check of every entry against the committed image. Both
+       pass, with 4 of the 16 rounds on the stored entry's row (``make unit-vp``).
    * - DR-21
      - Each lane's data array is 64 x 64 = 4,096 bits, and the wrapper maps only arrays over 4,096 bits
        to macros, so synthesis would keep the flops and save nothing.
@@ -429,7 +431,10 @@ built for each finding and the tests that cover it.
        doubleword writes it. The lookup must make no prediction, so the macro model's undefined read
        data never reaches a hit, and the row must read back the new value in the next cycle. In every
        trace run the predictor model checks the value of each ``o_pred_valid`` against the committed
-       image, and the scoreboard checks every committed load.
+       image, and the scoreboard checks every committed load. ``same_row_read_write`` passes, with 8
+       lookups that met the fill replacing their way (``make unit-vp``). On the table in flops before
+       the change it failed, because those lookups hit with the old data. ``make synth`` was not run
+       with these tests.
    * - DR-22
      - The value now reaches the core about 0.6 ns into D+3 instead of at a flop's clock-to-output. A core
        budget written from "leaves a flop at D+3" fails by about 0.5 ns.
@@ -440,4 +445,6 @@ built for each finding and the tests that cover it.
        value only after the inputs of D+3 have settled. ``vp_dispatch_d3``, ``vp_dispatch_later`` and
        ``vp_dispatch_mixed`` dispatch predicted loads in D+3, from D+4 to D+8, and in D+3 or D+4 with
        flushes, and the predictor model checks each used value against the prediction it checked
-       against the committed image.
+       against the committed image. They use 8,106 right predictions in D+3, 12,218 later and none in
+       D+3, and 261 in D+3 with 9,693 later, all above 99.5% accuracy (``make tb-tests``). ``make synth``
+       was not run with these tests.

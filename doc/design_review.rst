@@ -445,6 +445,6 @@ built for each finding and the tests that cover it.
        value only after the inputs of D+3 have settled. ``vp_dispatch_d3``, ``vp_dispatch_later`` and
        ``vp_dispatch_mixed`` dispatch predicted loads in D+3, from D+4 to D+8, and in D+3 or D+4 with
        flushes, and the predictor model checks each used value against the prediction it checked
-       against the committed image. They use 8,106 right predictions in D+3, 12,218 later and none in
-       D+3, and 261 in D+3 with 9,693 later, all above 99.5% accuracy (``make tb-tests``). ``make synth``
-       was not run with these tests.
+       against the committed image. The three runs use 8,106, 0 and 261 right predictions in D+3 and
+       0, 12,218 and 9,693 later, all above 99.5% accuracy (``make tb-tests``). ``make synth`` was not
+       run with these tests.

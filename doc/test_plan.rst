@@ -74,6 +74,8 @@ settled. A load dispatched in D+3 first drives a placeholder on ``i_disp_ld_pred
 then drives the late value and settles the inputs again before the clock edge. A load dispatched later
 takes the copy that the core model kept at the end of D+3. The run fails if ``o_pred_value`` changes when
 the dispatch that takes it is driven, because the value must not depend on the inputs of its own cycle.
+A cycle-based simulation cannot tell when in the cycle the value settles, so the 0.7 ns budget itself is
+left to the output delay in the SDC and ``make synth``.
 
 The page-fault handler of the core model maps the page and then executes SFENCE.VMA for the faulting
 address, once the store path is empty, before it executes the instruction again. The LSU may keep the fault

@@ -970,6 +970,8 @@ bool CoreModel::late_inputs(const LsuOutputs &settled, LsuInputs &in) {
     if (prediction.cycle != cycle_ || prediction.value_known) continue;
     prediction.value = settled.pred_value[prediction.lane];
     prediction.value_known = true;
+    decided_.taken[prediction.lane] = true;
+    decided_.taken_value[prediction.lane] = prediction.value;
   }
 
   // loads dispatched with them in this cycle
@@ -999,11 +1001,11 @@ void CoreModel::sample_outputs(const LsuOutputs &out) {
     return;
   }
 
-  // a value handed back in its own cycle must not depend on the dispatch that took it
+  // a value taken late in the cycle must not depend on the dispatch driven with it
   for (unsigned lane = 0; lane < DEC_LOADS; lane++)
     if (decided_.taken[lane] && out.pred_value[lane] != decided_.taken_value[lane])
       fail("o_pred_value on lane " + std::to_string(lane) + " changed from " + hex(decided_.taken_value[lane]) +
-           " to " + hex(out.pred_value[lane]) + " when the load that used it was dispatched");
+           " to " + hex(out.pred_value[lane]) + " when the dispatch of its cycle was driven");
 
   // dispatch happened only with ready high
   if (decided_.dispatched_loads > 0 && !out.disp_ld_ready)

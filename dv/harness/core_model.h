@@ -519,7 +519,7 @@ class CoreModel {
     bool late_value[DEC_LOADS] = {false, false};
     unsigned late_lane[DEC_LOADS] = {0, 0};
     uint64_t late_seq[DEC_LOADS] = {0, 0};
-    // lanes whose o_pred_value was taken in late_inputs, and the value taken
+    // lanes whose o_pred_value was taken in late_inputs, kept or dispatched, and the value taken
     bool taken[DEC_LOADS] = {false, false};
     uint64_t taken_value[DEC_LOADS] = {0, 0};
   } decided_;

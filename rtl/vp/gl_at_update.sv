@@ -1,6 +1,6 @@
 // AT training at commit. Committed loads enter an eight-entry queue, and the
 // two oldest leave it together when they can: U0 reads each one's entry, from
-// the four-entry write-through buffer of recent writes if it is there and from
+// the two-entry write-through buffer of recent writes if it is there and from
 // its bank otherwise, and U1 applies the training rules and writes the entry
 // back to its bank and to the buffer. Two updates of one entry leave together
 // and are chained in U1, so a load committing on both lanes keeps up.
@@ -234,6 +234,7 @@ module gl_at_update
         (first_diff[STRIDE_WIDTH-1:0] == base[0].stride);
     if (first_hit) begin
       result[0] = '{
+          valid: 1'b1,
           tag: first.tag,
           last: first.va,
           stride: first_same ? base[0].stride : first_diff[STRIDE_WIDTH-1:0],
@@ -274,6 +275,7 @@ module gl_at_update
     second_same = second_hit && second_fits && second_stride_match;
     if (second_hit) begin
       result[1] = '{
+          valid: 1'b1,
           tag: second.tag,
           last: second.va,
           stride: second_same ? second_base_stride : second_stride,
@@ -311,9 +313,15 @@ module gl_at_update
       wtb_valid_r <= '0;
     end else begin
       if (write[0] && write[1]) begin
-        wtb_valid_r <= {wtb_valid_r[WTB_DEPTH-3:0], 2'b11};
+        wtb_valid_r[1:0] <= 2'b11;
+        for (int i = 2; i < WTB_DEPTH; i++) begin
+          wtb_valid_r[i] <= wtb_valid_r[i-2];
+        end
       end else if (write[0] || write[1]) begin
-        wtb_valid_r <= {wtb_valid_r[WTB_DEPTH-2:0], 1'b1};
+        wtb_valid_r[0] <= 1'b1;
+        for (int i = 1; i < WTB_DEPTH; i++) begin
+          wtb_valid_r[i] <= wtb_valid_r[i-1];
+        end
       end
     end
   end
@@ -372,13 +380,18 @@ module gl_at_update
   longint stat_confident;
   longint stat_right;
   longint stat_chained;
+  int stat_most_queued;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_trained <= 0;
       stat_confident <= 0;
       stat_right <= 0;
       stat_chained <= 0;
+      stat_most_queued <= 0;
     end else begin
+      if (int'(occupancy_r) > stat_most_queued) begin
+        stat_most_queued <= int'(occupancy_r);
+      end
       stat_trained <= stat_trained + longint'(push_count);
       stat_confident <= stat_confident + longint'(i_train[0].valid && i_train[0].confident) +
           longint'(i_train[1].valid && i_train[1].confident);
@@ -390,8 +403,8 @@ module gl_at_update
   end
 
   final begin
-    $display("gl_at: trained %0d confident %0d address right %0d chained pairs %0d", stat_trained,
-             stat_confident, stat_right, stat_chained);
+    $display("gl_at: trained %0d confident %0d address right %0d chained pairs %0d most queued %0d",
+             stat_trained, stat_confident, stat_right, stat_chained, stat_most_queued);
   end
 
   if (UPDATE_QUEUE_DEPTH != (1 << UPDATE_QUEUE_PTR_WIDTH)) begin : g_depth_check

@@ -407,8 +407,14 @@ module gl_vp_unit_tb;
       .i_own_colour('0),
       .i_own_upgrade(1'b0),
       .i_own_way('0),
+      .i_own_held(1'b0),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
+      .i_own_next_valid(1'b0),
+      .i_own_next_line('0),
+      .i_own_next_colour('0),
+      .i_own_next_upgrade(1'b0),
+      .i_own_next_way('0),
       .i_mshr_valid(mshr_valid),
       .i_mshr_filling('0),
       .i_mshr_done('0),
@@ -663,6 +669,7 @@ module gl_vp_unit_tb;
           dw_addr_t dw;
           line_addr_t line;
           dc_set_t set;
+          xlen_t rows[DEC_LOADS];
           dw   = {u_vt.entry_r[e].pa, vt_set_t'(e / VT_WAYS)};
           line = dw[DW_ADDR_WIDTH-1:LINE_OFFSET_WIDTH-DW_OFFSET_WIDTH];
           set  = line_set_of(line, u_vt.entry_r[e].colour);
@@ -672,18 +679,52 @@ module gl_vp_unit_tb;
                 (u_vt.entry_r[e].way == evict_way_late_r))) begin
             fail($sformatf("entry %0d holds dw %h of a line the cache does not hold there", e, dw));
           end
-          if (u_vt.entry_r[e].data != committed(dw)) begin
-            fail($sformatf(
-                 "entry %0d holds %h for dw %h, memory holds %h",
-                 e,
-                 u_vt.entry_r[e].data,
-                 dw,
-                 committed(
-                     dw
-                 )
-                 ));
+          // Each lane's data macro holds its own copy of the row
+          rows[0] = u_vt.g_data[0].u_data.g_flops.mem_r[e];
+          rows[1] = u_vt.g_data[1].u_data.g_flops.mem_r[e];
+          for (int l = 0; l < DEC_LOADS; l++) begin
+            if (rows[l] != committed(dw)) begin
+              fail($sformatf(
+                   "entry %0d holds %h in lane %0d for dw %h, memory holds %h",
+                   e,
+                   rows[l],
+                   l,
+                   dw,
+                   committed(
+                       dw
+                   )
+                   ));
+            end
           end
         end
+      end
+    end
+  end
+
+  // The value of a hit comes from the macro one cycle after the lookup, and must be the memory
+  // that the lookup saw
+  logic [DEC_LOADS-1:0] lookup_check_r;
+  vaddr_t lookup_check_va_r[DEC_LOADS];
+  xlen_t lookup_check_value_r[DEC_LOADS];
+
+  always @(posedge clk) begin
+    for (int l = 0; l < DEC_LOADS; l++) begin
+      lookup_check_r[l] <= rst_n && lookup_valid[l] && lookup_hit[l];
+      lookup_check_va_r[l] <= lookup_va[l];
+      lookup_check_value_r[l] <= committed(dw_of(lookup_va[l]));
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int l = 0; l < DEC_LOADS; l++) begin
+      if (rst_n && lookup_check_r[l] && lookup_data[l] != lookup_check_value_r[l]) begin
+        fail($sformatf(
+             "lookup of %h on lane %0d returned %h, memory held %h",
+             lookup_check_va_r[l],
+             l,
+             lookup_data[l],
+             lookup_check_value_r[l]
+             ));
       end
     end
   end
@@ -803,25 +844,27 @@ module gl_vp_unit_tb;
     snoop_valid = 1'b0;
   endtask
 
-  task automatic lookup(input vaddr_t va, output logic hit, output xlen_t data);
+  // The hit is known in the lookup cycle and the data in the next one
+  task automatic lookup(input vaddr_t va, output logic hit, output xlen_t data, output xlen_t seen);
     lookup_valid[0] = 1'b1;
     lookup_va[0] = va;
     #1;
     hit  = lookup_hit[0];
-    data = lookup_data[0];
+    seen = committed(dw_of(va));
     cycles(1);
     lookup_valid[0] = 1'b0;
+    data = lookup_data[0];
   endtask
 
   task automatic expect_lookup(input vaddr_t va, input logic want_hit, input string what);
     logic  hit;
     xlen_t data;
-    lookup(va, hit, data);
+    xlen_t seen;
+    lookup(va, hit, data, seen);
     if (hit != want_hit) begin
       fail($sformatf("%s: lookup of %h hit=%0b, expected %0b", what, va, hit, want_hit));
-    end else if (hit && data != committed(dw_of(va))) begin
-      fail($sformatf(
-           "%s: lookup of %h returned %h, memory holds %h", what, va, data, committed(dw_of(va))));
+    end else if (hit && data != seen) begin
+      fail($sformatf("%s: lookup of %h returned %h, memory holds %h", what, va, data, seen));
     end
   endtask
 
@@ -1117,10 +1160,6 @@ module gl_vp_unit_tb;
       #1;
       if (lookup_hit[1]) begin
         watch_hits++;
-        if (lookup_data[1] != committed(dw_of(watch_va))) begin
-          fail($sformatf("lookup of %h returned %h, memory holds %h", watch_va, lookup_data[1],
-                         committed(dw_of(watch_va))));
-        end
       end
     end
   end
@@ -1230,6 +1269,253 @@ module gl_vp_unit_tb;
     $display("update_beside_fill: %0d checked lookup hits", watch_hits);
   endtask
 
+  // Lookups on both lanes in one cycle. The data of every hit is checked in the next cycle by the
+  // lookup check above
+  task automatic lookup_pair(input vaddr_t va0, input vaddr_t va1, output logic [DEC_LOADS-1:0] hit);
+    lookup_valid = '1;
+    lookup_va[0] = va0;
+    lookup_va[1] = va1;
+    #1;
+    hit = lookup_hit;
+    cycles(1);
+    lookup_valid = '0;
+  endtask
+
+  // Doublewords of VT set 3 (address bits 6:3), each on its own cache line
+  function automatic vaddr_t set_member(input int index);
+    return BASE + 48'h50_0000 + 48'h80 * index + 48'h18;
+  endfunction
+
+  // Prefetch one doubleword into the table and wait until it is there
+  task automatic prefetch_into_table(input vaddr_t va, input string what);
+    install(va);
+    candidate(va);
+    settle(what);
+    expect_lookup(va, 1'b1, what);
+  endtask
+
+  // Fill one set with four members from first on
+  task automatic fill_value_set(input int first, output vaddr_t residents[VT_WAYS]);
+    for (int w = 0; w < VT_WAYS; w++) begin
+      residents[w] = set_member(first + w);
+      prefetch_into_table(residents[w], "fill the set");
+    end
+  endtask
+
+  // Wait for the falling edge of the cycle in which a prefetch fill of dw takes the write bus
+  task automatic wait_fill_cycle(input dw_addr_t dw, input string what);
+    int waited;
+    waited = 0;
+    #1;
+    while (!(pf_fill.valid && pf_fill_taken && pf_fill.dw == dw) && waited < 200) begin
+      cycles(1);
+      #1;
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("%s: no fill of dw %h", what, dw));
+  endtask
+
+  // Which of the set's residents a fill replaced: those that no longer hit
+  task automatic residents_missing(input vaddr_t residents[VT_WAYS], output logic [VT_WAYS-1:0] gone);
+    for (int w = 0; w < VT_WAYS; w++) begin
+      logic  hit;
+      xlen_t data;
+      xlen_t seen;
+      lookup(residents[w], hit, data, seen);
+      gone[w] = !hit;
+    end
+  endtask
+
+  // A prefetch fill of a new doubleword O into a full set, with a store to a resident S in the
+  // fill cycle. Sometimes the fill replaces S's own way, otherwise another one, and S's entry is
+  // invalidated either way. Lookups of S and O run in the fill cycle and in the next
+  task automatic test_update_beside_fill_rows();
+    localparam int ATTEMPTS = 16;
+    vaddr_t residents[VT_WAYS];
+    int next_member;
+    int same_row;
+    int other_row;
+
+    fill_value_set(0, residents);
+    next_member = VT_WAYS;
+    same_row = 0;
+    other_row = 0;
+
+    for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+      int stored_way;
+      vaddr_t stored;
+      vaddr_t fresh;
+      logic [DEC_LOADS-1:0] hit_same;
+      logic [DEC_LOADS-1:0] hit_next;
+      logic [VT_WAYS-1:0] gone;
+      int victim;
+      string what;
+
+      // The stored resident moves on by one each round and skips one more every four rounds, so
+      // that whatever way the replacement pointer starts at, some rounds store to its victim
+      stored_way = (attempt + attempt / VT_WAYS) % VT_WAYS;
+      stored = residents[stored_way];
+      fresh = set_member(next_member++);
+      what = $sformatf("attempt %0d", attempt);
+      install(fresh);
+
+      fork
+        candidate(fresh);
+        begin
+          wait_fill_cycle(dw_of(fresh), what);
+          fork
+            store(stored, 8'hff, {32'h5eed_0000 | 32'(attempt), 32'h0bad_f00d});
+            lookup_pair(stored, fresh, hit_same);
+          join
+          lookup_pair(stored, fresh, hit_next);
+        end
+      join
+      settle(what);
+
+      // The fill took one way, and the update invalidated S's entry if the fill did not replace it
+      residents_missing(residents, gone);
+      victim = -1;
+      for (int w = 0; w < VT_WAYS; w++) begin
+        if (gone[w] && w != stored_way) victim = w;
+      end
+      if (!gone[stored_way]) begin
+        fail($sformatf("%s: the entry of %h survived a store beside the fill", what, stored));
+      end
+      if ($countones(gone) != (victim < 0 ? 1 : 2)) begin
+        fail($sformatf("%s: residents gone %b after one fill and one update", what, gone));
+      end
+
+      if (victim < 0) begin
+        same_row++;
+        if (hit_same[0]) begin
+          fail($sformatf("%s: lookup of %h hit in the cycle its row was written", what, stored));
+        end
+      end else begin
+        other_row++;
+      end
+      if (hit_same[1]) fail($sformatf("%s: %h hit before its fill was written", what, fresh));
+      if (hit_next[0]) fail($sformatf("%s: %h hit after the store beside the fill", what, stored));
+      if (!hit_next[1]) fail($sformatf("%s: %h missed in the cycle after its fill", what, fresh));
+
+      // Bring S back into the way it left, so the set is full again
+      drain(stored);
+      cycles(2);
+      residents[victim < 0 ? stored_way : victim] = fresh;
+      if (victim >= 0) prefetch_into_table(stored, {what, ", refill"});
+    end
+    $display("update_beside_fill_rows: %0d fills replaced the stored entry's row, %0d another row",
+             same_row, other_row);
+    if (same_row == 0 || other_row == 0) begin
+      fail($sformatf("the fills replaced the stored row %0d times and another row %0d times",
+                     same_row, other_row));
+    end
+  endtask
+
+  // A lookup whose row is written at the edge that ends its cycle makes no prediction: by a store's
+  // update, by a fill that replaces the way, and by a demand fill that rewrites its own way. In the
+  // next cycle the row reads back the value just written
+  task automatic test_same_row_read_write();
+    byte_mask_t masks[3];
+    vaddr_t residents[VT_WAYS];
+    vaddr_t held;
+    int collisions;
+
+    // Update
+    masks = '{8'hff, 8'h3c, 8'h01};
+    held = BASE + 48'h60_0028;
+    prefetch_into_table(held, "update");
+    foreach (masks[m]) begin
+      logic [DEC_LOADS-1:0] hit_same;
+      logic [DEC_LOADS-1:0] hit_next;
+      fork
+        store(held, masks[m], {32'h7777_0000 | 32'(m), 32'h1357_9bdf});
+        lookup_pair(held, held, hit_same);
+      join
+      lookup_pair(held, held, hit_next);
+      if (hit_same != '0) begin
+        fail($sformatf("update mask %h: lookup hit %b in the cycle of the update", masks[m], hit_same));
+      end
+      if (hit_next != '1) begin
+        fail($sformatf("update mask %h: lookup hit %b in the cycle after it", masks[m], hit_next));
+      end
+      drain(held);
+      cycles(2);
+    end
+
+    // Fill over a valid way: two residents looked up in the fill cycle, the one replaced must miss
+    fill_value_set(16, residents);
+    collisions = 0;
+    for (int attempt = 0; attempt < 2 * VT_WAYS; attempt++) begin
+      int first;
+      int second;
+      vaddr_t fresh;
+      logic [DEC_LOADS-1:0] hit_same;
+      logic [VT_WAYS-1:0] gone;
+      string what;
+
+      first = attempt % VT_WAYS;
+      second = (attempt + 1 + attempt / VT_WAYS) % VT_WAYS;
+      fresh = set_member(24 + attempt);
+      what = $sformatf("fill %0d", attempt);
+      install(fresh);
+      fork
+        candidate(fresh);
+        begin
+          wait_fill_cycle(dw_of(fresh), what);
+          lookup_pair(residents[first], residents[second], hit_same);
+        end
+      join
+      settle(what);
+      residents_missing(residents, gone);
+      if ($countones(gone) != 1) fail($sformatf("%s: residents gone %b after one fill", what, gone));
+      for (int w = 0; w < VT_WAYS; w++) begin
+        if (gone[w]) begin
+          if ((w == first && hit_same[0]) || (w == second && hit_same[1])) begin
+            fail($sformatf("%s: lookup of %h hit in the cycle its way was replaced", what,
+                           residents[w]));
+          end
+          if (w == first || w == second) collisions++;
+          residents[w] = fresh;
+        end
+      end
+      expect_lookup(fresh, 1'b1, what);
+    end
+    if (collisions == 0) fail("no lookup met the fill that replaced its way");
+
+    // Demand fill that rewrites the way of its own doubleword
+    vpf_enable = 1'b0;
+    demand_enable = 1'b1;
+    held = BASE + 48'h61_0010;
+    install(held);
+    for (int pass = 0; pass < 4; pass++) begin
+      logic [DEC_LOADS-1:0] hit_same;
+      logic [DEC_LOADS-1:0] hit_next;
+      int waited;
+      issue_valid[0] = 1'b1;
+      issue_base[0] = 64'(held);
+      cycles(1);
+      issue_valid[0] = 1'b0;
+      waited = 0;
+      #1;
+      while (!demand_fill.valid && waited < 20) begin
+        cycles(1);
+        #1;
+        waited++;
+      end
+      if (waited >= 20) fail($sformatf("demand pass %0d never filled", pass));
+      lookup_pair(held, held, hit_same);
+      lookup_pair(held, held, hit_next);
+      if (pass > 0 && hit_same != '0) begin
+        fail($sformatf("demand pass %0d: lookup hit %b in the cycle of the fill", pass, hit_same));
+      end
+      if (hit_next != '1) begin
+        fail($sformatf("demand pass %0d: lookup hit %b in the cycle after it", pass, hit_next));
+      end
+      cycles(3);
+    end
+    $display("same_row_read_write: %0d lookups met the fill that replaced their way", collisions);
+  endtask
+
   // Random candidates, stores, drains, snoops, core loads, fill errors, context changes and
   // engine switches over a small set of lines, checked by the per-cycle entry check and by the
   // counters adding up at the end
@@ -1280,18 +1566,6 @@ module gl_vp_unit_tb;
       fill_error = ($urandom_range(99) < 5);
       context_change = (pick >= 995);
       #1;
-      if (lookup_valid[1] && lookup_hit[1] && lookup_data[1] != committed(
-              dw_of(lookup_va[1])
-          )) begin
-        fail($sformatf(
-             "random lookup of %h returned %h, memory holds %h",
-             lookup_va[1],
-             lookup_data[1],
-             committed(
-                 dw_of(lookup_va[1])
-             )
-             ));
-      end
       if (pick >= 40 && pick < 120) begin
         vaddr_t store_va;
         store_va = ($urandom_range(1) == 0) ? va :
@@ -1356,6 +1630,8 @@ module gl_vp_unit_tb;
       "demand_fill_one_entry": test_demand_fill_one_entry();
       "random": test_random(seed);
       "update_beside_fill": test_update_beside_fill();
+      "update_beside_fill_rows": test_update_beside_fill_rows();
+      "same_row_read_write": test_same_row_read_write();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(10);

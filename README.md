@@ -53,8 +53,10 @@ Built and running at the top level:
 - The load value predictor: a 512-entry address table in register-file macros with two lookups per
   cycle, counting of in-flight instances and training at commit through an update queue, a 64-entry
   value table kept coherent with committed stores, atomics, snoops and evictions, and a prefetch engine
-  with 8 outstanding prefetches in idle load-pipe slots. A prediction leaves a flop three cycles after
-  the decode lookup, and it is withheld while a store or atomic to its doubleword may still be in flight.
+  with 8 outstanding prefetches in idle load-pipe slots. The value table's data sits in two register-file
+  macros, one per lookup lane. A prediction's valid flag leaves a flop three cycles after the decode
+  lookup, with the value as a late output of the same cycle, and it is withheld while a store or atomic
+  to its doubleword may still be in flight.
 - A 16-line store buffer that coalesces by physical line, forwards to loads, and drains doublewords into
   the cache with read-merge-write, line pinning, ownership requests, a watermark, an age limit and a
   bounded hold of snoops so that a committed store always drains.
@@ -78,7 +80,7 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 The test command is `make ci`, which runs `make lint elab test formal mutants`. `.ci/run` installs the packages
 it needs (Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
 `qemu-user`) and calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`,
-SymbiYosys with the Yices solver for `make formal`, and eqy for `make mutants`.
+SymbiYosys with the Yices and Bitwuzla solvers for `make formal`, and eqy for `make mutants`.
 
 | Target | What it does |
 | --- | --- |
@@ -135,8 +137,9 @@ in each exactly the predictor units that its options call for.
 `make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) was run three
 times. The first run, before the store chains, gave 130,471 um2 and a worst setup slack of -880.8 ps on
 12,918 endpoints. The second, with the store chains and the early decode of L2 responses, gave 134,074
-um2, a predictor share of 14.1% and -769.0 ps on 9,793 endpoints. The third run is on the current RTL
-(every change since it is in testbench code or in assertions) and took 7,223 s. It carries the value
+um2, a predictor share of 14.1% and -769.0 ps on 9,793 endpoints. The third run was made before the
+value table's data moved into register-file macros and before the MSHR allocator took the store buffer's
+ownership request from a register, and took 7,223 s. It carries the value
 table's single write bus and late eviction, the smaller address-table datapath, the stricter use rule,
 and the registered ownership request, drain refusal and counter events.
 
@@ -164,17 +167,19 @@ the assertion and statistics code under `` `ifndef SYNTHESIS `` (`dv/coverage/ex
 took 18 minutes from an empty build folder with `make -j8 coverage COV_JOBS=8` while little else ran.
 The target is not part of `make ci`, which would then take about an hour.
 
-`make formal` passes all eleven SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if,
-gl_mshr_wbb, gl_dc_state and gl_stq_fwd, each a complete k-induction proof (ordering, nothing lost or
-duplicated, credits, exclusive line states, forwarding from the youngest older store, and bounded
-progress), in 93 s on eight cores with other jobs running (`doc/test_plan.rst`). Each property is also a
-concurrent assertion that every simulation runs.
+`make formal` passes all 23 SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if, gl_mshr_wbb,
+gl_dc_state, gl_stq_fwd, gl_ldq_order and gl_mshr_alloc, each a complete k-induction proof (ordering,
+nothing lost or duplicated, credits, exclusive line states, forwarding from the youngest older store and
+never from a younger one, flushes from the oldest store-load or exposed load, one MSHR per line, no merge
+after the first fill beat, and bounded progress), in 1,023 s on eight cores at a load average of about
+19 (`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
 
 `make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is
 listed as a known failure (`dv/mutants/README.md`). m51 left the table when its line went, and m58 and
 m59 were drawn in its place. `.ci/run` took 42 minutes on eight cores with a synthesis running beside
-it, 23 of them in the mutant stage.
+it, 23 of them in the mutant stage. After the address-table cuts, `dv/mutants/run.sh at` killed all four
+rows of the address table, m48 among them, so no row of the table survives (`dv/mutants/README.md`).
 
 ## Known issues
 
@@ -190,16 +195,23 @@ it, 23 of them in the mutant stage.
   (11,463 to 9,471 um2) and cut the address table's valid-bit reads and adders (6,839 to 6,625 um2, with
   the stricter use rule's compares added). The value table is still near three times the plan's
   estimate, because its 8,600 flops alone take about 3,200 um2 and two lookups, two probes and the
-  update compare read them. Keeping the data in a register-file macro would save most of the rest but
-  moves the prediction a cycle later.
+  update compare read them. The value table's data has since moved into two fakeregfile_64x64 macros,
+  with the value as a late output in D+3. `make synth` has not been run on that change, so the figures
+  above are from before it.
+- The address table's logic has since been cut without changing a size, the two lookups a cycle, the
+  prediction timing or the use rule: the write-through buffer holds two entries, the valid bits sit in
+  the macros' spare columns and are cleared by a sweep in the 128 cycles after reset, and the
+  predicted-address check kept per load is 8 bits. `make synth` has not been run on these changes, so
+  the share above is still the last measured one.
 - Setup timing at 425 MHz is not met. The best figure is the third run above, -166.5 ps on 199
   endpoints, after the flush and ROB-head inputs were taken off the allocator and the value table and the
   counter events and drain refusal were registered (-769.0 ps on 9,793 endpoints in the second run).
   Every failing path now starts at the store buffer's ownership pick (`u_own_pick.o_line`), whose line
   the MSHRs compare in the same cycle before the miss response reaches the LDQ's replay state (128
   endpoints, -113.5 ps), the store buffer's hold (67, -72.7 ps) and, through the prefetch engine, a
-  counter event register (4, -166.5 ps). Registering the ownership request's line compare is the next
-  step and has not been tried.
+  counter event register (4, -166.5 ps). Since that run the allocator registers the ownership request
+  with its line compares, a cycle ahead for the line that the store buffer shows next, and decides from
+  those flops, so the pick's line now ends in a register (`doc/spec_cache.rst`). `make synth` has not been run on that change.
 - Hold fails by up to 20.7 ps on 9 endpoints before placement, where decode inputs drive the read enable
   and address pins of gl_mdp's SSIT macros through at most one cell. No hold buffering is done before
   placement.
@@ -217,13 +229,17 @@ it, 23 of them in the mutant stage.
   other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).
 - The counters VT_HITS, the three prefetch counters, HITS, BANK_CONFLICTS, VIOLATIONS and
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
-- An ownership error on an atomic under translation reports the physical address as its exception
-  value, because the STQ keeps no virtual address.
+- Atomics pay for the exact exception value of an ownership error. An atomic whose address arrives while
+  an older atomic still waits for the head engine is translated again later, so programs that keep
+  several atomics in flight run slower. Measured with `make test` on the same harness before and after
+  this rule: `prog_atomics` 48,364 to 49,602 cycles, `prog_amo_ops` 16,115 to 17,908, `prog_lrsc` 8,226
+  to 8,824 and `prog_lrsc_snoop` 19,355 to 26,175 (not analysed further). No target covers atomics.
 - `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
   tests named there, because the RTL has no cover properties to count.
-- `make formal` covers seven units (`doc/test_plan.rst`). The load queue's ordering checks, the
-  forwarding rule against younger stores and the MSHR allocator have no proof yet, and the arbiter's and
-  write-back buffer's progress bounds count only cycles in which they advance.
+- `make formal` covers nine units (`doc/test_plan.rst`). The arbiter's and write-back buffer's progress
+  bounds count only cycles in which they advance, no proof shows that an ownership request is accepted
+  in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
+  which the exposed-load rule needs, is not proved.
 - `make pnr` has not been run. At this size the layout will have to go unit by unit.
 - No top-level test has passed on the synthesized netlist. `make gls-test` builds the harness unit by
   unit, which needs about 18 GB at `GLS_JOBS=2` and 13 GB at `GLS_JOBS=1`, and each of five attempts

@@ -9,7 +9,7 @@ GLS_MODELS := $(addprefix $(GLS_DIR)/,fakeram_256x64.sv fakeregfile_128x64.sv fa
 # Top-level tests of dv/tests/tests.list to run on the netlist, and the reset lengths of the run from X
 GLS_TESTS ?= dir_smoke vp_stride_sum_d8
 GLS_RESET_CYCLES ?= 8 1
-GLS_JOBS ?= 2
+GLS_JOBS ?= 1
 GLS_TIMEOUT ?= 3600
 
 # The netlist harness is the top-level harness on a wrapper that gives the netlist the RTL ports.
@@ -19,13 +19,18 @@ GLS_TB := $(GLS_BUILD)/tb/tb_top
 GLS_WRAPPER := $(GLS_BUILD)/gl_lsu_gate.sv
 GLS_VERILATOR_CELLS = $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(GLS_CELLS)/asap7sc7p5t_$(group)_RVT_*.v)) \
   $(GLS_CELLS)/dff.v $(GLS_DIR)/asap7_flops.sv $(GLS_CELLS)/empty.v
-# Each unit of the netlist is verilated on its own (hierarchical blocks), because the whole netlist in
-# one Verilator run needs more memory than the machine has. Each block run still parses the whole
-# netlist and takes about 5 GB, and GLS_JOBS of them run at a time, so keep GLS_JOBS at 2 on a 24 GB
-# machine.
-GLS_HIER := $(GLS_BUILD)/hier_blocks.vlt
+# The whole netlist in one Verilator run needs more memory than a 24 GB machine has, and so does
+# --hierarchical, whose every block run parses the whole netlist again. The netlist is split into one
+# file per module instead, and each unit below gl_lsu becomes a library of its own (--lib-create),
+# built one at a time from its own files. The top then only reads gl_lsu and the unit wrappers.
+GLS_SPLIT := $(GLS_BUILD)/netlist
+GLS_UNIT_DIR := $(GLS_BUILD)/units
+GLS_UNIT_FLAGS := --cc --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --output-split 20000 --output-split-cfuncs 20000
+# The unit libraries are compiled at -O0, which needs half the memory and half the time of -O1
+GLS_UNIT_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 GLS_VERILATOR_FLAGS := $(filter-out --top-module gl_lsu -j $(TB_JOBS),$(TB_VERILATOR_FLAGS)) \
-  --build-jobs $(GLS_JOBS) --verilate-jobs 1 --top-module gl_lsu_gate --prefix Vgl_lsu --hierarchical
+  --build-jobs $(GLS_JOBS) --top-module gl_lsu_gate --prefix Vgl_lsu
 GLS_DEFINES := $(shell sed -n 's/^+define+/+define+/p' $(GLS_ROOT)/rtl/builds/gl_lsu_vp1_vpf1_mdp1.f)
 
 .PHONY: gls gls-test gls-reset gls-netlist gls-harness
@@ -43,19 +48,33 @@ $(GLS_WRAPPER): $(GLS_ROOT)/rtl/top/gl_lsu.sv $(GLS_DIR)/netlist_wrapper.sh
 	@mkdir -p $(dir $@)
 	$(GLS_DIR)/netlist_wrapper.sh gl_lsu $< > $@.tmp && mv $@.tmp $@
 
-# Every module of the netlist but the top is a unit
-$(GLS_HIER): $(GLS_NETLIST)
-	@mkdir -p $(dir $@)
-	@{ echo '`verilator_config'; \
-	  sed -n 's/^module \\\([^ ]*\) .*/hier_block -module "\1"/p' $< | grep -v '"gl_lsu"'; } > $@.tmp
-	@test $$(grep -c hier_block $@.tmp) -gt 0 || { echo "gls: no unit modules in $<" >&2; exit 1; }
-	@mv $@.tmp $@
+$(GLS_SPLIT)/units.txt: $(GLS_NETLIST) $(GLS_DIR)/netlist_split.sh
+	$(GLS_DIR)/netlist_split.sh $< gl_lsu $(GLS_SPLIT)
 
-$(GLS_TB): $(GLS_NETLIST) $(GLS_WRAPPER) $(GLS_HIER) $(GLS_MODELS) $(GLS_DIR)/asap7_flops.sv $(TB_SOURCES) $(TB_HEADERS)
+# Unit libraries
+$(GLS_UNIT_DIR)/units.done: $(GLS_SPLIT)/units.txt $(GLS_MODELS) $(GLS_DIR)/asap7_flops.sv
+	@rm -f $@
+	@mkdir -p $(GLS_UNIT_DIR)
+	@set -e; for unit in $$(cat $<); do \
+	  start=$$(date +%s); \
+	  rm -rf $(GLS_UNIT_DIR)/$$unit; \
+	  $(VERILATOR) $(GLS_UNIT_FLAGS) --lib-create $$unit --top-module $$unit -Mdir $(GLS_UNIT_DIR)/$$unit \
+	    -y $(GLS_SPLIT) +libext+.v $(GLS_SPLIT)/$$unit.v $(GLS_MODELS) $(GLS_VERILATOR_CELLS) \
+	    > $(GLS_UNIT_DIR)/$$unit.log 2>&1 \
+	    && $(MAKE) -s -C $(GLS_UNIT_DIR)/$$unit -f V$$unit.mk -j $(GLS_JOBS) lib$$unit.a $(GLS_UNIT_OPT) \
+	    >> $(GLS_UNIT_DIR)/$$unit.log 2>&1 \
+	    || { tail -n 20 $(GLS_UNIT_DIR)/$$unit.log; echo "gls: unit $$unit failed, see $(GLS_UNIT_DIR)/$$unit.log" >&2; exit 1; }; \
+	  echo "gls: unit $$unit built in $$(($$(date +%s) - start)) s"; \
+	done
+	@touch $@
+
+GLS_UNIT_FILES = $(foreach unit,$(shell cat $(GLS_SPLIT)/units.txt),$(GLS_UNIT_DIR)/$(unit)/$(unit).sv $(GLS_UNIT_DIR)/$(unit)/lib$(unit).a)
+
+$(GLS_TB): $(GLS_UNIT_DIR)/units.done $(GLS_WRAPPER) $(TB_SOURCES) $(TB_HEADERS)
 	@mkdir -p $(dir $@)
 	@start=$$(date +%s); \
-	cd $(GLS_ROOT) && $(VERILATOR) $(GLS_VERILATOR_FLAGS) -Mdir $(dir $@) $(GLS_DEFINES) $(GLS_HIER) \
-	  rtl/common/gl_pkg.sv $(GLS_WRAPPER) $(GLS_NETLIST) $(GLS_MODELS) $(GLS_VERILATOR_CELLS) \
+	cd $(GLS_ROOT) && $(VERILATOR) $(GLS_VERILATOR_FLAGS) -Mdir $(dir $@) $(GLS_DEFINES) \
+	  rtl/common/gl_pkg.sv $(GLS_WRAPPER) $(GLS_SPLIT)/gl_lsu.v $(GLS_UNIT_FILES) $(GLS_VERILATOR_CELLS) \
 	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES) > $(GLS_BUILD)/tb.log 2>&1 \
 	  || { tail -n 20 $(GLS_BUILD)/tb.log; echo "gls: harness build failed, see $(GLS_BUILD)/tb.log" >&2; exit 1; }; \
 	echo "gls: harness built in $$(($$(date +%s) - start)) s"

@@ -1618,12 +1618,27 @@ place of the RTL. The netlist packs each unpacked array port into one vector (la
 the RTL ports and holds the netlist, and Verilator names it ``Vgl_lsu`` so the harness compiles
 unchanged. Verilator cannot read the flops of the sequential cell file, which are UDP tables, so the
 flow's ``dff.v`` and our ``dv/gls/asap7_flops.sv`` (``DFFHQx4``, the flop that synthesis picks) stand in
-for it. At full size the netlist is too large for one Verilator run on a 24 GB machine (the one run we
-tried had passed 6.5 GB two minutes in and was still growing), so every unit is verilated as a
-hierarchical block of its own, ``GLS_JOBS`` blocks at a time (2 by default). Each block run still parses
-the whole netlist and takes about 5 GB, and the top run holds 7.5 GB after its own parse, so the build
-needs about 18 GB at ``GLS_JOBS=2`` and 13 GB at ``GLS_JOBS=1``. The harness only drives and reads
-top-level ports, so every check of a normal run also runs on the netlist, except the following:
+for it.
+
+At full size the netlist is too large for one Verilator run on a 24 GB machine (the one run we tried had
+passed 6.5 GB two minutes in and was still growing). Verilator's ``--hierarchical`` did not help either,
+because each of its block runs parses the whole netlist again, and in earlier attempts every block run
+took about 5 GB beside the 7.5 GB that the top run keeps. The build therefore works unit by unit:
+
+#. ``dv/gls/netlist_split.sh`` writes every module of the netlist to a file of its own, under a plain
+   identifier in place of the name that Yosys gives a kept module (``\gl_dc$gl_lsu.u_dc`` becomes
+   ``gl_dc_gl_lsu_u_dc``), and lists the modules that ``gl_lsu`` instantiates. These are the units.
+#. Each unit is verilated as a library of its own (``--lib-create``) from its file, the files of the
+   modules below it (found with ``-y``), the cell models and the macro models. Its C++ is compiled at
+   ``-O0`` with ``GLS_JOBS`` compiler jobs (1 by default). The units are built one after the other, so
+   only one unit is ever in memory.
+#. The top run reads ``gl_lsu_gate``, the top module of the netlist and the Verilog wrappers of the unit
+   libraries, and links the harness with the libraries.
+
+The harness sees each unit through the DPI wrapper that Verilator writes for a library, which evaluates
+the unit again whenever one of its inputs or its clock changes. This is also how a hierarchical build
+runs. The harness only drives and reads top-level ports, so every check of a normal run also runs on the
+netlist, except the following:
 
 * The RTL assertions are not in the netlist, so the per-cycle count of assertion failures stays at zero.
 * Verilator has two states, so an X in the netlist shows up as a random value. Only the reset run in

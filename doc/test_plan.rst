@@ -1620,10 +1620,9 @@ unchanged. Verilator cannot read the flops of the sequential cell file, which ar
 flow's ``dff.v`` and our ``dv/gls/asap7_flops.sv`` (``DFFHQx4``, the flop that synthesis picks) stand in
 for it.
 
-At full size the netlist is too large for one Verilator run on a 24 GB machine (the one run we tried had
-passed 6.5 GB two minutes in and was still growing). Verilator's ``--hierarchical`` did not help either,
-because each of its block runs parses the whole netlist again, and in earlier attempts every block run
-took about 5 GB beside the 7.5 GB that the top run keeps. The build therefore works unit by unit:
+At full size the netlist is too large for one Verilator run on a 24 GB machine shared with other jobs.
+Verilator's ``--hierarchical`` does not help, because each of its block runs parses the whole netlist
+again. The build therefore works unit by unit:
 
 #. ``dv/gls/netlist_split.sh`` writes every module of the netlist to a file of its own, under a plain
    identifier in place of the name that Yosys gives a kept module (``\gl_dc$gl_lsu.u_dc`` becomes
@@ -1676,44 +1675,84 @@ says that one reset cycle is enough. Data outputs are not checked.
 Results
 ~~~~~~~
 
-The runs below are on the netlist of an earlier ``make synth`` run: 795,882 cells, of which 79,545 are
-flops (all ``DFFHQx4``), with 44 ``fakeram_256x64`` and 12 ``fakeregfile_128x64``. That netlist is no
-longer at hand, and the runs have not been repeated on the current RTL. The machine had a load of about
-25 on eight cores, with a layout and other builds running, so the times are long.
+The runs below are on the netlist of ``make synth`` on the current RTL: 758,186 cells, of which 74,073
+are flops (all ``DFFHQx4``), with 44 ``fakeram_256x64``, 12 ``fakeregfile_128x64`` and 2
+``fakeregfile_64x64``. The largest units are ``gl_ldq`` (194,885 cells), ``gl_sbuf`` (121,646) and
+``gl_dc`` (112,197). The machine had a load of about 16 on eight cores, with other builds and tests
+running beside these, so the times are long. Peak memory is the largest resident size of one process of
+the target (``/usr/bin/time``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 16 36
+   :widths: 36 12 14 14 24
 
    * - Run
      - Cycles
      - Wall time
+     - Peak memory
      - Result
    * - ``make gls-reset``, Icarus compile
      -
-     - 164 s
-     - 7.9 GB peak
+     - 67 s
+     -
+     -
    * - ``make gls-reset``, reset of 8 cycles
      - 208
-     - 153 s
+     - 75 s
+     -
      - pass
    * - ``make gls-reset``, reset of 1 cycle
      - 201
-     - 192 s
-     - pass
-   * - ``make gls-test``, harness build
+     - 75 s
      -
-     - not finished
-     - stopped in each of five attempts, when the machine ran short of memory
+     - pass
+   * - ``make gls-reset``, without reset
+     - 200
+     -
+     -
+     - unknown outputs found, as they must be
+   * - ``make gls-reset``, whole target
+     -
+     - 4 min 53 s
+     - 7.5 GB
+     - pass
+   * - ``make gls-test GLS_TESTS=dir_smoke GLS_JOBS=1``, harness build
+     -
+     - 30 min
+     - 4.1 GB
+     - built
+   * - ``gls_dir_smoke``
+     - 147
+     - 1 s
+     -
+     - pass
+   * - ``gls_vp_stride_sum_d8`` (``make gls-test``, default list)
+     - 23,594
+     - 184 s
+     -
+     - fail, coverage 0.01% against 40% (known failure)
 
-The netlist harness has not been built on the synthesized netlist, so no top-level test has passed on
-it yet. To try the flow, ``make gls-test`` was run with ``GLS_NETLIST`` set to the design as Yosys
+The unit libraries took from 19 s (``gl_l2if``) to 406 s (``gl_ldq``) each, and the top run with the
+harness 54 s. Sampled every 5 s while the harness was built, the available memory of the machine did not
+fall below 12 GB.
+
+To show that the test on the netlist can fail, one flop of the ``gl_l2if`` netlist (bit 5 of the
+response data register) was tied to 0, that unit library was built again and the harness relinked.
+``dir_smoke`` then failed with four load values and one final memory doubleword wrong in bit 5. The
+faulty netlist was made by hand and is not part of the target.
+
+Verilator reports circular combinational logic (``UNOPTFLAT``) between the unit wrappers in the top run,
+because it cannot see inside a library and so takes every output of a unit to depend on every input.
+The loops settle within the evaluation of a cycle, and the warnings are expected.
+
+Before the netlist was at hand, the build was tried with ``GLS_NETLIST`` set to the design as Yosys
 elaborates it (``read_slang``, ``proc``, ``bwmuxmap`` and ``write_verilog``, macros as black boxes),
-which has the same ports and macro instances as the synthesized netlist but no cells:
+which has the ports and macro instances of the netlist but no cells. It gave the same results as the
+netlist:
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 16 36
+   :widths: 36 14 14 36
 
    * - Test
      - Cycles
@@ -1721,15 +1760,15 @@ which has the same ports and macro instances as the synthesized netlist but no c
      - Result
    * - ``gls_dir_smoke``
      - 147
-     - 0 s
+     - 1 s
      - pass
    * - ``gls_vp_stride_sum_d8``
      - 23,594
-     - 31 s
+     - 54 s
      - fail, coverage 0.01% against 40% (known failure)
 
-In ``gls_vp_stride_sum_d8`` the address table read a row in the cycle in which its update stage wrote that
-row 16,361 times, in bank 1. The RTL wrapper returns the old data there, and the predictor reaches 57.94%
-coverage on the RTL. The macro model returns random bits, so the lookups see corrupt entries and their
-predictions fail verification. Committed values stay correct. The address table has to bypass the entry
-being written, or hold a lookup off that row, before the test can pass on a netlist.
+In ``gls_vp_stride_sum_d8``, on the netlist and on the elaborated design alike, the address table read a
+row in the cycle in which its update stage wrote that row 16,361 times, in bank 1. The RTL wrapper returns the old data there, and the predictor reaches 57.94%
+coverage on the RTL (``make tb-tests``). The macro model returns random bits, so the lookups see corrupt
+entries and their predictions fail verification. Committed values stay correct. The address table has
+to bypass the entry being written, or hold a lookup off that row, before the test can pass on a netlist.

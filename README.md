@@ -150,12 +150,16 @@ and the registered ownership request, drain refusal and counter events.
 | Setup at 425 MHz, WC | no negative slack | -166.5 ps worst, 199 failing endpoints |
 | Hold, BC | no negative slack | -20.7 ps worst, 9 failing endpoints |
 
-`make gls-reset` passed on the netlist of an earlier `make synth` run (795,882 cells), which is no
-longer at hand, and has not been run again since. Started from X in Icarus with every input idle, every
-valid, ready, credit, request and flush output of `gl_lsu` was known from the first reset edge on, after
-a reset of 8 cycles and of 1 cycle (`doc/test_plan.rst`). `make gls-test` has not run on a synthesized
-netlist, because its Verilator build ran out of memory on the shared machine, so the top-level test on
-the netlist that the sign-off asks for is still open.
+The gate-level checks ran on the netlist of a `make synth` run on the current RTL (758,186 cells, 74,073
+of them flops). The netlist harness is built unit by unit, one Verilator library per unit, so that it fits
+beside other jobs on a 24 GB machine (`doc/test_plan.rst`).
+
+| Check | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| Reset from X in Icarus, 8 and 1 reset cycles | every control output known from the first reset edge on | pass, 4 min 53 s, 7.5 GB peak | `make gls-reset` |
+| One top-level test on the netlist in Verilator | passes | `dir_smoke` passes (147 cycles) | `make gls-test GLS_TESTS=dir_smoke` |
+| Harness build on the netlist | none | 30 min at `GLS_JOBS=1`, 4.1 GB peak | `make gls-test GLS_TESTS=dir_smoke` |
+| Predictor trace run on the netlist | at least 40% of loads with a used prediction | 0.01%, known failure | `make gls-test` (`gls_vp_stride_sum_d8`) |
 
 `make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
@@ -241,14 +245,11 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
   which the exposed-load rule needs, is not proved.
 - `make pnr` has not been run. At this size the layout will have to go unit by unit.
-- No top-level test has passed on the synthesized netlist. `make gls-test` builds the harness unit by
-  unit, which needs about 18 GB at `GLS_JOBS=2` and 13 GB at `GLS_JOBS=1`, and each of five attempts
-  was stopped when the shared machine ran short of memory.
 - The address table reads a row in the cycle in which its update stage writes that row, and uses the
   old data. `gl_ram_1r1w` promises old data, but the fakeregfile_128x64 macro defines no value there, so
   our macro model returns random bits in the written bits. `gls_vp_stride_sum_d8` (`make gls-test` on
-  the design as Yosys elaborates it, with the macro models) hit this 16,361 times, and the predictor's
-  coverage fell to 0.01% against 57.94% on the RTL. Committed values stayed correct. The RTL has to
-  bypass the entry being written or hold the lookup off that row.
+  the synthesized netlist) hit this 16,361 times, and the predictor's coverage fell to 0.01% against
+  57.94% on the RTL. Committed values stayed correct. The RTL has to bypass the entry being written or
+  hold the lookup off that row.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

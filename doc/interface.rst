@@ -82,7 +82,10 @@ is never held for one. Without a value table in the build, ``o_pred_valid`` is a
 macro through the byte select and sign extension, so it is a late output, valid no later than 0.7 ns
 after the edge that starts D+3 at the WC corner, and the core must not sample it earlier. The SDC gives
 it a maximum output delay of 2,353 - 700 = 1,653 ps, against 706 ps for the other outputs. The value
-holds until the end of D+3, so a load dispatched in D+3 still takes it.
+holds until the end of D+3, so a load dispatched in D+3 still takes it. Such a load returns the value
+and its used flag on ``i_disp_ld_pred_value`` and ``i_disp_ld_pred_used`` in the same cycle, so these
+two inputs may arrive as late as 700 + 471 = 1,171 ps after the edge, and the SDC gives them that
+maximum input delay instead of the common 471 ps.
 
 The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU
 counts such loads as older instances, so the core must dispatch, or flush, every load it looked up, in

@@ -32,6 +32,12 @@ set pred_value_ready 700
 set_output_delay -max [expr {$clk_period - $pred_value_ready}] -clock core_clock \
     [get_ports o_pred_value]
 
+# A load dispatched in D+3 hands that late value back in the same cycle, so the
+# returned value and its used flag arrive the common input budget after it.
+set pred_return_max [expr {$pred_value_ready + $input_max}]
+set_input_delay -max $pred_return_max -clock core_clock \
+    [get_ports {i_disp_ld_pred_used* i_disp_ld_pred_value*}]
+
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

@@ -65,10 +65,13 @@ and their four 128-to-1 read selects.
        replaced (see the use rule).
 
 The bank is PC[3:2] and the row is {PC[1], PC[9:4]} xor PC[16:10]. Together they form the 9-bit index
-{row, bank}. Taking the bank from PC[3:2] means that two loads less than 16 bytes apart never share a bank,
-and so two loads decoded in one group of four sequential instructions always get both lookups. Two loads
-in a 64 MiB region alias in the AT only if their PCs differ in bits 25:10 by a pattern that the index
-xor cancels, which needs them to be at least 128 KiB apart.
+{row, bank}. Taking the bank from PC[3:2] means that two 4-byte loads less than 16 bytes apart never
+share a bank, so two such loads decoded in one group of four sequential instructions always get both
+lookups. Compressed loads can share a bank in one group (0x0 and 0x2 are both in bank 0), and then lane 1
+makes no prediction. Two PCs share an entry's row when the xor cancels, that is when they differ by a
+pattern d in PC[16:10] and by the same pattern in {PC[1], PC[9:4]}. They can then be as close as 1,040
+bytes (0x1000 and 0x1410 both index row 4 of bank 0), and they evict each other, because their tags
+differ.
 
 Two lookups per cycle come from decode, one per load lane. If both lanes read one bank in a cycle, lane 1
 makes no prediction. A lookup whose bank read port is taken by an update makes no prediction either.
@@ -145,8 +148,8 @@ instances leave the LDQ and the window in the same way, so the count stays right
 
 The PC key is the 9-bit AT index and the low 3 bits of the tag, 12 bits in all, so that each lane's 107
 compares and the adder tree that sums them fit in P0. Two different loads share a key only if they share
-an index and three tag bits, that is if their PCs agree in bits 16:1 and differ by a multiple of 128 KiB
-in a 64 MiB region, or alias through the folded upper bits. Such a false match only adds to the count,
+an index and three tag bits. Within a 64 MiB region that needs an index alias as above whose pattern
+leaves PC[12:10] alone, for example 0x80 and 0x2000, which are 8,064 bytes apart. Such a false match only adds to the count,
 which gives a wrong predicted address. The VT then misses, or the value is wrong and the check in LS3
 catches it like any other wrong prediction.
 

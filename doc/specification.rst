@@ -229,9 +229,15 @@ domain, and the L2 and the L2 TLB must be reset with the LSU, because the L2 wou
 and line ownership that the LSU has forgotten. Resetting the LSU alone is not supported. What the ports
 do during and after reset is stated in ``interface.rst``.
 
-Reset clears flops only. The tag and data macros, the address-table macros, the value-table data
-macros and the SSIT macros keep their contents, which are unreachable behind cleared valid bits, so no
-sweep is needed and one reset cycle is enough.
+Reset clears flops only. The tag and data macros, the value-table data macros and the SSIT macros keep
+their contents, which are unreachable behind cleared valid bits, so one reset cycle is enough for them.
+The address table keeps its valid bits in its macros, so after reset it writes one invalid row a cycle
+in every bank for 128 cycles. Until that sweep ends, every read of the table counts as invalid, lookups
+make no prediction and update writes are dropped (``spec_predictor.rst``).
+
+The core must be reset together with the LSU. The LDQ, the STQ and the predictor's in-flight counts hold
+entries for instructions that only the core's ROB commits or flushes, so a core reset alone would leave
+them waiting for good.
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +256,8 @@ sweep is needed and one reset cycle is enough.
    * - DTLB
      - Every entry invalid, both walk slots free, fault records clear.
    * - Address table, value table, prefetch engine
-     - Valid bits clear, update queue and write-through buffer empty, no prefetch outstanding.
+     - Value-table valid bits clear, address-table sweep started (128 cycles without predictions),
+       update queue and write-through buffer empty, no prefetch outstanding.
    * - Store sets
      - SSIT valid bits clear, LFST empty, clear interval restarted.
    * - LR reservation

@@ -98,8 +98,9 @@ on when the older store committed relative to the load's last pass. That rule ca
 confidence. The model computes the address-table index and the 12-bit in-flight key of every load PC as
 ``spec_predictor.rst`` gives them. Two PCs that share an entry or a key change each other's predictions in
 ways the model does not follow, so the predictions of such PCs are not checked, and the run reports how
-many were skipped. The test programs are far smaller than the 128 KiB that such a collision needs, but the
-handler of misaligned accesses runs at its own PCs and can meet a program PC.
+many were skipped. Two PCs can share an entry when they are as little as 1,040 bytes apart and a key
+at 8,064 bytes (``spec_predictor.rst``), so a program's own loads can collide, and so can the handler
+of misaligned accesses, which runs at its own PCs.
 
 For every ``o_pred_valid`` in cycle t the model checks the following:
 

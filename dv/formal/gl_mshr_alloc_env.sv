@@ -2,7 +2,8 @@
 // gl_mshr's entries: an allocation fills a free entry, each entry then steps
 // through request, first beat, last beat and free no faster than one step a
 // cycle, and merges add to its count. LS3 shows the line that LS2 showed in
-// the cycle before. Everything else is free in every cycle.
+// the cycle before, and the ownership port keeps the store buffer's contract.
+// Everything else is free in every cycle.
 module gl_mshr_alloc_env
   import gl_pkg::*;
   import gl_mshr_pkg::*;
@@ -17,8 +18,12 @@ module gl_mshr_alloc_env
     input colour_t i_own_colour,
     input logic i_own_upgrade,
     input dc_way_t i_own_way,
+    input logic i_own_held,
     input logic i_own_next_valid,
-    input dc_set_t i_own_next_set,
+    input line_addr_t i_own_next_line,
+    input colour_t i_own_next_colour,
+    input logic i_own_next_upgrade,
+    input dc_way_t i_own_next_way,
     input logic [MSHR_NUM-1:0] i_mshr_step,
     input logic i_install_valid,
     input line_addr_t i_install_line,
@@ -117,10 +122,14 @@ module gl_mshr_alloc_env
       .i_own_colour(i_own_colour),
       .i_own_upgrade(i_own_upgrade),
       .i_own_way(i_own_way),
+      .i_own_held(i_own_held),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
       .i_own_next_valid(i_own_next_valid),
-      .i_own_next_set(i_own_next_set),
+      .i_own_next_line(i_own_next_line),
+      .i_own_next_colour(i_own_next_colour),
+      .i_own_next_upgrade(i_own_next_upgrade),
+      .i_own_next_way(i_own_next_way),
       .i_mshr_valid(valid_r),
       .i_mshr_filling(filling),
       .i_mshr_done(done),
@@ -158,6 +167,51 @@ module gl_mshr_alloc_env
       .o_stale_done_valid(stale_done_valid),
       .i_stale_done_taken(i_stale_done_taken)
   );
+
+  // Store-buffer contract. i_own_held says that the port shows the copy the
+  // allocator registered, which is the request on the port if it was not taken
+  // and otherwise the line shown next. The store buffer keeps one line per
+  // address, so the line shown after a request that took a new MSHR is another
+  // line.
+  line_addr_t own_copy_line_r;
+  colour_t own_copy_colour_r;
+  logic own_copy_upgrade_r;
+  dc_way_t own_copy_way_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_own_valid && !own_ready) begin
+      own_copy_line_r <= i_own_line;
+      own_copy_colour_r <= i_own_colour;
+      own_copy_upgrade_r <= i_own_upgrade;
+      own_copy_way_r <= i_own_way;
+    end else begin
+      own_copy_line_r <= i_own_next_line;
+      own_copy_colour_r <= i_own_next_colour;
+      own_copy_upgrade_r <= i_own_next_upgrade;
+      own_copy_way_r <= i_own_next_way;
+    end
+  end
+
+  // The allocator's copy is the store buffer's copy
+  logic own_copy_current;
+
+  assign own_copy_current = (u_alloc.req_line_r == own_copy_line_r) &&
+      (u_alloc.req_colour_r == own_copy_colour_r) && (u_alloc.req_upgrade_r == own_copy_upgrade_r) &&
+      (u_alloc.req_way_r == own_copy_way_r);
+
+  always_comb begin
+    if (i_rst_n) begin
+      if (i_own_held) begin
+        f_own_held_copy :
+        assume (i_own_valid && (i_own_line == own_copy_line_r) &&
+                (i_own_colour == own_copy_colour_r) && (i_own_upgrade == own_copy_upgrade_r) &&
+                (i_own_way == own_copy_way_r));
+      end
+      if (new_mshr.valid && new_mshr.own && i_own_next_valid) begin
+        f_own_next_other : assume (i_own_next_line != i_own_line);
+      end
+    end
+  end
 
   // Entry steps: SEND, WAIT, FILL (first beat), DONE (last beat), free
   always_ff @(posedge i_clk) begin
@@ -236,6 +290,26 @@ module gl_mshr_alloc_env
          (colour_r[u_alloc.prev_id_r] == u_alloc.prev_colour_r));
   end
 
+  // The same for the registered ownership request, matched by line alone. An
+  // MSHR that the request itself took in the previous cycle holds another line.
+  logic own_matches_current;
+  logic own_matches_complete;
+
+  always_comb begin
+    own_matches_current  = 1'b1;
+    own_matches_complete = 1'b1;
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      logic line_eq;
+      logic by_pipe;
+      line_eq = (line_r[k] == u_alloc.req_line_r);
+      by_pipe = u_alloc.prev_valid_r && (u_alloc.prev_id_r == mshr_id_t'(k)) && !u_alloc.prev_own_r &&
+          u_alloc.req_prev_line_eq_r[u_alloc.prev_pipe_r];
+      own_matches_current &= !(valid_r[k] && u_alloc.req_line_match_r[k]) || line_eq;
+      own_matches_complete &= !(u_alloc.req_valid_r && valid_r[k] && line_eq) ||
+          u_alloc.req_line_match_r[k] || by_pipe;
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
       f_lines_unique : assert (lines_unique);
@@ -243,6 +317,9 @@ module gl_mshr_alloc_env
       f_matches_current : assert (matches_current);
       f_matches_complete : assert (matches_complete);
       f_previous_current : assert (previous_current);
+      f_own_copy_current : assert (own_copy_current);
+      f_own_matches_current : assert (own_matches_current);
+      f_own_matches_complete : assert (own_matches_complete);
     end
   end
 

@@ -829,6 +829,15 @@ module gl_mshr_alloc
       (own_new && (o_new.id == o_own_mshr_id) && (o_new.line == i_own_line) &&
        (o_new.colour == i_own_colour)) || (!own_new && (o_own_mshr_id == STALE_MSHR_ID));
 
+  // The request is taken only while the port shows the registered copy, and a
+  // new MSHR for it takes the port's line, colour, request and way
+  logic own_on_port;
+
+  assign own_on_port = (!o_own_ready || (i_own_valid && i_own_held)) &&
+      (!own_new || ((o_new.line == i_own_line) && (o_new.colour == i_own_colour) &&
+                    ((o_new.op == L2_REQ_UPGRADE) == i_own_upgrade) &&
+                    (!i_own_upgrade || (o_new.way == i_own_way))));
+
   // Each new MSHR has exactly one requester that was told it allocated
   logic [1:0] new_owners;
   logic one_owner;
@@ -886,6 +895,7 @@ module gl_mshr_alloc
       f_outcome_named : assert (outcome_named == '1);
       f_merge_unfilled : assert (merge_unfilled == '1);
       f_own_named : assert (own_named);
+      f_own_on_port : assert (own_on_port);
       f_one_owner : assert (one_owner);
       f_alloc_free_entry : assert (!o_new.valid || !i_mshr_valid[o_new.id]);
       f_alloc_new_line : assert (!o_new.valid || !new_line_present);
@@ -913,6 +923,8 @@ module gl_mshr_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome_named == '1);
   a_own_named :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) own_named);
+  a_own_on_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_on_port);
   a_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) one_owner);
   a_alloc_free_entry :

@@ -524,7 +524,10 @@ void Bench::sb_drive() {
   }
   for (auto &s : sb_)
     if (s.st != SbLine::NEED_OWN) s.need_own_since = cycle_;
-  if (own_line_ < 0)
+  if (own_line_ < 0 && sb_show_next) {
+    // Only the line shown as the next one in the cycle before moves onto the port
+    if (own_shown_ >= 0 && sb_[own_shown_].st == SbLine::NEED_OWN) own_line_ = own_shown_;
+  } else if (own_line_ < 0 && cycle_ >= sb_own_not_before) {
     for (unsigned k = 0; k < SBUF_LINES; k++) {
       unsigned i = (sb_rr_ + k) % SBUF_LINES;
       if (sb_[i].st == SbLine::NEED_OWN) {
@@ -532,6 +535,7 @@ void Bench::sb_drive() {
         break;
       }
     }
+  }
   if (own_line_ >= 0) {
     SbLine &s = sb_[own_line_];
     t->i_own_valid = 1;
@@ -542,6 +546,25 @@ void Bench::sb_drive() {
     // The allocator decides from its copy of last cycle's request, so it is told when the
     // request on the port is still that one
     t->i_own_held = own_line_ == own_shown_;
+  }
+
+  // Line shown after the request on the port
+  own_next_ = -1;
+  if (sb_show_next && cycle_ >= sb_own_not_before)
+    for (unsigned k = 0; k < SBUF_LINES; k++) {
+      unsigned i = (sb_rr_ + k) % SBUF_LINES;
+      if (int(i) != own_line_ && sb_[i].st == SbLine::NEED_OWN) {
+        own_next_ = int(i);
+        break;
+      }
+    }
+  if (own_next_ >= 0) {
+    SbLine &s = sb_[own_next_];
+    t->i_own_next_valid = 1;
+    t->i_own_next_line = s.line;
+    t->i_own_next_colour = s.colour;
+    t->i_own_next_upgrade = s.upgrade;
+    t->i_own_next_way = uint8_t(s.way);
   }
   sb_rr_ = (sb_rr_ + 1) % SBUF_LINES;
 
@@ -605,8 +628,12 @@ void Bench::sb_drive() {
 
 void Bench::sb_own_accept() {
   Vgl_dc_cluster_tb *t = top_.get();
+  // The allocator keeps the request on the port while it is not taken, else the next line
+  int registered = (own_line_ >= 0 && !t->o_own_ready) ? own_line_ : own_next_;
+  if (registered >= 0 && registered != own_shown_) own_registered_log.push_back({cycle_, sb_[registered].line});
+  own_shown_ = registered;
+
   // Ownership request taken
-  own_shown_ = (own_line_ >= 0 && !t->o_own_ready) ? own_line_ : -1;
   if (own_line_ >= 0 && t->o_own_ready) {
     SbLine &s = sb_[own_line_];
     unsigned id = t->o_own_mshr_id;
@@ -903,6 +930,11 @@ void Bench::drive_idle() {
   t->i_own_upgrade = 0;
   t->i_own_way = 0;
   t->i_own_held = 0;
+  t->i_own_next_valid = 0;
+  t->i_own_next_line = 0;
+  t->i_own_next_colour = 0;
+  t->i_own_next_upgrade = 0;
+  t->i_own_next_way = 0;
 }
 
 void Bench::step() {
@@ -1186,7 +1218,7 @@ void Bench::reset(unsigned cycles, bool offers) {
   unexplained_.clear();
   l1_lines_.clear();
   dup_checks_.clear();
-  own_line_ = own_shown_ = lookup_line_ = bank_line_ = rd_wait_line_ = -1;
+  own_line_ = own_shown_ = own_next_ = lookup_line_ = bank_line_ = rd_wait_line_ = -1;
   for (auto &x : load_ids_) x = IdTrack{};
   for (auto &x : own_ids_) x = IdTrack{};
   for (unsigned i = 0; i < cycles; i++) step();

@@ -124,6 +124,8 @@ class Bench {
   int sb_pause_after = -1;          // new lines pause after this many writes
   int sb_urgent = -1;               // -1 by rule, 0 never, 1 always
   uint64_t sb_writes_ok = 0, sb_writes_refused = 0;
+  uint64_t sb_own_not_before = 0;   // no ownership request is registered before this cycle
+  bool sb_show_next = false;        // show the next ownership request a cycle ahead, as gl_sbuf does
 
   // Running
   void step();
@@ -166,6 +168,7 @@ class Bench {
   std::vector<std::pair<uint64_t, unsigned>> fill_next_log;   // (cycle, id | beat << 8 | last << 9)
   std::vector<std::pair<uint64_t, uint64_t>> lookup_log;      // (grant cycle, line)
   std::vector<std::pair<uint64_t, unsigned>> own_log;         // (accept cycle, MSHR id)
+  std::vector<std::pair<uint64_t, uint64_t>> own_registered_log;   // (cycle the allocator registers it, line)
   std::vector<uint64_t> miss_wake_log;
   uint64_t first_notice(unsigned id, uint64_t after) const {
     for (auto &e : fill_next_log)
@@ -261,6 +264,7 @@ class Bench {
   int lookup_line_ = -1;
   int own_line_ = -1;
   int own_shown_ = -1;
+  int own_next_ = -1;
   int bank_line_ = -1;
   bool bank_write_ = false;
   uint64_t bank_wdata_ = 0;

@@ -1216,6 +1216,135 @@ bool test_dr17_full_wake(Ctx &c) {
   return b.final_check();
 }
 
+// A store's ownership request for line X is registered by the allocator from two cycles before to
+// two after the cycle f in which an MSHR writes its last fill beat, and decided one cycle later. The
+// MSHR fills X in E or in S, or line Y of the same set. A held miss keeps MSHR 0 busy, so the fill's
+// MSHR and the stale id differ. The request comes either on the port alone, as from the head engine,
+// or as the next line a cycle ahead, as from the store buffer.
+struct OwnSweep {
+  uint64_t fill_done = 0;
+  unsigned mshr = 0;
+};
+
+const char *own_variant_name(unsigned variant) {
+  return variant == 0 ? "X filled in E" : variant == 1 ? "X filled in S" : "Y filled";
+}
+
+std::string cycle_text(int64_t rel) { return std::string("f") + (rel >= 0 ? "+" : "") + std::to_string(rel); }
+
+bool own_sweep_run(Ctx &c, unsigned variant, bool next_path, bool calibrate, int offset, OwnSweep &timing) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  Bench b(cfg, c.argc, c.argv);
+  unsigned set = 70 + variant;
+  uint64_t x = pa_of(set, 2), y = pa_of(set, 3), z = pa_of(90, 1);
+  uint64_t filled = variant == 2 ? y : x;
+  uint64_t value = 0x0badc0de00000000ull + uint64_t(variant) * 16 + uint64_t(offset + 2);
+  if (variant == 1) b.l2().share_line(line_of(x));
+  b.l2().hold_line(line_of(z), true);
+  b.sb_show_next = next_path;
+  b.sb_own_not_before = calibrate ? ~uint64_t{0} : timing.fill_done - 1 + uint64_t(int64_t(offset));
+
+  // Miss that fills, and the store, whose lookup misses X
+  unsigned held = issue(b, 0, z);
+  b.step();
+  unsigned load = issue(b, 0, filled + 8);
+  b.store(x + 40, 3, value);
+  size_t done0 = b.fill_done_log.size();
+  if (!b.run_until([&] { return b.ld(load).history.size() > 0; }, 100, "the load's miss")) return false;
+  const Pass &miss = b.ld(load).history[0];
+  if (!check(b, miss.miss_sent && miss.result == MISS_ALLOC && miss.id != 0,
+             "the fill's load allocates an MSHR other than 0: " + pass_text(miss)))
+    return false;
+  unsigned m = miss.id;
+  auto done_of_m = [&] {
+    for (size_t i = done0; i < b.fill_done_log.size(); i++)
+      if ((b.fill_done_log[i].second & 0xff) == m) return b.fill_done_log[i].first;
+    return ~uint64_t{0};
+  };
+  if (!b.run_until([&] { return done_of_m() != ~uint64_t{0}; }, 500, "the fill_done of MSHR " + std::to_string(m)))
+    return false;
+  uint64_t done_at = done_of_m();
+  if (calibrate) {
+    timing.fill_done = done_at;
+    timing.mshr = m;
+    b.sb_own_not_before = 0;
+  } else if (!check(b, done_at == timing.fill_done && m == timing.mshr,
+                    "fill_done of MSHR " + std::to_string(m) + " at " + std::to_string(done_at) +
+                        ", calibrated MSHR " + std::to_string(timing.mshr) + " at " + std::to_string(timing.fill_done))) {
+    return false;
+  }
+
+  // Drain, then read the stored bytes back
+  if (!b.run_until([&] { return b.sb_empty(); }, 3000, "the store to drain")) return false;
+  b.l2().hold_line(line_of(z), false);
+  unsigned reload = issue(b, 1, x + 40);
+  if (!wait_load(b, reload) || !wait_load(b, held)) return false;
+  check(b, b.ref().dw(x + 40) == value, "the store's bytes reached the cache");
+  check(b, b.ld(reload).history.back().hit, "the store's line hits after the drain");
+  if (calibrate) return b.final_check();
+
+  // Registration and decision relative to the last beat's cycle
+  uint64_t f = done_at - 1;
+  uint64_t registered = ~uint64_t{0};
+  for (auto &e : b.own_registered_log)
+    if (e.second == line_of(x)) {
+      registered = e.first;
+      break;
+    }
+  if (!check(b, registered == f + uint64_t(int64_t(offset)), "X registered at " + cycle_text(offset) + ", seen at " +
+                                                           cycle_text(int64_t(registered) - int64_t(f))))
+    return false;
+  std::string outcome;
+  for (auto &e : b.own_log) outcome += " " + std::to_string(e.second) + "@" + cycle_text(int64_t(e.first) - int64_t(f));
+  printf("  %s, %s, X registered at %s: taken with MSHR@cycle%s\n", own_variant_name(variant),
+         next_path ? "next line" : "port only", cycle_text(offset).c_str(), outcome.c_str());
+
+  // Taken in the cycle after registration. Before the fill's MSHR has taken its last beat the
+  // request waits on it, and from then on it is stale, because X was installed after the lookup.
+  // Y's fill leaves X to a ReadUnique of its own.
+  uint64_t decided = registered + 1;
+  if (!check(b, !b.own_log.empty() && b.own_log[0].first == decided,
+             "X taken at " + cycle_text(int64_t(decided) - int64_t(f))))
+    return false;
+  unsigned id = b.own_log[0].second;
+  unsigned rs = b.l2().count(line_of(x), REQ_RS), ru = b.l2().count(line_of(x), REQ_RU);
+  unsigned upg = b.l2().count(line_of(x), REQ_UPG);
+  if (variant == 2) {
+    check(b, id != m || decided >= f + 2, "X waits on Y's MSHR " + std::to_string(m));
+    check(b, ru == 1 && upg == 0 && rs == 0 && b.own_log.size() == 1,
+          "one ReadUnique for X, saw " + std::to_string(ru) + " ReadUnique, " + std::to_string(upg) + " Upgrade, " +
+              std::to_string(rs) + " ReadShared and " + std::to_string(b.own_log.size()) + " requests taken");
+    check(b, b.l2().count(line_of(y), REQ_RS) == 1, "one ReadShared for Y");
+  } else {
+    unsigned want = decided < f ? m : 0;
+    check(b, id == want, "X taken with MSHR " + std::to_string(id) + ", expected " + std::to_string(want));
+    // The load's allocation put X's way into the allocator's victim history, and only a stale
+    // Upgrade uses that entry. So the first Upgrade after the new lookup in S is stale too, and the
+    // second one goes to the L2.
+    unsigned requests = variant == 1 ? 3 : 1;
+    if (variant == 1)
+      check(b, b.own_log.size() == 3 && b.own_log[1].second == 0, "the first Upgrade taken as stale");
+    check(b, rs == 1 && ru == 0 && upg == (variant == 1 ? 1u : 0u) && b.own_log.size() == requests,
+          "one ReadShared for X and " + std::string(variant == 1 ? "one Upgrade" : "no ownership request") +
+              " on the link, saw " + std::to_string(rs) + " ReadShared, " + std::to_string(ru) + " ReadUnique, " +
+              std::to_string(upg) + " Upgrade and " + std::to_string(b.own_log.size()) + " requests taken");
+  }
+  return b.final_check();
+}
+
+bool test_own_at_last_beat(Ctx &c) {
+  bool ok = true;
+  for (unsigned path = 0; path < 2 && ok; path++)
+    for (unsigned variant = 0; variant < 3 && ok; variant++) {
+      OwnSweep timing;
+      ok = own_sweep_run(c, variant, path == 1, true, 0, timing);
+      for (int offset = -2; offset <= 2 && ok; offset++)
+        ok = own_sweep_run(c, variant, path == 1, false, offset, timing);
+    }
+  return ok;
+}
+
 bool bandwidth(Ctx &c, bool stream_miss) {
   BenchConfig cfg;
   cfg.seed = c.seed;
@@ -1311,6 +1440,7 @@ int main(int argc, char **argv) {
       {"dr15_lookup_victim", test_dr15_lookup_victim},
       {"dr16_merge_at_last_beat", test_dr16_merge_at_last_beat},
       {"dr17_full_wake", test_dr17_full_wake},
+      {"own_at_last_beat", test_own_at_last_beat},
       {"random_mixed", test_random_mixed},
       {"random_mixed_relookup", test_random_mixed_relookup},
       {"random_errors", test_random_errors},

@@ -44,6 +44,7 @@ DCU_TESTS := \
   dr15_lookup_victim:1 \
   dr16_merge_at_last_beat:1 \
   dr17_full_wake:1 \
+  own_at_last_beat:1 \
   random_mixed:1 \
   random_mixed:2 \
   random_mixed:3 \

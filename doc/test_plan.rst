@@ -807,6 +807,15 @@ Cache and MSHRs
    * - A miss reaching LS4 at every cycle around the first and the last fill beat of its line's MSHR
        (DR-16)
      - ``dr16_merge_at_last_beat``, and ``make formal`` (``gl_mshr_alloc:outcome``)
+   * - A store's ownership request for line X registered by the allocator at every cycle from two
+       before to two after the cycle f in which an MSHR writes its last fill beat, for X in E, for X in
+       S and for another line of X's set, both on the port alone and shown a cycle ahead as the next
+       line. The request is taken in the cycle after it is registered, with the filling MSHR when it is
+       decided before f and with the stale id 0 from f on. The L2 sees one ReadShared for X and no
+       ownership request (E), one Upgrade (S), or one ReadUnique for X (other line), and the stored
+       bytes reach the cache. In S the first Upgrade is taken as stale too, because the fill's own
+       allocation left X's way in the victim history
+     - ``own_at_last_beat``
    * - A miss refused with every MSHR busy and woken by the last beat (DR-17)
      - ``dr17_full_wake``, ``bw_stream_miss``, and ``make formal`` (``gl_mshr_alloc:outcome``) for FULL
        only while something is busy
@@ -1333,11 +1342,12 @@ than a pass. A time-out or a run that cannot start fails too. A run listed in
 empty.
 
 The MSHR allocator's proof is split into runs along a chain of helper invariants. ``free``, ``current``
-and ``complete`` prove that new entries are free and that the LS4 line matches registered in LS3 agree
-with the MSHRs. ``lines`` proves one MSHR per line and takes those as assumptions, ``counts`` takes all
-of them, and the last three runs take everything before them. This is sound because no run assumes a
-property that it or a later run proves. The allocator's and the load queue's runs use the Bitwuzla
-solver and the others Yices. Yices did not close the allocator's helper invariants in 600 seconds and
+and ``complete`` prove that new entries are free and that the LS4 line matches registered in LS3, and the
+registered ownership request with its line matches, agree with the store buffer and the MSHRs.
+``lines`` proves one MSHR per line and takes those as assumptions, ``counts`` takes all of them, and the
+last three runs take everything before them. This is sound because no run assumes a property that it
+or a later run proves. The allocator's and the load queue's runs use the Bitwuzla solver and the others
+Yices. Yices did not close the allocator's helper invariants in 600 seconds and
 took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a minute.
 
 .. list-table::
@@ -1438,34 +1448,37 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
      - pass
      - 41 s
    * - ``gl_mshr_alloc:free``
-     - Helper invariants: a new MSHR or write-back entry takes a free entry, and the previous cycle's
-       allocation holds its line and colour in phase SEND.
+     - Helper invariants: a new MSHR or write-back entry takes a free entry, the previous cycle's
+       allocation holds its line and colour in phase SEND, and the ownership request that the allocator
+       registered is the copy that the store buffer keeps for it.
      - 1
      - pass
-     - 43 s
+     - 18 s
    * - ``gl_mshr_alloc:current``
-     - Helper invariant: an LS4 line match registered in LS3 against an MSHR that is still valid agrees
-       with that MSHR's line and colour.
+     - Helper invariants: an LS4 line match registered in LS3, and a line match registered with the
+       ownership request, against an MSHR that is still valid agrees with that MSHR's line (and for LS4
+       its colour).
      - 1
      - pass
-     - 56 s
+     - 24 s
    * - ``gl_mshr_alloc:complete``
-     - Helper invariant: every valid MSHR that holds an LS4 line was matched in LS3 or is the previous
-       cycle's allocation.
+     - Helper invariants: every valid MSHR that holds an LS4 line was matched in LS3 or is the previous
+       cycle's allocation, and every valid MSHR that holds the registered ownership request's line was
+       matched when the request was registered or is the previous cycle's allocation by a load pipe.
      - 1
      - pass
-     - 43 s
+     - 62 s
    * - ``gl_mshr_alloc:lines``
      - No two MSHRs hold one line, under any colour, and a new MSHR never takes a line that an MSHR
        holds (DR-1 and DR-14).
      - 1
      - pass
-     - 369 s
+     - 124 s
    * - ``gl_mshr_alloc:counts``
      - No MSHR counts more than 8 merged loads, also when both pipes merge into it in one cycle.
      - 1
      - pass
-     - 191 s
+     - 58 s
    * - ``gl_mshr_alloc:outcome``
      - Every LS4 miss gets an answer whose wait ends. ALLOC names the new MSHR with the miss's line
        and colour, MERGE that one or an MSHR that holds the line and colour and has not taken its first
@@ -1475,24 +1488,30 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        it allocated it (DR-14).
      - 1
      - pass
-     - 200 s
+     - 69 s
    * - ``gl_mshr_alloc:own``
      - The store buffer's request is accepted with an MSHR that holds its line and is not yet done, with
-       the new MSHR for its line and colour, or with the stale id 0.
+       the new MSHR for its line and colour, or with the stale id 0. It is accepted only while the store
+       buffer shows the registered copy on the port, and a new MSHR for it takes the port's line, colour,
+       request type and, for an Upgrade, its way.
      - 1
      - pass
-     - 34 s
+     - 25 s
    * - ``gl_mshr_alloc:victim``
      - An eviction never lands in the set of the previous cycle's allocation (DR-14), and it takes a way
        that the cache checked in that cycle for that set, with a write-back exactly when the way is in M
        (DR-15).
      - 1
      - pass
-     - 43 s
+     - 18 s
 
 The times are from one run of ``make formal`` on eight cores shared with other jobs at a load average of
 about 19, with a simulation build and ``make lint`` running beside it, which took 1,023 seconds in all.
 At a load of about 8 the runs before the load queue's and the allocator's took 95 seconds together.
+The allocator's eight runs were timed again once it registered the ownership request, with
+``dv/formal/run.sh`` (the script behind ``make formal``) limited to them by ``ONLY=gl_mshr_alloc``, two
+at a time, at a load average of about 15. They took 207 seconds in all. Without the two helper
+invariants of the registered request, ``gl_mshr_alloc:lines`` timed out at 600 seconds.
 ``make ci`` runs ``make formal`` after ``make test``.
 SymbiYosys, Yosys and the solvers are expected on ``PATH`` like the other Yosys tools, so ``.ci/run``
 installs nothing for it, and ``dv/formal/run.sh`` fails when Yices or Bitwuzla is missing.
@@ -1528,8 +1547,11 @@ The environments assume the following:
      - The MSHR state comes from a model of ``gl_mshr``'s entries. An allocation fills the named entry in
        phase SEND with its line, colour, way and count, and the entry then moves through WAIT, FILL
        (first beat), DONE (last beat) and free, at most one step a cycle, in cycles the solver picks.
-       Merges add to its count. LS3 shows the line and colour that LS2 showed in the cycle before. The
-       write-back buffer, victims, snoops, installs and the store buffer are free in every cycle.
+       Merges add to its count. LS3 shows the line and colour that LS2 showed in the cycle before. While
+       the store buffer raises its held flag, the port shows the copy that the allocator registered (the
+       request on the port if it was not taken, else the line shown next), and after a request that
+       takes a new MSHR the line shown next is another line, because the store buffer keeps one line per
+       address. The write-back buffer, victims, snoops and installs are free in every cycle.
    * - ``gl_fifo``, ``gl_rr_arb``, ``gl_dc_arb``, ``gl_stq_fwd:youngest``
      - None beyond reset.
 
@@ -1554,7 +1576,10 @@ giving FULL with nothing busy (``f_outcome_named``), allocating in the set of th
 allocation (``f_set_spaced``), taking pipe 0's victim way for the store buffer (``f_victim_checked``),
 letting the store buffer wait on a finished MSHR (``f_own_named``), allocating a line whose MSHR has
 taken its first beat, or allocating the store buffer's line while its MSHR is done (``f_alloc_new_line``
-both times). Two faults survived a bounded run of five cycles, and neither is unsafe. Without the match
+both times). For the registered ownership request, deciding it without the held flag failed
+``f_own_on_port`` and ``f_own_named``, giving an Upgrade's MSHR the victim way failed ``f_own_on_port``,
+and dropping the match against a load pipe's allocation of the previous cycle failed
+``f_alloc_new_line``. Two faults survived a bounded run of five cycles, and neither is unsafe. Without the match
 against the previous cycle's allocation, a miss to that line is held off by the set rule and retries
 instead of merging, and without the join of pipe 1 to pipe 0's new MSHR, pipe 1 retries. Both cost time
 only.
@@ -1562,7 +1587,9 @@ only.
 Left out of the formal runs:
 
 * The allocator's runs do not prove that a stale or waiting ownership request is accepted in the end,
-  and the rule that a way filled in the last 16 cycles is not taken as a victim has no proof. The MSHR
+  and the rule that a way filled in the last 16 cycles is not taken as a victim has no proof. The store
+  buffer's side of the held flag is assumed. ``gl_sbuf`` checks it with its own assertion
+  (``a_own_held_copy``) in simulation only. The MSHR
   model is not checked against ``gl_mshr`` itself, whose own assertions (``a_unique_line``,
   ``a_count_limit``) run in simulation.
 * The exposed-load proof starts from a cycle that the solver picks. That ``gl_dc`` raises
@@ -1570,8 +1597,8 @@ Left out of the formal runs:
   proved, so the proof covers the load queue's half of the rule.
 * The store-load proof takes the operation in LS3 from the unit's own copy of the LS2 signals, and the
   forwarding proof trusts the STQ to keep a store unready in a slot that is not live.
-* At a load of about 19, ``gl_mshr_alloc:lines`` and ``gl_stq_fwd:youngest`` took about six minutes
-  each against the 600-second limit, so a machine that is loaded more heavily can time them out.
+* At a load of about 19, ``gl_stq_fwd:youngest`` took about six minutes against the 600-second limit,
+  so a machine that is loaded more heavily can time it out.
 * The arbiter's bound counts advancing cycles. In cycles without an advance its grant may move, and no
   proof bounds how long the requesters go without an advance.
 * The write-back buffer's progress is only that a due step is offered. Entries are served lowest

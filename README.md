@@ -165,6 +165,9 @@ nothing lost or duplicated, credits, exclusive line states, forwarding from the 
 never from a younger one, flushes from the oldest store-load or exposed load, one MSHR per line, no merge
 after the first fill beat, and bounded progress), in 1,023 s on eight cores at a load average of about
 19 (`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
+Since the allocator registers the ownership request, its eight runs have been run again on their own
+with `dv/formal/run.sh` (`ONLY=gl_mshr_alloc`, two at a time) and all pass in 207 s at a load average of
+about 15. The other 15 runs were not run again after that change.
 
 `make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is
@@ -228,6 +231,12 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   to 8,824 and `prog_lrsc_snoop` 19,355 to 26,175 (not analysed further). No target covers atomics.
 - `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
   tests named there, because the RTL has no cover properties to count.
+- A store to a line that a load miss has just brought in asks the allocator for ownership once more
+  than it needs. The load's allocation puts the line's way into the victim history, and a request that
+  waits on the load's MSHR leaves the line's install in the line history, and only a stale request
+  clears either entry. So the first Upgrade after a fill in S, and the first request after a wait on the
+  fill, are taken as stale and cost one more lookup, about six cycles. No data is lost or duplicated
+  (`own_at_last_beat`, `make unit-dc`).
 - `make formal` covers nine units (`doc/test_plan.rst`). The arbiter's and write-back buffer's progress
   bounds count only cycles in which they advance, no proof shows that an ownership request is accepted
   in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,

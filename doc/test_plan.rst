@@ -816,6 +816,9 @@ Cache and MSHRs
        bytes reach the cache. In S the first Upgrade is taken as stale too, because the fill's own
        allocation left X's way in the victim history
      - ``own_at_last_beat``
+   * - Ownership requests shown a cycle ahead as the next line and taken in their first cycle on the
+       port, in random traffic with snoops and agent writes (the test fails if none is)
+     - ``random_mixed_next``
    * - A miss refused with every MSHR busy and woken by the last beat (DR-17)
      - ``dr17_full_wake``, ``bw_stream_miss``, and ``make formal`` (``gl_mshr_alloc:outcome``) for FULL
        only while something is busy

@@ -526,7 +526,10 @@ void Bench::sb_drive() {
     if (s.st != SbLine::NEED_OWN) s.need_own_since = cycle_;
   if (own_line_ < 0 && sb_show_next) {
     // Only the line shown as the next one in the cycle before moves onto the port
-    if (own_shown_ >= 0 && sb_[own_shown_].st == SbLine::NEED_OWN) own_line_ = own_shown_;
+    if (own_shown_ >= 0 && sb_[own_shown_].st == SbLine::NEED_OWN) {
+      own_line_ = own_shown_;
+      own_on_port_since_ = cycle_;
+    }
   } else if (own_line_ < 0 && cycle_ >= sb_own_not_before) {
     for (unsigned k = 0; k < SBUF_LINES; k++) {
       unsigned i = (sb_rr_ + k) % SBUF_LINES;
@@ -642,6 +645,7 @@ void Bench::sb_own_accept() {
     s.own_cycle = cycle_;
     own_ids_[id] = IdTrack{true, s.line, cycle_};
     own_log.push_back({cycle_, id});
+    if (sb_show_next && own_on_port_since_ == cycle_) own_first_cycle_takes++;
     if (id == 0) last_own_zero_ = cycle_;
     own_line_ = -1;
     last_progress_ = cycle_;

@@ -126,6 +126,7 @@ class Bench {
   uint64_t sb_writes_ok = 0, sb_writes_refused = 0;
   uint64_t sb_own_not_before = 0;   // no ownership request is registered before this cycle
   bool sb_show_next = false;        // show the next ownership request a cycle ahead, as gl_sbuf does
+  uint64_t own_first_cycle_takes = 0;   // requests taken in their first cycle on the port
 
   // Running
   void step();
@@ -265,6 +266,7 @@ class Bench {
   int own_line_ = -1;
   int own_shown_ = -1;
   int own_next_ = -1;
+  uint64_t own_on_port_since_ = ~uint64_t{0};
   int bank_line_ = -1;
   bool bank_write_ = false;
   uint64_t bank_wdata_ = 0;

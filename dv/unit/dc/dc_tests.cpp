@@ -903,12 +903,13 @@ BenchConfig random_config(uint64_t seed, bool errors) {
   return cfg;
 }
 
-bool random_mixed(Ctx &c, bool relookup) {
+bool random_mixed(Ctx &c, bool relookup, bool show_next = false) {
   BenchConfig cfg = random_config(c.seed, false);
   printf("  credits req %u wb %u snp-data %u rsp %u snp %u, store lines %u\n", cfg.l2.req_credits,
          cfg.l2.wb_credits, cfg.l2.snp_data_credits, cfg.l2.rsp_use, cfg.l2.snp_use, cfg.sb_active);
   Bench b(cfg, c.argc, c.argv);
   if (relookup) b.own_timeout = 2;
+  b.sb_show_next = show_next;
   std::vector<uint64_t> pool = random_pool(b);
   std::vector<uint64_t> lines;
   for (uint64_t pa : pool) lines.push_back(line_of(pa));
@@ -918,6 +919,11 @@ bool random_mixed(Ctx &c, bool relookup) {
   r.store_rate = 0.05 + double(c.seed % 6) * 0.05;
   if (!random_traffic(b, r, pool)) return false;
   bool ok = b.final_check();
+  if (show_next) {
+    printf("  %zu ownership requests taken, %llu of them in their first cycle on the port\n", b.own_log.size(),
+           (unsigned long long)b.own_first_cycle_takes);
+    ok = check(b, b.own_first_cycle_takes > 0, "requests shown a cycle ahead are taken on arrival") && ok;
+  }
   const L2Stats &s = b.l2().stats();
   printf("  %llu loads (%llu hit passes, %llu miss passes, %llu bank losses), %llu drain writes, "
          "%llu snoops (%llu with data), %llu agent writes, %llu WriteBacks (%llu dropped), %llu Upgrades "
@@ -935,6 +941,9 @@ bool random_mixed(Ctx &c, bool relookup) {
 // line up again, which keeps them clear of the held-request fault (own_request_held)
 bool test_random_mixed(Ctx &c) { return random_mixed(c, false); }
 bool test_random_mixed_relookup(Ctx &c) { return random_mixed(c, true); }
+
+// The same traffic with each ownership request shown as the next line a cycle ahead
+bool test_random_mixed_next(Ctx &c) { return random_mixed(c, false, true); }
 
 bool random_errors(Ctx &c, bool relookup) {
   BenchConfig cfg = random_config(c.seed, true);
@@ -1443,6 +1452,7 @@ int main(int argc, char **argv) {
       {"own_at_last_beat", test_own_at_last_beat},
       {"random_mixed", test_random_mixed},
       {"random_mixed_relookup", test_random_mixed_relookup},
+      {"random_mixed_next", test_random_mixed_next},
       {"random_errors", test_random_errors},
       {"random_errors_relookup", test_random_errors_relookup},
       {"reset_mid_traffic", test_reset_mid_traffic},

@@ -55,6 +55,10 @@ DCU_TESTS := \
   random_mixed_relookup:4 \
   random_mixed_relookup:5 \
   random_mixed_relookup:6 \
+  random_mixed_next:1 \
+  random_mixed_next:2 \
+  random_mixed_next:3 \
+  random_mixed_next:4 \
   random_errors:5 \
   random_errors:6 \
   random_errors_relookup:5 \

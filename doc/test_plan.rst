@@ -1456,32 +1456,32 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        registered is the copy that the store buffer keeps for it.
      - 1
      - pass
-     - 18 s
+     - 17 s
    * - ``gl_mshr_alloc:current``
      - Helper invariants: an LS4 line match registered in LS3, and a line match registered with the
        ownership request, against an MSHR that is still valid agrees with that MSHR's line (and for LS4
        its colour).
      - 1
      - pass
-     - 24 s
+     - 21 s
    * - ``gl_mshr_alloc:complete``
      - Helper invariants: every valid MSHR that holds an LS4 line was matched in LS3 or is the previous
        cycle's allocation, and every valid MSHR that holds the registered ownership request's line was
        matched when the request was registered or is the previous cycle's allocation by a load pipe.
      - 1
      - pass
-     - 62 s
+     - 45 s
    * - ``gl_mshr_alloc:lines``
      - No two MSHRs hold one line, under any colour, and a new MSHR never takes a line that an MSHR
        holds (DR-1 and DR-14).
      - 1
      - pass
-     - 124 s
+     - 85 s
    * - ``gl_mshr_alloc:counts``
      - No MSHR counts more than 8 merged loads, also when both pipes merge into it in one cycle.
      - 1
      - pass
-     - 58 s
+     - 31 s
    * - ``gl_mshr_alloc:outcome``
      - Every LS4 miss gets an answer whose wait ends. ALLOC names the new MSHR with the miss's line
        and colour, MERGE that one or an MSHR that holds the line and colour and has not taken its first
@@ -1491,7 +1491,7 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        it allocated it (DR-14).
      - 1
      - pass
-     - 69 s
+     - 27 s
    * - ``gl_mshr_alloc:own``
      - The store buffer's request is accepted with an MSHR that holds its line and is not yet done, with
        the new MSHR for its line and colour, or with the stale id 0. It is accepted only while the store
@@ -1499,22 +1499,22 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
        request type and, for an Upgrade, its way.
      - 1
      - pass
-     - 25 s
+     - 10 s
    * - ``gl_mshr_alloc:victim``
      - An eviction never lands in the set of the previous cycle's allocation (DR-14), and it takes a way
        that the cache checked in that cycle for that set, with a write-back exactly when the way is in M
        (DR-15).
      - 1
      - pass
-     - 18 s
+     - 7 s
 
 The times are from one run of ``make formal`` on eight cores shared with other jobs at a load average of
 about 19, with a simulation build and ``make lint`` running beside it, which took 1,023 seconds in all.
 At a load of about 8 the runs before the load queue's and the allocator's took 95 seconds together.
 The allocator's eight runs were timed again once it registered the ownership request, with
-``dv/formal/run.sh`` (the script behind ``make formal``) limited to them by ``ONLY=gl_mshr_alloc``, two
-at a time, at a load average of about 15. They took 207 seconds in all. Without the two helper
-invariants of the registered request, ``gl_mshr_alloc:lines`` timed out at 600 seconds.
+``make formal ONLY=gl_mshr_alloc`` (two at a time) at a load average of about 11, and took 124 seconds in
+all. Without the two helper invariants of the registered request, ``gl_mshr_alloc:lines`` timed out at
+600 seconds.
 ``make ci`` runs ``make formal`` after ``make test``.
 SymbiYosys, Yosys and the solvers are expected on ``PATH`` like the other Yosys tools, so ``.ci/run``
 installs nothing for it, and ``dv/formal/run.sh`` fails when Yices or Bitwuzla is missing.

@@ -166,8 +166,8 @@ never from a younger one, flushes from the oldest store-load or exposed load, on
 after the first fill beat, and bounded progress), in 1,023 s on eight cores at a load average of about
 19 (`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
 Since the allocator registers the ownership request, its eight runs have been run again on their own
-with `dv/formal/run.sh` (`ONLY=gl_mshr_alloc`, two at a time) and all pass in 207 s at a load average of
-about 15. The other 15 runs were not run again after that change.
+with `make formal ONLY=gl_mshr_alloc` and all pass in 124 s at a load average of about 11. The other 15
+runs were not run again after that change.
 
 `make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is

@@ -334,12 +334,12 @@ accepted stays marked stale once an event has hit it. A request is stale when:
 * its line was installed or lost to a snoop since the lookup, or its MSHR is completing,
 * for an Upgrade, the S way it names was taken as a victim or is reserved by another MSHR.
 
-An MSHR is completing from the cycle in which it takes its last fill beat until it is freed. The request
-is compared with the MSHRs in the cycle after the store buffer presents it and decided in the next, so a
-request decided while the line's MSHR is completing is stale, and one decided earlier waits on that MSHR
-and sees its ``fill_done``, which comes no earlier than the decision cycle plus one. For example, with the
-last beat taken in cycle f, a request compared in f is decided stale in f+1, and one compared in f-1 waits
-and sees ``fill_done`` in f+1 or later (``own_at_last_beat`` in the cache-cluster bench).
+An MSHR is completing from the cycle in which it takes its last fill beat until it is freed. The
+allocator compares a request with the MSHRs one cycle before it decides it. With the last beat taken in
+cycle f, a request compared in f is decided in f+1 while the MSHR is done but still valid, and is stale.
+One compared earlier waits on the MSHR and sees its ``fill_done``, which comes after the decision. So no
+request waits on a fill that has already gone (``own_at_last_beat`` in the cache-cluster bench, at f-2 to
+f+2).
 
 A stale request is accepted with MSHR id 0 without sending anything to the L2, and a fill of id 0
 without error follows, so the store buffer looks the line up again. Only one stale request is

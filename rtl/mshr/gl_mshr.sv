@@ -26,6 +26,8 @@ module gl_mshr
     input logic i_own_upgrade,
     input dc_way_t i_own_way,
     input logic i_own_held,
+    input logic i_own_atomic,
+    input logic i_own_error_taken,
     output logic o_own_ready,
     output mshr_id_t o_own_mshr_id,
     input logic i_own_next_valid,
@@ -131,7 +133,8 @@ module gl_mshr
   l2_req_op_e op_r[MSHR_NUM];
   wbb_id_t wbb_id_r[MSHR_NUM];
   logic [SECONDARY_WIDTH-1:0] count_r[MSHR_NUM];
-  logic [MSHR_NUM-1:0] own_r;
+  logic [MSHR_NUM-1:0] imprecise_r;
+  logic [MSHR_NUM-1:0] atomic_r;
   logic [MSHR_NUM-1:0] error_r;
   logic [MSHR_NUM-1:0] lost_r;
   logic [MSHR_NUM-1:0] wbb_wait_r;
@@ -646,7 +649,8 @@ module gl_mshr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-      own_r <= '0;
+      imprecise_r <= '0;
+      atomic_r <= '0;
       error_r <= '0;
       lost_r <= '0;
       wbb_wait_r <= '0;
@@ -674,7 +678,8 @@ module gl_mshr
         valid_r[alloc_new.id] <= 1'b1;
         phase_r[alloc_new.id] <= MSHR_SEND;
         count_r[alloc_new.id] <= alloc_new.count;
-        own_r[alloc_new.id] <= alloc_new.own;
+        imprecise_r[alloc_new.id] <= alloc_new.own && !i_own_atomic;
+        atomic_r[alloc_new.id] <= alloc_new.own && i_own_atomic;
         error_r[alloc_new.id] <= 1'b0;
         lost_r[alloc_new.id] <= 1'b0;
         wbb_wait_r[alloc_new.id] <= alloc_new.writeback;
@@ -715,6 +720,31 @@ module gl_mshr
     end
   end
 
+  // Ownership errors of the atomic engine. The port still shows a request in
+  // the cycle that allocates its MSHR, so the flags above take the engine's
+  // bit from it. The drain's errors are logged with the last response, but an
+  // atomic's error is logged only if no access took it, because a flush can
+  // cancel the atomic up to its fill_done. The engine tells us a cycle later.
+  logic atomic_error_r;
+  line_addr_t atomic_error_line_r;
+  l2_req_op_e atomic_error_op_r;
+  logic atomic_error_lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      atomic_error_r <= 1'b0;
+    end else begin
+      atomic_error_r <= fill_done_r.valid && fill_done_r.error && atomic_r[fill_done_r.mshr_id];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    atomic_error_line_r <= line_r[fill_done_r.mshr_id];
+    atomic_error_op_r   <= op_r[fill_done_r.mshr_id];
+  end
+
+  assign atomic_error_lost = atomic_error_r && !i_own_error_taken;
+
   // Wake, errors and protocol faults. Loads refused an MSHR wake with the
   // last beat's arrival, two cycles before the MSHR is free, so that their
   // replay reaches LS4 about when it can be allocated again.
@@ -731,14 +761,18 @@ module gl_mshr
       o_protocol_err <= 1'b0;
     end else begin
       wbb_wake_r <= wbb_freed;
-      o_err_valid <= (last_take && last_error && own_r[rsp_id]) || wbb_err_valid ||
-          (i_rsp_valid && nc_expected && nc_write_r && i_rsp.error);
+      o_err_valid <= (last_take && last_error && imprecise_r[rsp_id]) || wbb_err_valid ||
+          (i_rsp_valid && nc_expected && nc_write_r && i_rsp.error) || atomic_error_lost;
       o_protocol_err <= protocol_err_nxt;
     end
   end
 
+  // A lost atomic error goes first, because its response came earlier
   always_ff @(posedge i_clk) begin
-    if (wbb_err_valid) begin
+    if (atomic_error_lost) begin
+      o_err_addr <= line_base(atomic_error_line_r);
+      o_err_op   <= atomic_error_op_r;
+    end else if (wbb_err_valid) begin
       o_err_addr <= wbb_err_addr;
       o_err_op   <= L2_REQ_WRITEBACK;
     end else if (rsp_is_nc) begin
@@ -844,6 +878,17 @@ module gl_mshr
         !(valid_r[k] && valid_r[i] && (line_r[k] == line_r[i])));
     end
   end
+
+  // Ownership errors of the atomic engine
+  a_own_alloc_on_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_new.valid && alloc_new.own |-> i_own_valid && o_own_ready);
+  a_atomic_not_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (atomic_r & imprecise_r) == '0);
+  a_error_taken_after_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_own_error_taken |-> $past(
+      fill_done_r.valid && fill_done_r.error
+  ));
 `endif
 
 endmodule

@@ -60,6 +60,8 @@ module gl_sbuf
     output logic o_own_upgrade,
     output dc_way_t o_own_way,
     output logic o_own_held,
+    output logic o_own_atomic,
+    output logic o_own_error_taken,
     input logic i_own_ready,
     input mshr_id_t i_own_mshr_id,
     output logic o_own_next_valid,
@@ -406,6 +408,7 @@ module gl_sbuf
   assign o_own_colour = own_present ? colour_r[own_line_r] : head_own_colour;
   assign o_own_upgrade = own_present ? upgrade_r[own_line_r] : head_own_upgrade;
   assign o_own_way = own_present ? way_r[own_line_r] : head_own_way;
+  assign o_own_atomic = head_own_valid && !own_present;
 
   // The MSHRs decide a request from a copy they registered in the previous
   // cycle: the request on the port if it was not taken, else the line the pick
@@ -858,6 +861,7 @@ module gl_sbuf
       .i_own_ready(i_own_ready && !own_present),
       .i_own_mshr_id(i_own_mshr_id),
       .i_fill_done(i_fill_done),
+      .o_own_error_taken(o_own_error_taken),
       .o_bank_valid(head_bank_valid),
       .o_bank_write(head_bank_write),
       .o_bank_set(head_bank_set),

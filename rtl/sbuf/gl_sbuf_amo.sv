@@ -40,6 +40,7 @@ module gl_sbuf_amo
     input logic i_own_ready,
     input mshr_id_t i_own_mshr_id,
     input fill_done_t i_fill_done,
+    output logic o_own_error_taken,
 
     // Doubleword read or write
     output logic o_bank_valid,
@@ -479,6 +480,19 @@ module gl_sbuf_amo
       end
     end
   end
+
+  // Ownership error taken as the access fault, told a cycle after fill_done
+  logic own_error_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_error_taken_r <= 1'b0;
+    end else begin
+      own_error_taken_r <= (state_r == HEAD_OWN_WAIT) && (state_nxt == HEAD_DONE);
+    end
+  end
+
+  assign o_own_error_taken = own_error_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (lookup_done) begin

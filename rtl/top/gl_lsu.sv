@@ -333,6 +333,8 @@ module gl_lsu
   logic own_ready;
   mshr_id_t own_mshr_id;
   logic own_held;
+  logic own_atomic;
+  logic own_error_taken;
   logic own_next_valid;
   line_addr_t own_next_line;
   colour_t own_next_colour;
@@ -814,6 +816,8 @@ module gl_lsu
       .o_own_upgrade(own_upgrade),
       .o_own_way(own_way),
       .o_own_held(own_held),
+      .o_own_atomic(own_atomic),
+      .o_own_error_taken(own_error_taken),
       .i_own_ready(own_ready),
       .i_own_mshr_id(own_mshr_id),
       .o_own_next_valid(own_next_valid),
@@ -947,6 +951,8 @@ module gl_lsu
       .i_own_upgrade(own_upgrade),
       .i_own_way(own_way),
       .i_own_held(own_held),
+      .i_own_atomic(own_atomic),
+      .i_own_error_taken(own_error_taken),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
       .i_own_next_valid(own_next_valid),

@@ -377,6 +377,8 @@ module gl_dc_cluster_tb
       .i_own_upgrade(i_own_upgrade),
       .i_own_way(i_own_way),
       .i_own_held(i_own_held),
+      .i_own_atomic(1'b0),
+      .i_own_error_taken(1'b0),
       .o_own_ready(o_own_ready),
       .o_own_mshr_id(o_own_mshr_id),
       .i_own_next_valid(1'b0),

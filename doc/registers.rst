@@ -144,12 +144,14 @@ Error log
 ---------
 
 An imprecise error is an error response to a request that no instruction waits for: an ownership
-request of the store buffer, a WriteBack or a WriteNC of a committed I/O store. The first one sets
-ERR_STATUS.VALID and records its address and source. Later errors are not recorded until software
-clears VALID. An error reported in the same cycle as the write that clears VALID is recorded. ERR_ADDR
-holds the line's base address for an ownership request or a WriteBack and the byte address of the store
-for a WriteNC. If the store buffer and the MSHRs report an error in the same cycle, the store buffer's is
-recorded.
+request of the store buffer, a WriteBack or a WriteNC of a committed I/O store. The ownership request of
+an atomic at the ROB head is logged only if a flush cancelled the atomic before it took the error,
+because otherwise the atomic takes the error as a precise access fault (``interface.rst``). The first
+imprecise error sets ERR_STATUS.VALID and records its address and source. Later errors are not recorded
+until software clears VALID. An error reported in the same cycle as the write that clears VALID is
+recorded. ERR_ADDR holds the line's base address for an ownership request or a WriteBack and the byte
+address of the store for a WriteNC. If the store buffer and the MSHRs report an error in the same cycle,
+the store buffer's is recorded.
 
 ERR_STATUS.PROTOCOL is set by any message that no state of gl_mshr or gl_l2if expects, and stays set
 until it is cleared. Writing 1 to a bit of ERR_STATUS clears it, writing 0 leaves it. If a bit is set

@@ -296,9 +296,13 @@ as the access has not started. The engine's ownership request is the exception. 
 engine's state register alone and is not withdrawn in the flush cycle, because the flush compare and the
 allocator do not both fit in one cycle. If the allocator takes the request in that cycle, the MSHR sends its
 ReadUnique or Upgrade and installs the line in E or M like any other fill, and nothing waits for it. This is
-harmless, because fetching a line with ownership writes nothing. An error on that fill is logged as an
-imprecise ownership error, as for any ownership request. When the atomic comes back to the head, its
-lookup finds the line owned, or its request waits on that MSHR while the fill is still on its way. For example, an
-AMO whose ownership request has been on the port since cycle c-1, and is decided from its second cycle
-(``spec_cache.rst``), meets an inclusive flush of its ROB id in c. The allocator grants the request in c,
-the engine goes idle in c+1, and the line arrives later in E or M with no access behind it.
+harmless, because fetching a line with ownership writes nothing. An error on that fill, or on the fill of
+a request whose atomic a flush cancelled while it waited, is logged as an imprecise ownership error,
+because no access takes it. The engine tells the MSHRs in the cycle after the fill's completion whether it
+took the error, so such an error is reported three cycles later than the error of a store-buffer line,
+and another imprecise error whose response arrives up to two cycles after it is logged first. When the
+atomic comes back to the head, its lookup finds the line owned, or its request waits on that MSHR while
+the fill is still on its way and then takes the error itself. For example, an AMO whose ownership
+request has been on the port since cycle c-1, and is decided from its second cycle (``spec_cache.rst``),
+meets an inclusive flush of its ROB id in c. The allocator grants the request in c, the engine goes idle
+in c+1, and the line arrives later in E or M with no access behind it.

@@ -953,6 +953,9 @@ Errors
    * - Precise access fault of an atomic on an error on its ownership grant (cause 7 for AMO, 5 for LR),
        with the effective address as tval, translation off and on
      - ``atomic_own_error_bare``, ``atomic_own_error_sv39``, ``atomic_own_error_sv48``
+   * - Ownership error of an atomic that an interrupt flushed before it took the error, logged as
+       imprecise
+     - ``atomic_own_error_interrupt`` (fails, ``known_failures.txt``)
 
 Reset
 ~~~~~

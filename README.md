@@ -226,6 +226,13 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   several atomics in flight run slower. Measured with `make test` on the same harness before and after
   this rule: `prog_atomics` 48,364 to 49,602 cycles, `prog_amo_ops` 16,115 to 17,908, `prog_lrsc` 8,226
   to 8,824 and `prog_lrsc_snoop` 19,355 to 26,175 (not analysed further). No target covers atomics.
+- `atomic_own_error_interrupt` fails (`dv/tests/known_failures.txt`). Its interrupts flush atomics whose
+  ReadUnique then comes back with an error. No access takes those errors, so the first one is logged as
+  `doc/registers.rst` asks, but the scoreboard takes each of them for the lost stores of a store-buffer
+  line and expects the line's initial contents, so the values that the atomics wrote when they ran again
+  are not checked. Such an error is also reported three cycles later than a store-buffer line's
+  (`doc/spec_store.rst`), so another imprecise error that arrives up to two cycles after it is logged
+  first, where the harness expects the earlier one. No test makes two errors meet this closely.
 - `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
   tests named there, because the RTL has no cover properties to count.
 - `make formal` covers nine units (`doc/test_plan.rst`). The arbiter's and write-back buffer's progress

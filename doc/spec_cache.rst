@@ -410,9 +410,10 @@ Fill errors
 
 A beat with its error flag set is not written, and with an error on either beat no tag is written.
 ``fill_done`` carries the error, the way's reservation is released (the evicted way stays invalid), and
-the GrantAck is still sent. Loads waiting on that id complete with a load access fault. A store-buffer
-request logs an imprecise error (``spec_store.rst``), and an Upgrade that fails leaves the line in S. A
-prefetch waiting on the MSHR is dropped.
+the GrantAck is still sent. Loads waiting on that id complete with a load access fault. A request of the
+drain logs an imprecise error, and one of the head engine does so only if no atomic takes the error
+(``spec_store.rst``). An Upgrade that fails leaves the line in S. A prefetch waiting on the MSHR is
+dropped.
 
 Write-back buffer
 -----------------

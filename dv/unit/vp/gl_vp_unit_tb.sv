@@ -1,9 +1,11 @@
 // Unit testbench of the value table and the value prefetch engine, with the real address
-// pipes and MSHR allocator, and small models of the cache, store buffer and MSHRs around them
+// pipes and MSHR allocator, and small models of the cache, store buffer and MSHRs around them.
+// The address table's update queue sits beside them on banks in flops.
 module gl_vp_unit_tb;
   import gl_pkg::*;
   import gl_vt_pkg::*;
   import gl_mshr_pkg::*;
+  import gl_at_pkg::*;
 
   localparam int FILL_LATENCY = 20;
   localparam int SETTLE_LIMIT = 3000;
@@ -738,9 +740,247 @@ module gl_vp_unit_tb;
     end
   end
 
+  // Address-table update queue on four banks in flops, with no lookups
+  localparam int UPDATE_SOURCES = UPDATE_QUEUE_DEPTH + UPDATE_LANES;
+
+  at_train_t at_train[TRAIN_LANES];
+  logic [AT_BANKS-1:0] at_read_en;
+  at_row_t at_read_row[AT_BANKS];
+  at_entry_t at_read_data[AT_BANKS];
+  logic [AT_BANKS-1:0] at_read_valid;
+  logic [AT_BANKS-1:0] at_write_en;
+  at_row_t at_write_row[AT_BANKS];
+  at_entry_t at_write_data[AT_BANKS];
+  logic [UPDATE_SOURCES-1:0] at_key_valid;
+  pc_key_t at_key[UPDATE_SOURCES];
+  logic [UPDATE_SOURCES-1:0] at_key_hold;
+  at_entry_t at_bank[AT_BANKS][AT_ROWS];
+  logic at_bank_written[AT_BANKS][AT_ROWS];
+
+  gl_at_update u_at_update (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_train(at_train),
+      .i_lookup_banks('0),
+      .o_read_en(at_read_en),
+      .o_read_row(at_read_row),
+      .i_read_data(at_read_data),
+      .i_read_valid(at_read_valid),
+      .o_write_en(at_write_en),
+      .o_write_row(at_write_row),
+      .o_write_data(at_write_data),
+      .o_key_valid(at_key_valid),
+      .o_key(at_key),
+      .o_key_hold(at_key_hold)
+  );
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < AT_BANKS; b++) begin
+      if (at_read_en[b]) begin
+        at_read_data[b]  <= at_bank[b][at_read_row[b]];
+        at_read_valid[b] <= at_bank_written[b][at_read_row[b]];
+      end
+      if (!rst_n) begin
+        for (int r = 0; r < AT_ROWS; r++) begin
+          at_bank_written[b][r] <= 1'b0;
+        end
+      end else if (at_write_en[b]) begin
+        at_bank[b][at_write_row[b]] <= at_write_data[b];
+        at_bank_written[b][at_write_row[b]] <= 1'b1;
+      end
+    end
+  end
+
+  // Reference of the queue, written from the rules of the predictor specification: a cycle's
+  // records fit while the queue has room for them, counting one leaving record from 4 queued up,
+  // and the newest that do not fit are discarded. A discarded record marks every queued record
+  // of its load, and the older records of its cycle, as wrong, with its STQ flag added. Without
+  // lookups the oldest two leave together when they are in different banks or of one entry.
+  typedef struct {
+    at_train_t rec;
+    pc_key_t   key;
+  } model_rec_t;
+
+  typedef logic [PC_KEY_WIDTH:0] key_hold_t;
+
+  model_rec_t model_queue[$];
+  model_rec_t model_u1[$];
+  int model_discarded;
+  int model_discarded_flagged;
+  int model_max_queued;
+  int model_left;
+
+  function automatic pc_key_t train_key_of(input at_train_t rec);
+    return {rec.tag[KEY_TAG_BITS-1:0], rec.index};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_queue.delete();
+      model_u1.delete();
+      model_discarded = 0;
+      model_discarded_flagged = 0;
+      model_max_queued = 0;
+      model_left = 0;
+    end else begin
+      int room;
+      int leave;
+      model_rec_t incoming[$];
+
+      incoming.delete();
+      room = UPDATE_QUEUE_DEPTH - model_queue.size() + ((model_queue.size() >= 4) ? 1 : 0);
+      for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+        if (at_train[lane].valid) begin
+          incoming.push_back('{rec: at_train[lane], key: train_key_of(at_train[lane])});
+        end
+      end
+      for (int n = incoming.size() - 1; n >= room; n--) begin
+        model_discarded++;
+        model_discarded_flagged += int'(incoming[n].rec.used_wrong || incoming[n].rec.from_stq);
+        for (int i = 0; i < model_queue.size(); i++) begin
+          if (model_queue[i].key == incoming[n].key) begin
+            model_queue[i].rec.used_wrong = 1'b1;
+            model_queue[i].rec.from_stq |= incoming[n].rec.from_stq;
+          end
+        end
+        for (int older = 0; older < n; older++) begin
+          if (incoming[older].key == incoming[n].key) begin
+            incoming[older].rec.used_wrong = 1'b1;
+            incoming[older].rec.from_stq |= incoming[n].rec.from_stq;
+          end
+        end
+        incoming.pop_back();
+      end
+
+      model_u1.delete();
+      leave = 0;
+      if (model_queue.size() >= 1) leave = 1;
+      if (model_queue.size() >= 2 &&
+          ((model_queue[0].rec.index == model_queue[1].rec.index) ||
+           (model_queue[0].rec.index[AT_BANK_WIDTH-1:0] != model_queue[1].rec.index[AT_BANK_WIDTH-1:0]))) begin
+        leave = 2;
+      end
+      repeat (leave) model_u1.push_back(model_queue.pop_front());
+      model_left += leave;
+      foreach (incoming[i]) model_queue.push_back(incoming[i]);
+      if (model_queue.size() > model_max_queued) model_max_queued = model_queue.size();
+    end
+  end
+
+  // Training rules of the specification, for a record that leaves alone
+  function automatic at_entry_t model_train(input at_entry_t old, input logic hit,
+                                            input at_train_t rec);
+    at_entry_t entry;
+    vaddr_t diff;
+    logic fits;
+    logic same;
+    if (!hit) begin
+      return
+      '{
+          valid: 1'b1,
+          tag: rec.tag,
+          last: rec.va,
+          stride: '0,
+          conf: '0,
+          distance: 3'd1,
+          store_dep: rec.from_stq
+      }
+      ;
+    end
+    diff = rec.va - old.last;
+    fits = (diff[VA_WIDTH-1:STRIDE_WIDTH-1] == '0) || (diff[VA_WIDTH-1:STRIDE_WIDTH-1] == '1);
+    same = fits && (diff[STRIDE_WIDTH-1:0] == old.stride);
+    entry = old;
+    entry.last = rec.va;
+    entry.stride = same ? old.stride : diff[STRIDE_WIDTH-1:0];
+    entry.conf = (!same || rec.used_wrong || rec.from_stq) ? '0 :
+        ((old.conf == '1) ? old.conf : old.conf + 1'b1);
+    entry.distance = !same ? 3'd1 :
+        ((rec.confident && rec.pred_right && !rec.vt_hit && old.distance != '1) ?
+         old.distance + 1'b1 : old.distance);
+    entry.store_dep = old.store_dep || rec.from_stq;
+    return entry;
+  endfunction
+
+  // The records in U1 write their entries as the reference trains them, a chained pair once,
+  // and every record in flight shows its key and hold as the reference has them
+  at_entry_t model_entry[AT_ENTRIES];
+  logic model_entry_valid[AT_ENTRIES];
+  int at_writes;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      at_writes = 0;
+      for (int e = 0; e < AT_ENTRIES; e++) model_entry_valid[e] = 1'b0;
+    end else begin
+      logic [AT_BANKS-1:0] want_write;
+      at_row_t want_row[AT_BANKS];
+      at_entry_t want_data[AT_BANKS];
+      key_hold_t want_keys[$];
+      key_hold_t seen_keys[$];
+
+      want_write = '0;
+      want_keys.delete();
+      seen_keys.delete();
+      foreach (model_u1[i]) begin
+        int e;
+        at_bank_t b;
+        e = int'(model_u1[i].rec.index);
+        b = index_bank(model_u1[i].rec.index);
+        model_entry[e] = model_train(
+          model_entry[e],
+          model_entry_valid[e] && (model_entry[e].tag == model_u1[i].rec.tag),
+          model_u1[i].rec
+        );
+        model_entry_valid[e] = 1'b1;
+        want_write[b] = 1'b1;
+        want_row[b] = index_row(model_u1[i].rec.index);
+        want_data[b] = model_entry[e];
+      end
+      for (int b = 0; b < AT_BANKS; b++) begin
+        if (at_write_en[b] != want_write[b] ||
+            (want_write[b] && (at_write_row[b] != want_row[b] || at_write_data[b] != want_data[b]))) begin
+          fail($sformatf(
+               "bank %0d write %b row %0d data %h, the reference writes %b row %0d data %h",
+               b,
+               at_write_en[b],
+               at_write_row[b],
+               at_write_data[b],
+               want_write[b],
+               want_row[b],
+               want_data[b]
+               ));
+        end
+        at_writes += int'(at_write_en[b]);
+      end
+
+      foreach (model_queue[i]) begin
+        want_keys.push_back(
+            {model_queue[i].key, model_queue[i].rec.used_wrong || model_queue[i].rec.from_stq});
+      end
+      foreach (model_u1[i]) begin
+        want_keys.push_back({model_u1[i].key, model_u1[i].rec.used_wrong || model_u1[i].rec.from_stq
+                            });
+      end
+      for (int i = 0; i < UPDATE_SOURCES; i++) begin
+        if (at_key_valid[i]) seen_keys.push_back({at_key[i], at_key_hold[i]});
+      end
+      want_keys.sort();
+      seen_keys.sort();
+      if (want_keys != seen_keys) begin
+        fail($sformatf(
+             "records in flight show keys and holds %p, the reference has %p", seen_keys, want_keys
+             ));
+      end
+    end
+  end
+
   // Stimulus helpers, all driven on the falling edge
   task automatic idle_inputs();
     issue_valid = '0;
+    for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+      at_train[lane] = '0;
+    end
     cand_valid = '0;
     lookup_valid = '0;
     update = '0;
@@ -1516,6 +1756,71 @@ module gl_vp_unit_tb;
     $display("same_row_read_write: %0d lookups met the fill that replaced their way", collisions);
   endtask
 
+  // Two records a cycle for two entries of AT bank 0 (rows 4 and 0) for 32 cycles, as from a
+  // full LDQ committing two loads a cycle. The records alternate between the two loads, so no two
+  // of one entry meet at the head. One single record halfway swaps the lanes, so each load is the
+  // second of its cycle for 16 cycles, and each carries a flag once while the queue is full. The
+  // reference above checks every write, key and hold.
+  task automatic test_update_queue_full();
+    localparam int COMMIT_CYCLES = 32;
+    localparam int FLAG_STQ_CYCLE = 12;
+    localparam int FLAG_WRONG_CYCLE = 26;
+    localparam at_index_t INDEX_A = {7'd4, 2'd0};
+    localparam at_index_t INDEX_B = {7'd0, 2'd0};
+    int records;
+    int instance_a;
+    int instance_b;
+    instance_a = 0;
+    instance_b = 0;
+    records = 0;
+    for (int c = 0; c <= COMMIT_CYCLES; c++) begin
+      for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+        logic load_b;
+        load_b = (c < COMMIT_CYCLES / 2) ? (lane == 1) : (lane == 0);
+        at_train[lane] = '0;
+        if (c == COMMIT_CYCLES / 2) begin
+          load_b = 1'b0;
+          if (lane == 1) continue;
+        end
+        at_train[lane].valid = 1'b1;
+        at_train[lane].index = load_b ? INDEX_B : INDEX_A;
+        at_train[lane].tag = load_b ? 16'h5a5a : 16'h1234;
+        at_train[lane].va = load_b ? vaddr_t'(48'h9000 + 16 * instance_b) :
+            vaddr_t'(48'h8000 + 8 * instance_a);
+        at_train[lane].from_stq = load_b && (c == FLAG_STQ_CYCLE);
+        at_train[lane].used_wrong = !load_b && (c == FLAG_WRONG_CYCLE);
+        if (load_b) begin
+          instance_b++;
+        end else begin
+          instance_a++;
+        end
+        records++;
+      end
+      cycles(1);
+    end
+    for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+      at_train[lane] = '0;
+    end
+    cycles(20);
+
+    $display("update_queue_full: %0d records, %0d discarded, %0d bank writes, at most %0d queued",
+             records, model_discarded, at_writes, model_max_queued);
+    if (model_discarded_flagged != 2 || model_max_queued != UPDATE_QUEUE_DEPTH) begin
+      fail($sformatf(
+           "%0d flagged records discarded and at most %0d queued, so the stimulus misses the case",
+           model_discarded_flagged,
+           model_max_queued
+           ));
+    end
+    if (model_left != records - model_discarded || model_queue.size() != 0 || model_u1.size() != 0) begin
+      fail($sformatf("%0d records trained of %0d kept", model_left, records - model_discarded));
+    end
+    if (!model_entry[INDEX_B].store_dep) begin
+      fail(
+          "the discarded record that took STQ bytes left its entry without the store-dependent bit");
+    end
+  endtask
+
   // Random candidates, stores, drains, snoops, core loads, fill errors, context changes and
   // engine switches over a small set of lines, checked by the per-cycle entry check and by the
   // counters adding up at the end
@@ -1632,6 +1937,7 @@ module gl_vp_unit_tb;
       "update_beside_fill": test_update_beside_fill();
       "update_beside_fill_rows": test_update_beside_fill_rows();
       "same_row_read_write": test_same_row_read_write();
+      "update_queue_full": test_update_queue_full();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(10);

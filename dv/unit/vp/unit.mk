@@ -1,4 +1,4 @@
-# Value-table and prefetch-engine unit testbench (gl_vt, gl_vpf): make unit-vp
+# Unit testbench of the value table, the prefetch engine and the AT update queue: make unit-vp
 
 VPU_DIR := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
 VPU_ROOT := $(abspath $(VPU_DIR)/../../..)
@@ -12,10 +12,11 @@ VPU_JOBS ?= $(shell nproc)
 VPU_TIMEOUT ?= 300
 
 # Packages first, then the address pipes, the MSHR allocator and the predictor's own units
-VPU_PKGS := rtl/common/gl_pkg.sv rtl/agu/gl_agu_pkg.sv rtl/mshr/gl_mshr_pkg.sv rtl/vp/gl_vt_pkg.sv
+VPU_PKGS := rtl/common/gl_pkg.sv rtl/agu/gl_agu_pkg.sv rtl/mshr/gl_mshr_pkg.sv rtl/vp/gl_vt_pkg.sv \
+  rtl/vp/gl_at_pkg.sv
 VPU_RTL := $(VPU_PKGS) rtl/agu/gl_agu.sv rtl/agu/gl_agu_check.sv rtl/agu/gl_agu_dtlb.sv \
   rtl/agu/gl_agu_pma.sv rtl/agu/gl_agu_walk.sv rtl/mshr/gl_mshr_alloc.sv \
-  rtl/common/gl_ram_1r1w_mask.sv rtl/vp/gl_vt.sv rtl/vp/gl_vpf.sv
+  rtl/common/gl_ram_1r1w_mask.sv rtl/vp/gl_vt.sv rtl/vp/gl_vpf.sv rtl/vp/gl_at_update.sv
 
 # Test name and seed; the seed matters only to the random test
 VPU_TESTS := \
@@ -30,6 +31,7 @@ VPU_TESTS := \
   update_beside_fill:1 \
   update_beside_fill_rows:1 \
   same_row_read_write:1 \
+  update_queue_full:1 \
   random:1 \
   random:2 \
   random:3

@@ -216,6 +216,9 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   finds the surviving store itself (unit bench `rewind_dispatch`), but no top-level test reaches that
   case, because the core model dispatches three cycles after decode. No test runs the product's clear
   period of 2^20 cycles. The clear is tested at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
+- The AT update queue overflows when two loads of one bank commit at full rate for more than a few
+  cycles, and the assertion `a_no_update_dropped` fails in `vp_queue_overflow` and in the predictor unit
+  bench's `update_queue_full`. The specification gives no behaviour for a full queue yet.
 - Mutant row m48 survives its tests and is listed in `dv/tests/known_failures.txt`, so it does not fail
   `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. The
   other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).

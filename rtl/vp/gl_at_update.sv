@@ -3,7 +3,9 @@
 // the two-entry write-through buffer of recent writes if it is there and from
 // its bank otherwise, and U1 applies the training rules and writes the entry
 // back to its bank and to the buffer. Two updates of one entry leave together
-// and are chained in U1, so a load committing on both lanes keeps up.
+// and are chained in U1, so a load committing on both lanes keeps up. A record
+// that finds the queue full is discarded and marks the queued records of its
+// load as wrong.
 module gl_at_update
   import gl_pkg::*;
   import gl_at_pkg::*;
@@ -46,6 +48,17 @@ module gl_at_update
   occupancy_t pop_count;
   logic urgent;
 
+  // Records taken and discarded
+  occupancy_t room;
+  logic [TRAIN_LANES-1:0] push;
+  logic [TRAIN_LANES-1:0] discard;
+  pc_key_t train_key[TRAIN_LANES];
+  at_train_t push_rec[TRAIN_LANES];
+  logic [UPDATE_QUEUE_DEPTH-1:0] mark_wrong;
+  logic [UPDATE_QUEUE_DEPTH-1:0] mark_stq;
+  logic [UPDATE_LANES-1:0] head_mark_wrong;
+  logic [UPDATE_LANES-1:0] head_mark_stq;
+
   // U0
   at_train_t head[UPDATE_LANES];
   logic [UPDATE_LANES-1:0] head_valid;
@@ -78,6 +91,8 @@ module gl_at_update
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
       head[lane] = queue_r[read_ptr_r+queue_ptr_t'(lane)];
       head_valid[lane] = occupancy_r > occupancy_t'(lane);
+      head_mark_wrong[lane] = mark_wrong[read_ptr_r+queue_ptr_t'(lane)];
+      head_mark_stq[lane] = mark_stq[read_ptr_r+queue_ptr_t'(lane)];
     end
   end
 
@@ -133,12 +148,55 @@ module gl_at_update
     end
   end
 
+  // Room for this cycle's records. From the watermark up the oldest record
+  // leaves in every cycle, so a full queue still takes one record. The room
+  // comes from flops alone, to keep the decode lookups off the push.
+  assign room = occupancy_t'(UPDATE_QUEUE_DEPTH) - occupancy_r + occupancy_t'(urgent);
+
+  always_comb begin
+    for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+      train_key[lane] = pc_key(i_train[lane].index, i_train[lane].tag);
+      push[lane] = i_train[lane].valid && ((lane == 0) || (occupancy_t'(lane) < room));
+      discard[lane] = i_train[lane].valid && !push[lane];
+    end
+  end
+
+  // Discarded records mark every queued record of their load, and the older
+  // records of their own cycle, as wrong. The marked records hold lookups of
+  // the load until they write its entry, with confidence 0. Without the mark a
+  // lookup before that write would be predicted one stride short, because the
+  // discarded instance is neither counted nor in the entry.
+  always_comb begin
+    for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
+      mark_wrong[i] = 1'b0;
+      mark_stq[i]   = 1'b0;
+      for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+        if (discard[lane] && o_key_valid[i] && (o_key[i] == train_key[lane])) begin
+          mark_wrong[i] = 1'b1;
+          mark_stq[i]   = mark_stq[i] || i_train[lane].from_stq;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+      push_rec[lane] = i_train[lane];
+      for (int younger = lane + 1; younger < TRAIN_LANES; younger++) begin
+        if (discard[younger] && (train_key[younger] == train_key[lane])) begin
+          push_rec[lane].used_wrong = 1'b1;
+          push_rec[lane].from_stq   = push_rec[lane].from_stq || i_train[younger].from_stq;
+        end
+      end
+    end
+  end
+
   // Queue pointers
   always_comb begin
     push_count = '0;
     pop_count  = '0;
     for (int lane = 0; lane < TRAIN_LANES; lane++) begin
-      push_count = push_count + occupancy_t'(i_train[lane].valid);
+      push_count = push_count + occupancy_t'(push[lane]);
     end
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
       pop_count = pop_count + occupancy_t'(pop[lane]);
@@ -157,12 +215,19 @@ module gl_at_update
     end
   end
 
+  // A slot that leaves and is filled again in one cycle takes the new record
   always_ff @(posedge i_clk) begin
     queue_ptr_t slot;
+    for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
+      if (mark_wrong[i]) begin
+        queue_r[i].used_wrong <= 1'b1;
+        queue_r[i].from_stq   <= queue_r[i].from_stq || mark_stq[i];
+      end
+    end
     slot = write_ptr_r;
     for (int lane = 0; lane < TRAIN_LANES; lane++) begin
-      if (i_train[lane].valid) begin
-        queue_r[slot] <= i_train[lane];
+      if (push[lane]) begin
+        queue_r[slot] <= push_rec[lane];
         slot = slot + 1'b1;
       end
     end
@@ -182,6 +247,10 @@ module gl_at_update
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
       u1_rec_r[lane] <= head[lane];
+      if (head_mark_wrong[lane]) begin
+        u1_rec_r[lane].used_wrong <= 1'b1;
+        u1_rec_r[lane].from_stq   <= head[lane].from_stq || head_mark_stq[lane];
+      end
     end
     u1_chain_r <= pop[1] && same_index;
     u1_chain_fits_r <= stride_fits(chain_diff);
@@ -380,19 +449,44 @@ module gl_at_update
   longint stat_confident;
   longint stat_right;
   longint stat_chained;
+  longint stat_discarded;
+  longint stat_unmarked;
   int stat_most_queued;
+  logic [TRAIN_LANES-1:0] unmarked;
+
+  // Discards that found no other record of their load to mark
+  always_comb begin
+    for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+      unmarked[lane] = discard[lane];
+      for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
+        if (o_key_valid[i] && (o_key[i] == train_key[lane])) begin
+          unmarked[lane] = 1'b0;
+        end
+      end
+      for (int older = 0; older < lane; older++) begin
+        if (push[older] && (train_key[older] == train_key[lane])) begin
+          unmarked[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_trained <= 0;
       stat_confident <= 0;
       stat_right <= 0;
       stat_chained <= 0;
+      stat_discarded <= 0;
+      stat_unmarked <= 0;
       stat_most_queued <= 0;
     end else begin
       if (int'(occupancy_r) > stat_most_queued) begin
         stat_most_queued <= int'(occupancy_r);
       end
-      stat_trained <= stat_trained + longint'(push_count);
+      stat_trained <= stat_trained + longint'(push_count) + longint'($countones(discard));
+      stat_discarded <= stat_discarded + longint'($countones(discard));
+      stat_unmarked <= stat_unmarked + longint'($countones(unmarked));
       stat_confident <= stat_confident + longint'(i_train[0].valid && i_train[0].confident) +
           longint'(i_train[1].valid && i_train[1].confident);
       stat_right <= stat_right +
@@ -403,17 +497,62 @@ module gl_at_update
   end
 
   final begin
-    $display("gl_at: trained %0d confident %0d address right %0d chained pairs %0d most queued %0d",
-             stat_trained, stat_confident, stat_right, stat_chained, stat_most_queued);
+    $display(
+        "gl_at: trained %0d confident %0d address right %0d chained pairs %0d most queued %0d discarded %0d unmarked %0d",
+        stat_trained, stat_confident, stat_right, stat_chained, stat_most_queued, stat_discarded,
+        stat_unmarked);
   end
 
   if (UPDATE_QUEUE_DEPTH != (1 << UPDATE_QUEUE_PTR_WIDTH)) begin : g_depth_check
     $error("gl_at_update: pointer arithmetic needs a power-of-two depth");
   end
 
-  a_no_update_dropped :
+  a_queue_within_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (occupancy_r + push_count - pop_count) <= occupancy_t'(UPDATE_QUEUE_DEPTH));
+  a_discard_only_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (discard != '0) |-> (occupancy_r == occupancy_t'(UPDATE_QUEUE_DEPTH)));
+  a_discard_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push[1] |-> push[0]);
+
+  // In the cycle after a discard every record of that load in the queue or U1
+  // carries the wrong flag, and the STQ flag if the discarded record had it
+  logic [TRAIN_LANES-1:0] discard_r;
+  pc_key_t discard_key_r[TRAIN_LANES];
+  logic [TRAIN_LANES-1:0] discard_stq_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r <= '0;
+    end else begin
+      discard_r <= discard;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < TRAIN_LANES; lane++) begin
+      discard_key_r[lane] <= train_key[lane];
+      discard_stq_r[lane] <= i_train[lane].from_stq;
+    end
+  end
+
+  for (genvar lane = 0; lane < TRAIN_LANES; lane++) begin : g_discard_checks
+    for (genvar i = 0; i < UPDATE_QUEUE_DEPTH + UPDATE_LANES; i++) begin : g_record
+      logic used_wrong;
+      logic from_stq;
+      if (i < UPDATE_QUEUE_DEPTH) begin : g_queue
+        assign used_wrong = queue_r[i].used_wrong;
+        assign from_stq   = queue_r[i].from_stq;
+      end else begin : g_u1
+        assign used_wrong = u1_rec_r[i-UPDATE_QUEUE_DEPTH].used_wrong;
+        assign from_stq   = u1_rec_r[i-UPDATE_QUEUE_DEPTH].from_stq;
+      end
+      a_discard_marks_load :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        discard_r[lane] && o_key_valid[i] && (o_key[i] == discard_key_r[lane]) |->
+          used_wrong && (from_stq || !discard_stq_r[lane]));
+    end
+  end
   a_train_lanes_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_train[1].valid |-> i_train[0].valid);
   a_pop_in_order :

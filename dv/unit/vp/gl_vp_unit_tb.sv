@@ -1815,6 +1815,13 @@ module gl_vp_unit_tb;
     if (model_left != records - model_discarded || model_queue.size() != 0 || model_u1.size() != 0) begin
       fail($sformatf("%0d records trained of %0d kept", model_left, records - model_discarded));
     end
+    if (u_at_update.stat_discarded != longint'(model_discarded)) begin
+      fail($sformatf(
+           "the report counts %0d discarded records, the reference %0d",
+           u_at_update.stat_discarded,
+           model_discarded
+           ));
+    end
     if (!model_entry[INDEX_B].store_dep) begin
       fail(
           "the discarded record that took STQ bytes left its entry without the store-dependent bit");

@@ -51,9 +51,9 @@ Built and running at the top level:
   between finds the surviving store itself), clears itself
   every 2^20 cycles and withholds value predictions from loads that depend on a store in flight.
 - The load value predictor: a 512-entry address table in register-file macros with two lookups per
-  cycle, counting of in-flight instances and training at commit through an update queue, a 64-entry
-  value table kept coherent with committed stores, atomics, snoops and evictions, and a prefetch engine
-  with 8 outstanding prefetches in idle load-pipe slots. The value table's data sits in two register-file
+  cycle, counting of in-flight instances and training at commit through an update queue that discards
+  and marks records when full, a 64-entry value table kept coherent with committed stores, atomics,
+  snoops and evictions, and a prefetch engine with 8 outstanding prefetches in idle load-pipe slots. The value table's data sits in two register-file
   macros, one per lookup lane. A prediction's valid flag leaves a flop three cycles after the decode
   lookup, with the value as a late output of the same cycle, and it is withheld while a store or atomic
   to its doubleword may still be in flight.
@@ -216,9 +216,13 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   finds the surviving store itself (unit bench `rewind_dispatch`), but no top-level test reaches that
   case, because the core model dispatches three cycles after decode. No test runs the product's clear
   period of 2^20 cycles. The clear is tested at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
-- The AT update queue overflows when two loads of one bank commit at full rate for more than a few
-  cycles, and the assertion `a_no_update_dropped` fails in `vp_queue_overflow` and in the predictor unit
-  bench's `update_queue_full`. The specification gives no behaviour for a full queue yet.
+- A full AT update queue discards the second record of a cycle and marks the queued records of its load,
+  so the load is held until its entry is written with confidence 0. A discarded record that finds no
+  other record of its load in the queue marks nothing. If that entry is confident with a nonzero stride,
+  a lookup before the load's next record is written can be predicted one or more strides short, and a
+  discarded STQ flag is lost, so the load can be predicted while a store is in flight
+  (`spec_predictor.rst`, "Queue overflow"). The check in LS3 catches the wrong value and flushes. The
+  `gl_at` report line counts these discards as unmarked.
 - Mutant row m48 survives its tests and is listed in `dv/tests/known_failures.txt`, so it does not fail
   `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. The
   other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).

@@ -709,6 +709,10 @@ Where requests meet
        training write finds the old entry.
    * - Periodic clear of the store sets and a training write in one cycle
      - The training write stands.
+   * - Two load commits in one cycle and a full address-table update queue
+     - Both commits are taken. The training record of the second is discarded, and the queued records
+       of its load are marked as wrong, so lookups of that load get no prediction until it has retrained
+       (``spec_predictor.rst``, "Queue overflow").
    * - Prefetch fill and store or snoop
      - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed
        store, AMO or SC to its doubleword, or a context change came in the prefetch's LS2 or LS3 cycle or

@@ -306,15 +306,91 @@ bank has one write port.
 
 Lookups have the read port of a bank first, and updates use it in the other cycles. When the queue holds 4
 or more records at the start of a cycle, updates take the read ports they need before lookups, which then
-make no prediction. Updates are never dropped from the queue, because the LSU cannot refuse a load
-commit, and only the reset sweep above discards their writes. The queue drains two records per cycle as
-long as its oldest two are in different banks or share an entry. Two loads that
-commit in one cycle and are less than 16 bytes apart are always in different banks, so a sustained stream
-of one-bank pairs needs a taken branch between the two loads of every commit group and more than four
-distinct loads in the loop. The assertion ``a_no_update_dropped`` checks in simulation that the queue never
-overflows. It has not failed in the tests run so far, but no proof bounds the queue for every program.
-In the 40 predictor tests of the default build (``vp_*`` and ``reg_reset_one_cycle``, ``make tb-tests``)
-the queue never held more than 4 records. A queue of 4 with a watermark of 2 was tried and cost
+make no prediction, so from 4 records up the oldest record leaves in every cycle. The queue drains two
+records per cycle as long as its oldest two are in different banks or share an entry, and one otherwise.
+
+Two loads that commit in one cycle and are less than 16 bytes apart are always in different banks. Two
+distinct loads in one bank with a taken branch between them are enough to outrun the queue, whatever the
+depth of the write-through buffer, because the limit is the bank's single write port. Take this loop:
+
+.. code-block:: none
+
+   0x1000: ld   a0, 0(s0)
+   0x1004: j    0x1040
+   0x1040: ld   a1, 8(s0)
+   0x1044: addi s2, s2, -1
+   0x1048: bnez s2, 0x1000
+
+Both loads are in bank 0, in rows 4 and 0. A miss at the ROB head lets the LDQ fill with completed
+instances, which then commit four instructions a cycle, that is 8 loads every 5 cycles. One record
+leaves per cycle, so the queue gains 0.6 records a cycle and is full after about 14 cycles. The commit
+interface also allows two load commits in every cycle for up to 32 cycles from a full LDQ.
+
+Queue overflow
+~~~~~~~~~~~~~~
+
+The LSU cannot refuse a load commit, so a record that does not fit in the queue is discarded. A cycle's
+records are taken while the queue has room for them, and the room counts the record that leaves in that
+cycle when the queue holds 4 or more, as above. The room is 8 minus the records queued, plus one from 4
+records up. It comes from flops only, so the decode lookups stay off the push. As a result only a full
+queue discards, and it then takes the first record of the cycle and discards the second. A discarded
+record leaves the in-flight count in its commit cycle, as a record whose write the reset sweep drops does.
+
+A lost record leaves a hole in its entry's history. The entry's last address stays one instance behind,
+and the lost instance is no longer counted, so a lookup made before the load's next write would be
+predicted one stride short. To avoid that wrong prediction, the discarded record marks every record with
+the same PC key that is still in the queue as a wrong used prediction, and adds its STQ flag to them. This
+includes a record that leaves for U1 in that cycle and the first record of the discarded one's own cycle.
+The marked records hold every lookup of the load until they write its entry, and the entry is written with
+confidence 0 and, if the discarded record took a byte from the STQ, with the store-dependent bit. A
+discarded record that carried the wrong-prediction or STQ flag therefore passes both on to the marked
+records, and the load is held as long as it would have been. A loop-invariant load, for which the hole
+would have done no harm, loses its confidence in the same way and regains it after seven more instances.
+
+For example, with the queue full in the loop above, the loads at 0x1000 and 0x1040 commit together in
+one cycle, and the record of the load at 0x1040 is discarded. The queue holds older records of that load,
+so they are marked, the load is withheld until the newest of them has set its confidence to 0, and it
+retrains from there.
+
+A discarded record with no other record of its key in the queue marks nothing. A record of the load that
+is in U1 in that cycle is written in the same cycle and cannot be marked. This happens when the queue and
+the first record of the cycle hold only other loads, for example in the loop above once the queue has
+filled with records of 0x1000 because those of 0x1040 were discarded for several cycles in a row. The
+earlier discards of such a run have marked the load, so its entry is usually at confidence 0 already. If
+the entry is confident with a nonzero stride, though, a lookup made before the load's next record is
+written can be predicted one or more strides short, and a lost STQ flag leaves the entry confident and
+without the store-dependent bit, so the load can be predicted while a store is in flight. The check in
+LS3 catches every such wrong value and flushes, so committed values are right in every case, and the
+wrong instance's own record sets the confidence to 0. The ``gl_at`` report line counts these discards as
+unmarked.
+
+These assertions check the rule in every simulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Checks
+   * - ``a_queue_within_depth``
+     - The queue never holds more than 8 records.
+   * - ``a_discard_only_when_full``
+     - A record is discarded only when 8 records are queued at the start of the cycle.
+   * - ``a_discard_newest``
+     - The second record of a cycle is taken only if the first one is.
+   * - ``a_discard_marks_load``
+     - In the cycle after a discard, every record of the same PC key in the queue or in U1 carries the
+       wrong flag, and the STQ flag if the discarded record had it.
+
+In the 24 predictor tests of the default build run with this rule (``vp_tight_loop``, ``vp_record_four``,
+``vp_record_fields``, the 20 ``vp_stride_*`` and ``reg_reset_one_cycle``, ``make tb-tests``), the queue
+never held more than 4 records, nothing was discarded, and every coverage and accuracy figure was the
+same as before the rule. ``vp_queue_overflow`` runs the loop above behind a cache miss every eight
+iterations. The queue reaches 8 records and discards 1,062 of 8,704 records, none of them unmarked, and the
+run has 100% accuracy but only 7.07% coverage. Its lookups find a confident entry 1,058 times in 8,704,
+where the predictor model has 8,631 at confidence 7, because every discard takes the load it marks back
+to confidence 0. A third of the lookups (2,950) also lose their bank to the other load of the pair in
+decode (``make tb-tests``). A queue of 4 with a watermark of 2 was tried earlier and cost
 ``vp_record_four`` a quarter of its predictions (72.84% against its 90% floor), because updates then take
 the read ports from lookups twice as early.
 
@@ -322,8 +398,8 @@ At the end of a simulation ``gl_at`` prints two report lines: its lookups, those
 update reads, the confident lookups, VT hits and predictions, the usable predictions withheld by the
 store match, by an atomic and by the store-dependent condition (each counted once, in that order), and
 then the training records, how many were
-confident and how many of those had the right address, the chained pairs and the largest number of
-records the queue held.
+confident and how many of those had the right address, the chained pairs, the largest number of
+records the queue held, the discarded records and how many of those marked nothing.
 
 Address prediction measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -641,7 +717,9 @@ cycle the bench checks that each valid VT entry lies on a line the cache model h
 location, or on the location evicted in the cycle before, and carries the committed value in the rows of
 both data macros, and that no eviction takes a way that another MSHR will fill. The value of every lookup
 that hits is checked in the next cycle against the memory that the lookup saw.
-Its directed tests are:
+Beside them the bench runs gl_at_update on four banks in flops, with a reference queue written from the
+rules above. In every cycle the reference checks each bank write and the key and hold of every record in
+the queue and in U1. Its directed tests are:
 
 .. list-table::
    :header-rows: 1
@@ -689,6 +767,12 @@ Its directed tests are:
      - A lookup in the cycle its row is written, by a store's update (three byte masks), by a fill over
        a valid way and by a demand fill that rewrites its own way, must miss, and the row must read
        back the new value in the next cycle.
+   * - ``update_queue_full``
+     - Two records a cycle for two entries of bank 0 (rows 4 and 0) for 32 cycles, with one single record
+       halfway so that each load is the second of its cycle for 16 cycles. The queue must fill, discard
+       the second record of each full cycle, mark the queued records of the discarded one's load, and
+       pass on one discarded STQ flag and one discarded wrong flag. The report's discard count must match
+       the reference.
    * - ``random`` (seeds 1 to 3)
      - 6,000 cycles of random candidates on both lanes, stores and drains, snoops, core loads, bank
        denials, fill errors, context changes and engine switches over twelve lines in four cache sets.

@@ -1019,7 +1019,9 @@ them. ``update_beside_fill_rows`` (DR-20) puts a store's update beside a fill th
 entry's way in some rounds and another way in the others. ``same_row_read_write`` (DR-21) looks up rows in
 the cycle a store, a fill or a demand fill writes them. In both, a lookup whose row is written at the edge
 that samples its read must miss, so the undefined read data of the macro model never reaches a hit, and
-the value of every hit is checked in the next cycle against the memory that the lookup saw.
+the value of every hit is checked in the next cycle against the memory that the lookup saw. The bench
+also runs the AT update queue against a reference queue, and ``update_queue_full`` fills it with two
+loads of one bank, as described in ``spec_predictor.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -1054,6 +1056,11 @@ the value of every hit is checked in the next cycle against the memory that the 
        (``make tb-tests``). Loads that commit during the address table's reset sweep lose their
        training, which costs about half a percent here (99.54% for six loads before the sweep). An update that trains on a wrong entry restarts its
        confidence, which costs about a third of the predictions (mutant m58 in ``dv/mutants/README.md``).
+   * - A full AT update queue: two loads of one bank committing at full rate, records discarded, the
+       queued records of their load marked and held
+     - ``update_queue_full`` (``make unit-vp``), which checks every write, key and hold against the
+       bench's reference queue, and ``vp_queue_overflow`` (accuracy target), which runs the two-load loop
+       behind a cache miss every eight iterations with the RTL assertions on the rule
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
      - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs
    * - A store commits to a predicted address between prediction and verification

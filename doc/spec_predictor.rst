@@ -769,10 +769,10 @@ the queue and in U1. Its directed tests are:
        back the new value in the next cycle.
    * - ``update_queue_full``
      - Two records a cycle for two entries of bank 0 (rows 4 and 0) for 32 cycles, with one single record
-       halfway so that each load is the second of its cycle for 16 cycles. The queue must fill, discard
-       the second record of each full cycle, mark the queued records of the discarded one's load, and
-       pass on one discarded STQ flag and one discarded wrong flag. The report's discard count must match
-       the reference.
+       halfway so that each load is the second of its cycle for 16 cycles, and in two of the full cycles
+       one load on both lanes. The queue must fill, discard the second record of each full cycle, mark the queued
+       records of the discarded one's load and the first record of its cycle, and pass on one discarded
+       STQ flag and one discarded wrong flag. The report's discard count must match the reference.
    * - ``random`` (seeds 1 to 3)
      - 6,000 cycles of random candidates on both lanes, stores and drains, snoops, core loads, bank
        denials, fill errors, context changes and engine switches over twelve lines in four cache sets.

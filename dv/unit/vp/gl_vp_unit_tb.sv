@@ -807,6 +807,7 @@ module gl_vp_unit_tb;
   model_rec_t model_u1[$];
   int model_discarded;
   int model_discarded_flagged;
+  int model_marked_in_cycle;
   int model_max_queued;
   int model_left;
 
@@ -820,6 +821,7 @@ module gl_vp_unit_tb;
       model_u1.delete();
       model_discarded = 0;
       model_discarded_flagged = 0;
+      model_marked_in_cycle = 0;
       model_max_queued = 0;
       model_left = 0;
     end else begin
@@ -845,6 +847,7 @@ module gl_vp_unit_tb;
         end
         for (int older = 0; older < n; older++) begin
           if (incoming[older].key == incoming[n].key) begin
+            model_marked_in_cycle++;
             incoming[older].rec.used_wrong = 1'b1;
             incoming[older].rec.from_stq |= incoming[n].rec.from_stq;
           end
@@ -1759,12 +1762,15 @@ module gl_vp_unit_tb;
   // Two records a cycle for two entries of AT bank 0 (rows 4 and 0) for 32 cycles, as from a
   // full LDQ committing two loads a cycle. The records alternate between the two loads, so no two
   // of one entry meet at the head. One single record halfway swaps the lanes, so each load is the
-  // second of its cycle for 16 cycles, and each carries a flag once while the queue is full. The
+  // second of its cycle for 16 cycles, and each carries a flag once while the queue is full. In two
+  // of the full cycles both lanes commit one load, so the discarded record marks its own lane 0. The
   // reference above checks every write, key and hold.
   task automatic test_update_queue_full();
     localparam int COMMIT_CYCLES = 32;
     localparam int FLAG_STQ_CYCLE = 12;
     localparam int FLAG_WRONG_CYCLE = 26;
+    localparam int SAME_LOAD_FIRST = 9;
+    localparam int SAME_LOAD_CYCLES = 2;
     localparam at_index_t INDEX_A = {7'd4, 2'd0};
     localparam at_index_t INDEX_B = {7'd0, 2'd0};
     int records;
@@ -1777,6 +1783,9 @@ module gl_vp_unit_tb;
       for (int lane = 0; lane < TRAIN_LANES; lane++) begin
         logic load_b;
         load_b = (c < COMMIT_CYCLES / 2) ? (lane == 1) : (lane == 0);
+        if ((c >= SAME_LOAD_FIRST) && (c < SAME_LOAD_FIRST + SAME_LOAD_CYCLES)) begin
+          load_b = 1'b1;
+        end
         at_train[lane] = '0;
         if (c == COMMIT_CYCLES / 2) begin
           load_b = 1'b0;
@@ -1803,14 +1812,18 @@ module gl_vp_unit_tb;
     end
     cycles(20);
 
-    $display("update_queue_full: %0d records, %0d discarded, %0d bank writes, at most %0d queued",
-             records, model_discarded, at_writes, model_max_queued);
+    $display(
+        "update_queue_full: %0d records, %0d discarded, %0d marked their own lane 0, %0d bank writes, at most %0d queued",
+        records, model_discarded, model_marked_in_cycle, at_writes, model_max_queued);
     if (model_discarded_flagged != 2 || model_max_queued != UPDATE_QUEUE_DEPTH) begin
       fail($sformatf(
            "%0d flagged records discarded and at most %0d queued, so the stimulus misses the case",
            model_discarded_flagged,
            model_max_queued
            ));
+    end
+    if (model_marked_in_cycle == 0) begin
+      fail("no discarded record marked the first record of its own cycle");
     end
     if (model_left != records - model_discarded || model_queue.size() != 0 || model_u1.size() != 0) begin
       fail($sformatf("%0d records trained of %0d kept", model_left, records - model_discarded));

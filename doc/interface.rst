@@ -711,7 +711,8 @@ Where requests meet
      - The training write stands.
    * - Two load commits in one cycle and a full address-table update queue
      - Both commits are taken. The training record of the second is discarded, and the queued records
-       of its load are marked as wrong, so lookups of that load get no prediction until it has retrained
+       of its load are marked as wrong, so lookups of that load get no prediction until it has
+       retrained. A discarded record with no other record of its load in the queue marks nothing
        (``spec_predictor.rst``, "Queue overflow").
    * - Prefetch fill and store or snoop
      - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed

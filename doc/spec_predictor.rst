@@ -311,9 +311,7 @@ records per cycle as long as its oldest two are in different banks or share an e
 
 Two loads that commit in one cycle and are less than 16 bytes apart are always in different banks. Two
 distinct loads in one bank with a taken branch between them are enough to outrun the queue, whatever the
-depth of the write-through buffer, because the limit is the bank's single write port. Take this loop:
-
-.. code-block:: none
+depth of the write-through buffer, because the limit is the bank's single write port. Take this loop::
 
    0x1000: ld   a0, 0(s0)
    0x1004: j    0x1040

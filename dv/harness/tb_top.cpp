@@ -2338,6 +2338,7 @@ int main(int argc, char **argv) {
       tlb.set_reset(false);
       last_reset_end = cycle;
       accepted_at_reset = port.accepted();
+      if (vp) vp->reset_end(cycle);
       if (run_start == 0) run_start = cycle;
     }
     bool core_running = !in_reset && !holding;

@@ -73,7 +73,10 @@ void VpModel::reset() {
   head_write_.reset();
   last_load_pc_ = 0;
   mode_known_ = false;
+  mid_run_reset_ = true;
 }
+
+void VpModel::reset_end(uint64_t cycle) { sweep_end_ = cycle + SWEEP_CYCLES; }
 
 void VpModel::clock(uint64_t cycle, const LsuInputs &in, const LsuOutputs &out) {
   cycle_ = cycle;
@@ -188,6 +191,13 @@ void VpModel::check_predictions(const LsuOutputs &out) {
     lookup.answered = true;
     lookup.value = out.pred_value[lane];
 
+    if (lookup.cycle < sweep_end_) {
+      fail("prediction for pc " + hex(lookup.pc) + " looked up in cycle " + std::to_string(lookup.cycle) +
+           ", before the address-table sweep ends in cycle " + std::to_string(sweep_end_));
+      continue;
+    }
+    if (mid_run_reset_) stats_.after_sweep++;
+
     // An atomic in the STQ through P2 withholds every prediction. One dispatched by the lookup cycle
     // and not committed before this cycle was there; the store rule depends on when the STQ learns the
     // address and is left to the value check below
@@ -204,6 +214,7 @@ void VpModel::check_predictions(const LsuOutputs &out) {
       stats_.aliased_skipped++;
       continue;
     }
+    if (lookup.index_shared) stats_.index_shared++;
 
     std::ostringstream detail;
     detail << "prediction " << hex(out.pred_value[lane]) << " for pc " << hex(lookup.pc) << " looked up in cycle "
@@ -333,12 +344,14 @@ std::optional<uint64_t> VpModel::amo_value(const Store &store) const {
   return amo_result(amo_of(store.amo_op), store.size, *old, store.data & mask_of(store.size)) & mask_of(store.size);
 }
 
-// Two load PCs that share an address-table entry or an in-flight key make each other's
-// predictions legal but unpredictable to this model, so their checks are skipped and counted
+// Two load PCs that share an in-flight key add to each other's counts, which makes their
+// predictions legal but unpredictable to this model, so their checks are skipped and counted. PCs
+// that share only the index replace each other's entry, which can only lower the design's
+// confidence below the model's, so they stay checked
 void VpModel::note_pc(uint64_t pc) {
   if (!pcs_.insert(pc).second) return;
   for (uint64_t other : pcs_) {
-    if (other == pc || (at_index(other) != at_index(pc) && at_key(other) != at_key(pc))) continue;
+    if (other == pc || at_key(other) != at_key(pc)) continue;
     aliased_.insert(other);
     aliased_.insert(pc);
   }
@@ -537,8 +550,17 @@ void VpModel::lookup(const LsuInputs &in) {
     note_pc(lookup.pc);
 
     uint64_t in_flight = 0;
-    for (const Load &load : loads_) in_flight += load.pc == lookup.pc;
-    for (const auto &entry : window_) in_flight += entry.second == lookup.pc;
+    auto neighbour = [&](uint64_t pc) {
+      return pc != lookup.pc && at_index(pc) == at_index(lookup.pc) && at_key(pc) != at_key(lookup.pc);
+    };
+    for (const Load &load : loads_) {
+      in_flight += load.pc == lookup.pc;
+      lookup.index_shared |= neighbour(load.pc);
+    }
+    for (const auto &entry : window_) {
+      in_flight += entry.second == lookup.pc;
+      lookup.index_shared |= neighbour(entry.second);
+    }
     auto found = table_.find(lookup.pc);
     uint64_t commits = found == table_.end() ? 0 : found->second.commits;
     lookup.position = commits + in_flight;
@@ -555,6 +577,7 @@ void VpModel::lookup(const LsuInputs &in) {
       lookup.newest = entry.commits;
       if (!entry.versions.empty() && entry.versions.back().confidence == MAX_CONFIDENCE) {
         stats_.confident_lookups++;
+        if (mid_run_reset_ && cycle_ < sweep_end_) stats_.sweep_confident++;
         stats_.max_in_flight = std::max<unsigned>(stats_.max_in_flight, unsigned(in_flight));
       }
     }
@@ -584,6 +607,9 @@ bool VpModel::figure(const std::string &name, double &value) const {
   else if (name == "vp_mode_changes") value = double(s.mode_changes);
   else if (name == "vp_atomic_writes") value = double(s.atomic_writes);
   else if (name == "vp_max_in_flight") value = double(s.max_in_flight);
+  else if (name == "vp_index_shared") value = double(s.index_shared);
+  else if (name == "vp_sweep_confident") value = double(s.sweep_confident);
+  else if (name == "vp_after_sweep") value = double(s.after_sweep);
   else return false;
   return true;
 }
@@ -610,18 +636,19 @@ std::string VpModel::figures() const {
 
 std::string VpModel::summary() const {
   const VpStats &s = stats_;
-  char text[1000];
+  char text[1200];
   std::snprintf(text, sizeof text,
                 "vp model: %" PRIu64 " lookups, %" PRIu64 " at model confidence 7 (%" PRIu64 " of them not predicted), %" PRIu64
-                " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share an entry or key),"
-                " largest in-flight count %u; committed loads %" PRIu64
+                " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share a key, %" PRIu64
+                " beside another key of the same index), largest in-flight count %u; confident lookups in the"
+                " sweep after a mid-run reset %" PRIu64 ", predictions after a mid-run reset's sweep %" PRIu64 "; committed loads %" PRIu64
                 " used %" PRIu64 " correct %" PRIu64 " (%" PRIu64 " of the wrong ones with an older store to the"
                 " doubleword in flight at lookup); store races %" PRIu64 ", used and faulted %" PRIu64
                 ", used and crossing %" PRIu64 ", flushes splitting a load's instances %" PRIu64
                 ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64 ", second-hart writes %" PRIu64
                 ", used on a doubleword written in the %" PRIu64 " cycles before %" PRIu64,
                 s.lookups, s.confident_lookups, s.confident_unpredicted, s.predictions, s.older_version, s.aliased_skipped,
-                s.aliased_pcs, s.max_in_flight,
+                s.aliased_pcs, s.index_shared, s.max_in_flight, s.sweep_confident, s.after_sweep,
                 s.loads, s.used, s.correct, s.wrong_store_in_flight, s.store_races, s.used_faulted, s.used_crossing, s.flush_splits,
                 s.mode_changes, s.atomic_writes, s.agent_writes, RECENT_CYCLES, s.used_written);
   return text;

@@ -32,6 +32,8 @@ struct VpStats {
   uint64_t older_version = 0;
   uint64_t aliased_skipped = 0;
   unsigned aliased_pcs = 0;
+  // checked predictions looked up while another PC of the same index and another key was in flight
+  uint64_t index_shared = 0;
   uint64_t confident_lookups = 0;
   uint64_t confident_unpredicted = 0;
   unsigned max_in_flight = 0;
@@ -48,6 +50,10 @@ struct VpStats {
   uint64_t used_written = 0;
   uint64_t flush_splits = 0;
   uint64_t mode_changes = 0;
+  // address-table sweep after a mid-run reset: lookups made in it at model confidence 7, and
+  // predictions whose lookup came after it
+  uint64_t sweep_confident = 0;
+  uint64_t after_sweep = 0;
   uint64_t atomic_writes = 0;
   uint64_t agent_writes = 0;
 };
@@ -70,6 +76,8 @@ class VpModel {
   void clock(uint64_t cycle, const LsuInputs &in, const LsuOutputs &out);
   // A reset of the LSU clears the tables and every instruction in flight
   void reset();
+  // First cycle with i_rst_n high, which starts the address table's sweep
+  void reset_end(uint64_t cycle);
 
   const VpStats &stats() const { return stats_; }
   // No load or store in flight between dispatch and commit
@@ -84,6 +92,7 @@ class VpModel {
   static constexpr unsigned HISTORY = 64;
   static constexpr uint64_t RECENT_CYCLES = 256;
   static constexpr uint64_t VA_MASK = (uint64_t{1} << 48) - 1;
+  static constexpr uint64_t SWEEP_CYCLES = 128;
 
   struct Version {
     uint64_t last = 0;
@@ -113,6 +122,7 @@ class VpModel {
     bool answered = false;
     uint64_t value = 0;
     bool store_in_flight = false;
+    bool index_shared = false;
   };
 
   struct Load {
@@ -189,6 +199,8 @@ class VpModel {
   uint64_t last_load_pc_ = 0;
   uint8_t head_ = 0;
   bool mode_known_ = false;
+  uint64_t sweep_end_ = 0;
+  bool mid_run_reset_ = false;
   uint64_t satp_ = 0;
   uint8_t priv_ = 0;
 

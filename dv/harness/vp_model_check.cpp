@@ -12,6 +12,8 @@ namespace {
 constexpr uint64_t PC = 0x10100;
 constexpr uint64_t BASE = 0x20000;
 constexpr uint64_t STORE_PC = 0x10200;
+// Same address-table index as PC, another in-flight key
+constexpr uint64_t NEIGHBOUR_PC = PC ^ 0x410;
 
 class Bench {
  public:
@@ -176,6 +178,7 @@ class Bench {
   }
 
   uint64_t failures() const { return failures_.count(); }
+  uint64_t cycle() const { return cycle_; }
   VpModel &model() { return model_; }
 
  private:
@@ -304,6 +307,30 @@ int main() {
     bench.run_load(PC, BASE + 72, true, bench.memory(BASE + 72));
     results.push_back({committed ? "prediction after the atomic committed" : "prediction with an atomic in the STQ",
                        !committed, bench.failures()});
+  }
+
+  // A load of another key in the same index, looked up and still in flight
+  for (bool right : {true, false}) {
+    Bench bench;
+    train(bench);
+    bench.lookup(NEIGHBOUR_PC);
+    bench.run_load(PC, BASE + 72, true, bench.memory(right ? BASE + 72 : BASE + 80));
+    bool counted = bench.model().stats().index_shared == 1;
+    results.push_back({right ? "prediction beside a load of the same index and another key"
+                             : "prediction that counts a load of the same index and another key",
+                       !right, bench.failures() + (counted ? 0 : 1)});
+  }
+
+  // Address-table sweep after reset
+  for (bool after : {false, true}) {
+    Bench bench;
+    bench.model().reset_end(bench.cycle());
+    train(bench);
+    while (after && bench.cycle() < 100 + 128) bench.idle();
+    bench.run_load(PC, BASE + 72, true, bench.memory(BASE + 72));
+    results.push_back({after ? "prediction of a lookup after the address-table sweep"
+                             : "prediction of a lookup during the address-table sweep",
+                       !after, bench.failures()});
   }
 
   int status = 0;

@@ -94,16 +94,21 @@ timing.
 
 The model's confidence is an upper bound on the design's. It applies every rule of the training table
 except the one for a load that took a byte from the STQ, because whether a byte came from the STQ depends
-on when the older store committed relative to the load's last pass. That rule can only lower the design's
-confidence. The model computes the address-table index and the 12-bit in-flight key of every load PC as
-``spec_predictor.rst`` gives them. Two PCs that share an entry or a key change each other's predictions in
-ways the model does not follow, so the predictions of such PCs are not checked, and the run reports how
-many were skipped. The test programs are far smaller than the 128 KiB that such a collision needs, but the
-handler of misaligned accesses runs at its own PCs and can meet a program PC.
+on when the older store committed relative to the load's last pass. The model also trains on loads that
+commit during the address table's sweep after reset, whose updates the design drops, because when an
+update reaches U1 is left open. Both can only lower the design's confidence. The model computes the
+address-table index and the 12-bit in-flight key of every load PC as ``spec_predictor.rst`` gives them.
+Two PCs that share a key add to each other's in-flight counts in ways the model does not follow, so the
+predictions of such PCs are not checked, and the run reports how many were skipped. The test programs
+are far smaller than the 128 KiB that such a collision needs, but the handler of misaligned accesses runs
+at its own PCs and can meet a program PC. Two PCs that share only the index replace each other's entry
+at commit, which can only lower the design's confidence, so their predictions are checked as usual.
 
 For every ``o_pred_valid`` in cycle t the model checks the following:
 
 * The lookup of the same decode tag on the same lane was made in cycle t-3 (DR-13).
+* The lookup was not made in the address table's sweep, the 128 cycles from the first cycle with
+  ``i_rst_n`` high after any reset (``interface.rst``).
 * The entry could be at confidence 7. Let p be the number of older instances of the PC since reset, counted
   at the lookup, committed or still in flight (in the LDQ, or looked up and not yet dispatched). For each
   of the entry's last 64 versions j (the state after commit j) whose confidence is 7, the predicted address
@@ -135,10 +140,13 @@ that it accepts a confident prediction of the committed value, of a value just s
 second hart wrote, and that it
 rejects a prediction from the wrong address, one below confidence 7, one older than a committed store, one
 that returns this hart's store after the second hart overwrote it, and one that comes two cycles after its
-lookup. A last sequence commits an older store to the predicted doubleword between a load's dispatch and
+lookup. Another sequence commits an older store to the predicted doubleword between a load's dispatch and
 its writeback, and checks that the model counts one store race and one wrong prediction made with a store
 in flight. Two more dispatch an AMO before a lookup, and the model must reject the prediction while the
-AMO is in flight and accept it once the AMO has committed.
+AMO is in flight and accept it once the AMO has committed. Two more look up a load of the same index and
+another key just before a confident load, and the model must check the confident load's prediction,
+accepting the right address and rejecting the one that counts the other load. The last two make a
+prediction of a lookup in the sweep, which must be rejected, and of one after it, which must be accepted.
 
 The core model checks the rest of the recovery: that a wrong used prediction completes with
 ``o_ld_cmpl_flush_younger``, and that no instruction that consumed a wrong value commits.
@@ -1075,6 +1083,26 @@ the value of every hit is checked in the next cycle against the memory that the 
      - Stimulated by ``vp_flush_prefetch`` and ``vp_random_*``. No port shows an outstanding prefetch.
    * - Reset in mid-traffic with predictions on
      - ``vp_random_nest_b24``, ``vp_random_scale_w24``
+   * - A reset in a predicted loop, with lookups in the address table's sweep and predictions after it
+     - ``vp_reset_sweep`` (a reset of 6 cycles) and ``vp_reset_sweep_one_cycle`` (one cycle, with
+       flushes), both at cycle 6,000 in the second of three passes of a loop that starts at ``main`` on
+       data the image already holds, so the program runs the loop again right after the reset. No lookup
+       of the sweep may be predicted, which every run checks. ``vp_sweep_confident`` (at least 1) counts
+       lookups in the sweep after the mid-run reset at model confidence 7, and ``vp_after_sweep`` (at
+       least 1,000) the predictions after it. Both runs measure 52 such lookups, with 6,687 and 8,282
+       predictions after the sweep and 99.99% accuracy (``make tb-tests``).
+   * - Two loads of one address-table index and different in-flight keys, in flight together
+     - ``vp_index_pair``, and ``vp_index_pair_flush`` with flushes and backpressure (counted as
+       ``vp_index_shared``, at least 32, with the 99.5% accuracy target). Load a walks a row of 128
+       doublewords in a four-instruction loop at PC 0x12000, and load b at 0x12410 reads a new line
+       once a row. Both PCs have index 288, and their tags are 0x48 and 0x49, so their keys differ in
+       the lowest tag bit. The first lookups of a in each row are made while b is in flight, and with a
+       key of the index alone b would add one to a's count, so a would predict the next doubleword,
+       which the prefetch has already brought into the value table. Each commit of b replaces a's
+       entry, so a is predicted only after it has trained again in each row. The two runs check 867
+       and 1,036 predictions made beside b and use 2,713 and 3,283, all right (``make tb-tests``). On
+       a copy of the RTL with the key cut back to the index alone, both runs failed on predictions of
+       the next doubleword, at 95.72% and 98.83% accuracy.
    * - A loop-invariant load with stores to its doubleword, with and without the prefetch engine (DR-18)
      - ``vp_invariant_store``, ``vp_vpf0_invariant_store``. The check that no two valid value-table
        entries hold one physical address is an RTL assertion and not part of these tests.

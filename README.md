@@ -221,6 +221,10 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).
 - The counters VT_HITS, the three prefetch counters, HITS, BANK_CONFLICTS, VIOLATIONS and
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
+- `atomic_own_error_bare`, `atomic_own_error_sv39` and `atomic_own_error_sv48` fail. Every atomic takes
+  its ownership error as a precise access fault with its effective address and runs again, but the error
+  log then also holds the first atomic's line. `doc/registers.rst` logs only errors of requests that no
+  instruction waits for, so the log must stay clear.
 - Atomics pay for the exact exception value of an ownership error. An atomic whose address arrives while
   an older atomic still waits for the head engine is translated again later, so programs that keep
   several atomics in flight run slower. Measured with `make test` on the same harness before and after

@@ -1,6 +1,4 @@
-# Two strided loads whose PCs share an address-table index but not the in-flight key. Load a walks
-# one row of the table in a tight loop, and load b reads a new line once a row, so the lookups of a
-# at the start of each row are made while b is still in flight.
+# Two strided loads that share an address-table index but not the in-flight key
 
 #define ROWS 32
 #define ROW_LEN 128
@@ -27,6 +25,8 @@ load_a: ld      t0, 0(a0)
         bne     a0, a1, load_a
         j       load_b
 
+        # b reads a new line once a row, so it is still in flight when the next row's first
+        # lookups of a are made
         .balign 1024
         .skip   16
 load_b: ld      t1, 0(a2)

@@ -1,11 +1,12 @@
-# A loop load that runs from the first instruction of main on data the image already holds, so the
-# lookups that follow a mid-run reset fall into the address table's sweep
+# A loop load whose lookups run into the address table's sweep after a reset
 
 #define COUNT 4096
 #define PASSES 3
 
         .text
         .globl  main
+        # The loop starts at main and reads data the image already holds, because a mid-run reset
+        # starts the program over and the sweep lasts only 128 cycles
 main:
         li      s1, PASSES
         li      s0, 0

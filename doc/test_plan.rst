@@ -1090,7 +1090,9 @@ the value of every hit is checked in the next cycle against the memory that the 
        of the sweep may be predicted, which every run checks. ``vp_sweep_confident`` (at least 1) counts
        lookups in the sweep after the mid-run reset at model confidence 7, and ``vp_after_sweep`` (at
        least 1,000) the predictions after it. Both runs measure 52 such lookups, with 6,687 and 8,282
-       predictions after the sweep and 99.99% accuracy (``make tb-tests``).
+       predictions after the sweep and 99.99% accuracy (``make tb-tests``). Both also pass on a copy of
+       the RTL in which update writes go ahead of the sweep, so they do not show whether a loop that
+       commits every cycle can hold the sweep off.
    * - Two loads of one address-table index and different in-flight keys, in flight together
      - ``vp_index_pair``, and ``vp_index_pair_flush`` with flushes and backpressure (counted as
        ``vp_index_shared``, at least 32, with the 99.5% accuracy target). Load a walks a row of 128

@@ -11,14 +11,17 @@ export TMPDIR := /tmp
 .PHONY: all ci lint elab test formal coverage model synth pnr clean
 all: lint elab test
 
-# Verilator -Wall and slang on every build; waivers sit beside the code they cover
-lint:
-	@set -e; for f in $(BUILDS); do \
-	  echo "lint $$f"; \
-	  $(VERILATOR) --lint-only -Wall --top-module gl_lsu -f $$f; \
-	  out=$$($(SLANG) --top gl_lsu -f $$f 2>&1) || { echo "$$out"; exit 1; }; \
-	  if echo "$$out" | grep -q "warning:"; then echo "$$out"; exit 1; fi; \
-	done; echo "lint: $(words $(BUILDS)) builds clean"
+# Verilator -Wall and slang on every build, one job each; waivers sit beside the code they cover
+LINT_TARGETS := $(patsubst rtl/builds/gl_lsu_%.f,lint-%,$(BUILDS))
+.PHONY: $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
+	@echo "lint: $(words $(BUILDS)) builds clean"
+
+$(LINT_TARGETS): lint-%:
+	@echo "lint rtl/builds/gl_lsu_$*.f"
+	@$(VERILATOR) --lint-only -Wall --top-module gl_lsu -f rtl/builds/gl_lsu_$*.f
+	@out=$$($(SLANG) --top gl_lsu -f rtl/builds/gl_lsu_$*.f 2>&1) || { echo "$$out"; exit 1; }; \
+	  if echo "$$out" | grep -q "warning:"; then echo "$$out"; exit 1; fi
 
 # Yosys on every build, one job each: the checks of syn/elab.ys, and each predictor unit present with
 # its flops exactly when the build's options call for it
@@ -31,27 +34,39 @@ $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@YOSYS=$(YOSYS) syn/elab.sh rtl/builds/gl_lsu_$*.f $(BUILD_DIR)/elab/$*.log
 
-# Plusargs that the unit benches add to every test, with which make coverage names each test's data file
+# Plusargs that the unit benches add to every test, with which make test names each data file
 UNIT_PLUSARGS ?=
 
+# Harnesses built side by side in make test, each with its share of the compile jobs
+TB_BUILD_SIDE ?= 3
+TB_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 2) / 3 )))
+
 include dv/tests/programs.mk
+include dv/coverage/coverage.mk
 include dv/harness/harness.mk
 include dv/unit/dc/unit.mk
 include dv/unit/mdp/unit.mk
 include dv/unit/vp/unit.mk
 include dv/mutants/mutants.mk
-include dv/coverage/coverage.mk
+
+# The unit benches carry the coverage points like the harnesses, and each test writes its own data
+# file, named by the runner's test name without its prefix
+$(DCU_BIN) $(MDU_BIN) $(VPU_BIN): VERILATOR = $(COV_VERILATOR)
+$(DCU_BIN) $(MDU_BIN) $(VPU_BIN): $(COV_SOURCES)
+unit-dc: cov-data-unit-dc
+unit-mdp: cov-data-unit-mdp
+unit-vp: cov-data-unit-vp
+unit-dc unit-mdp unit-vp: UNIT_PLUSARGS = +verilator+coverage+file+$(COV_DATA)/$@/$$t.dat
 
 # Self-checking unit and top-level tests, then the measured targets
 test: vp-model-check unit-dc unit-mdp unit-vp tb-tests
 	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) test-summary
 
-# The CI entry point named in the README
+# The CI entry point named in the README. Lint, elab and formal leave most cores idle, so they share
+# one make; the tests and their coverage come next and the mutants last
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) formal
+	$(MAKE) lint elab formal
+	$(MAKE) coverage
 	$(MAKE) mutants
 
 # SymbiYosys runs of dv/formal, two at a time so that other jobs keep their cores
@@ -59,9 +74,10 @@ FORMAL_JOBS ?= 2
 formal:
 	FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh $(BUILD_DIR)/formal
 
-# Line and branch coverage of rtl/ against the 90% of the requirements, outside make ci. The report is a
-# make of its own so that it runs after the tests under make -j too
-coverage: cov-tests
+# make test, then line and branch coverage of rtl/ against the 90% of the requirements and the cover
+# points of dv/coverage over its passing tests. The report is a make of its own so that it runs after
+# the tests under make -j too
+coverage: test
 	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) cov-report
 
 model:

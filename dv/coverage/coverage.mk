@@ -1,4 +1,4 @@
-# Line and branch coverage of rtl/ over the top-level test list and the unit benches: make coverage
+# Line, branch and cover-point coverage of the simulations of make test, reported by make coverage
 
 COV_DIR := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
 COV_ROOT := $(abspath $(COV_DIR)/../..)
@@ -6,64 +6,70 @@ BUILD_DIR ?= build
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_BUILD := $(abspath $(BUILD_DIR))/cov
-COV_JOBS ?= 2
 
 # The requirement's figure, for lines and for branches, in percent
 COV_TARGET := 90
 
 COV_EXCLUSIONS := $(COV_DIR)/exclusions.txt
+COV_KNOWN := $(COV_DIR)/known_uncovered.txt
 COV_CONTROL := $(COV_BUILD)/exclusions.vlt
-COV_LIST := $(COV_BUILD)/tests.list
 COV_DATA := $(COV_BUILD)/data
 COV_MERGED := $(COV_BUILD)/merged.dat
 
-# Each bench with the folder of its runner's results and the prefix that the runner gives its test names.
-# COV_RUN can name fewer benches to run again, and the report still merges the data of all of them
+# Checkers with the cover properties, one per unit, each bound to its unit's module. A bench that
+# lacks the module leaves its checker out
+COV_CHECKERS := $(sort $(wildcard $(COV_DIR)/gl_*_cover.sv))
+COV_FLAGS := --coverage-line --coverage-user
+COV_SOURCES := $(COV_CONTROL) $(COV_CHECKERS)
+COV_VERILATOR := $(VERILATOR) $(COV_FLAGS) $(COV_SOURCES)
+
+# Every harness of harness.mk is built with the points and every test writes its own data file
+TB_COVER_FLAGS := $(COV_FLAGS)
+TB_COVER_SOURCES := $(COV_SOURCES)
+TB_COVER_DATA := $(COV_DATA)/tb-tests
+
+# Each bench with the folder of its runner's results and the prefix that the runner gives its test
+# names; a unit bench's data files are named by its test name without the prefix
 COV_BENCHES := tb-tests unit-dc unit-mdp unit-vp
-COV_RUN ?= $(COV_BENCHES)
 COV_RESULTS_tb-tests := tests
 COV_RESULTS_unit-dc := unit_dc/logs
 COV_RESULTS_unit-mdp := unit_mdp/logs
 COV_RESULTS_unit-vp := unit_vp/logs
 COV_PREFIX_unit-vp := vp_
 
-# The benches of harness.mk and the unit makefiles, built under build/cov with line and branch points
-# and the exclusions. Every test names its own data file, either in a copy of the test list or
-# through UNIT_PLUSARGS, in which $$t is the runner's test name without the prefix
-COV_MAKE := $(MAKE) --no-print-directory -f $(COV_ROOT)/Makefile BUILD_DIR=$(COV_BUILD) TB_LIST=$(COV_LIST) \
-  TB_JOBS=$(COV_JOBS) DCU_JOBS=$(COV_JOBS) MDU_JOBS=$(COV_JOBS) VPU_JOBS=$(COV_JOBS) \
-  VERILATOR="$(VERILATOR) --coverage-line $(COV_CONTROL)"
+.PHONY: cov-report cov-force $(addprefix cov-data-,$(COV_BENCHES))
 
-.PHONY: cov-control cov-tests cov-report
+# The control file is rewritten only when the exclusions move, so that the benches that read it
+# rebuild only then
+$(COV_CONTROL): $(COV_EXCLUSIONS) cov-force
+	@mkdir -p $(dir $@)
+	@cd $(COV_ROOT) && awk -f $(COV_DIR)/exclude.awk $(COV_EXCLUSIONS) > $@.tmp
+	@if cmp -s $@.tmp $@; then rm $@.tmp; else mv $@.tmp $@; fi
 
-# The control file is rewritten only when the exclusions move, and then the benches are rebuilt,
-# since their make rules do not know the file
-cov-control:
-	@mkdir -p $(COV_BUILD)
-	@cd $(COV_ROOT) && awk -f $(COV_DIR)/exclude.awk $(COV_EXCLUSIONS) > $(COV_CONTROL).tmp
-	@if cmp -s $(COV_CONTROL).tmp $(COV_CONTROL); then rm $(COV_CONTROL).tmp; \
-	  else mv $(COV_CONTROL).tmp $(COV_CONTROL); rm -f $(COV_BUILD)/tb*/tb_top $(COV_BUILD)/unit_*/*_tb; fi
+# A unit bench's data files of an earlier run go before it runs
+$(addprefix cov-data-,$(COV_BENCHES)):
+	@rm -rf $(COV_DATA)/$(@:cov-data-%=%) && mkdir -p $(COV_DATA)/$(@:cov-data-%=%)
 
-# A bench with a failing test still leaves the others to run and be reported, and fails the target
-# at the end. Old results go first, so that a bench that stops early leaves none to be merged
-cov-tests: cov-control
-	@awk -v data=$(COV_DATA)/tb-tests '/^#/ || NF < 3 { print; next } \
-	  { print $$0 " +verilator+coverage+file+" data "/" $$1 ".dat" }' $(TB_LIST) > $(COV_LIST)
-	@$(foreach bench,$(COV_RUN), \
-	  rm -rf $(COV_DATA)/$(bench) $(COV_BUILD)/failed-$(bench) $(COV_BUILD)/$(COV_RESULTS_$(bench))/results.txt; \
-	  mkdir -p $(COV_DATA)/$(bench); \
-	  $(COV_MAKE) $(bench) UNIT_PLUSARGS='+verilator+coverage+file+$(COV_DATA)/$(bench)/$$$$t.dat' || \
-	    touch $(COV_BUILD)/failed-$(bench);)
-
-# Passing tests only, so that a run that went wrong adds nothing to the figure
+# Passing tests only, so that a run that went wrong adds nothing. A bench without results, a passing
+# test without its data file, a figure below the target and a cover point that no test reached (unless
+# known_uncovered.txt gives its reason) each fail the report
 cov-report:
-	@set -e; cd $(COV_ROOT); passed=""; \
-	  $(foreach bench,$(COV_BENCHES),passed="$$passed $$(awk -v data=$(COV_DATA)/$(bench) \
-	    -v prefix=$(COV_PREFIX_$(bench)) '$$1 == "PASS" { sub("^" prefix, "", $$2); print data "/" $$2 ".dat" }' \
-	    $(COV_BUILD)/$(COV_RESULTS_$(bench))/results.txt)";) \
-	  $(VERILATOR_COVERAGE) --write $(COV_MERGED) $$passed; \
+	@set -e; cd $(COV_ROOT); files=""; \
+	  $(foreach bench,$(COV_BENCHES), \
+	    results=$(abspath $(BUILD_DIR))/$(COV_RESULTS_$(bench))/results.txt; \
+	    if [ ! -s $$results ]; then echo "coverage: $(bench) left no results ($$results)"; exit 1; fi; \
+	    list=$$(awk -v data=$(COV_DATA)/$(bench) -v prefix=$(COV_PREFIX_$(bench)) \
+	      '$$1 == "PASS" { sub("^" prefix, "", $$2); print data "/" $$2 ".dat" }' $$results); \
+	    for file in $$list; do \
+	      [ -s $$file ] || { echo "coverage: $$file is missing, so $(bench) did not write its data"; exit 1; }; \
+	    done; \
+	    echo "coverage: $(bench) $$(echo $$list | wc -w) passing tests"; \
+	    files="$$files $$list";) \
+	  $(VERILATOR_COVERAGE) --write $(COV_MERGED) $$files; \
 	  rm -rf $(COV_BUILD)/annotated; \
 	  $(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null; \
-	  awk -v target=$(COV_TARGET) -f $(COV_DIR)/report.awk $(COV_MERGED); \
-	  failed=$$(cd $(COV_BUILD) && ls failed-* 2>/dev/null | sed 's/^failed-//'); \
-	  if [ -n "$$failed" ]; then echo "coverage: tests failed in" $$failed; exit 1; fi
+	  status=0; \
+	  awk -v target=$(COV_TARGET) -f $(COV_DIR)/report.awk $(COV_MERGED) || status=1; \
+	  echo; \
+	  awk -f $(COV_DIR)/cover.awk $(COV_CHECKERS) $(COV_KNOWN) $(COV_MERGED) || status=1; \
+	  exit $$status

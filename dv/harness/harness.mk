@@ -46,11 +46,19 @@ TB_RTL := $(shell cd $(HARNESS_ROOT) && find rtl -name '*.sv' -o -name '*.svh' -
 # -O1 and the run-once code at -O0: that builds in a third of the time of -O2, and the tests run
 # as fast
 TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-TB_VERILATOR_FLAGS := --cc --exe --build -j $(TB_JOBS) --top-module gl_lsu \
+TB_BUILD_JOBS ?= $(TB_JOBS)
+TB_VERILATOR_FLAGS := --cc --exe --build -j $(TB_BUILD_JOBS) --top-module gl_lsu \
   --assert --x-assign unique --x-initial unique -O2 \
   -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-std=c++17 -DGL_HAVE_CORE_MODEL" -MAKEFLAGS "$(TB_OPT)" \
   -o tb_top
+
+# Coverage points: Verilator flags, sources read after the RTL (the bound checkers and the control
+# file), and the folder where every test writes its data file. All are empty unless the Makefile sets
+# them, so a build through this file alone has no coverage points
+TB_COVER_FLAGS ?=
+TB_COVER_SOURCES ?=
+TB_COVER_DATA ?=
 
 # Harnesses that the selected tests name, and the default one whenever a test runs without --tb
 TB_USED := $(sort $(shell awk -v only=" $(TB_TESTS) " ' \
@@ -62,9 +70,10 @@ TB_USED := $(sort $(shell awk -v only=" $(TB_TESTS) " ' \
 
 harness: $(TB_BIN)
 
-# Harnesses build one at a time, each with TB_JOBS compile jobs: nine Verilator builds side by side,
-# each running its own TB_JOBS compilers, would outgrow the memory of a CI machine
-tb_build_serial = $(if $(1),$(MAKE) --no-print-directory -j1 -f $(firstword $(MAKEFILE_LIST)) $(1),:)
+# Harnesses build TB_BUILD_SIDE at a time, each with TB_BUILD_JOBS compile jobs. Nine Verilator builds
+# side by side, each running its own compilers, would outgrow the memory of a CI machine
+TB_BUILD_SIDE ?= 1
+tb_build_serial = $(if $(1),$(MAKE) --no-print-directory -j$(TB_BUILD_SIDE) -f $(firstword $(MAKEFILE_LIST)) $(1),:)
 
 harnesses:
 	@$(call tb_build_serial,$(foreach variant,$(TB_VARIANTS),$(call tb_bin,$(variant))))
@@ -73,18 +82,20 @@ tb-harnesses:
 	@$(call tb_build_serial,$(foreach variant,$(filter $(TB_VARIANTS),$(TB_USED)),$(call tb_bin,$(variant))))
 
 define TB_RULE
-$(call tb_bin,$(1)): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL))
+$(call tb_bin,$(1)): $(TB_SOURCES) $(TB_HEADERS) $(addprefix $(HARNESS_ROOT)/,$(TB_RTL)) $(TB_COVER_SOURCES)
 	@mkdir -p $(call tb_dir,$(1))
-	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) $(TB_PARAMS_$(1)) -Mdir $(call tb_dir,$(1)) \
-	  -f $(TB_FILELIST_$(1)) -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
+	cd $(HARNESS_ROOT) && $(VERILATOR) $(TB_VERILATOR_FLAGS) $(TB_COVER_FLAGS) $(TB_PARAMS_$(1)) \
+	  -Mdir $(call tb_dir,$(1)) -f $(TB_FILELIST_$(1)) $(TB_COVER_SOURCES) -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES)
 endef
 $(foreach variant,$(TB_VARIANTS),$(eval $(call TB_RULE,$(variant))))
 
 # One line per test in tests.list: name, program (- for a directed test), seed, options. The runner
 # prints XFAIL for a failing test listed in known_failures.txt, fails on any other failure, and fails
-# before running anything when a test names a harness that was not built
+# before running anything when a test names a harness that was not built. Data files of an earlier
+# run go first, so that none of them can stand in for a test of this run
 tb-tests: tb-harnesses $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUILD_DIR)/%.log)
-	@awk -v bin=$(TB_BIN) -v dir=$(abspath $(BUILD_DIR)) -v only=" $(TB_TESTS) " ' \
+	@$(if $(TB_COVER_DATA),rm -rf $(TB_COVER_DATA) && mkdir -p $(TB_COVER_DATA))
+	@awk -v bin=$(TB_BIN) -v dir=$(abspath $(BUILD_DIR)) -v only=" $(TB_TESTS) " -v data="$(TB_COVER_DATA)" ' \
 	  /^#/ || NF < 3 { next } \
 	  only != "  " && index(only, " " $$1 " ") == 0 { next } \
 	  { files = $$2 == "-" ? "" : " --elf " dir "/" $$2 ".elf --log " dir "/" $$2 ".log"; \
@@ -92,6 +103,7 @@ tb-tests: tb-harnesses $(TB_PROGRAMS:%=$(BUILD_DIR)/%.elf) $(TB_PROGRAMS:%=$(BUI
 	    for (i = 4; i <= NF; i++) \
 	      if ($$i == "--tb") { i++; if ($$i != "default") harness = dir "/tb_" $$i "/tb_top" } \
 	      else options = options " " $$i; \
+	    if (data != "") options = options " +verilator+coverage+file+" data "/" $$1 ".dat"; \
 	    print $$1, harness " --name " $$1 " --seed " $$3 files options \
 	      " +verilator+rand+reset+2 +verilator+seed+" $$3 }' $(TB_LIST) | \
 	  sh $(RUN_TESTS) tb-tests $(TB_RESULTS) $(KNOWN_FAILURES) $(TB_JOBS) $(TB_TIMEOUT)

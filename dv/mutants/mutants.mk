@@ -4,7 +4,8 @@ MUT_BUILD ?= $(abspath $(BUILD_DIR))/mut
 # Rows run side by side, and each row's build gets an equal share of the cores
 MUT_JOBS ?= $(shell nproc)
 MUT_ENV = MUT_JOBS=$(MUT_JOBS) $(if $(MUT_BUILD_JOBS),MUT_BUILD_JOBS=$(MUT_BUILD_JOBS)) \
-  $(if $(MUT_OPT),MUT_OPT="$(MUT_OPT)") $(if $(MUT_TIMEOUT),MUT_TIMEOUT=$(MUT_TIMEOUT))
+  $(if $(MUT_OPT),MUT_OPT="$(MUT_OPT)") $(if $(MUT_TIMEOUT),MUT_TIMEOUT=$(MUT_TIMEOUT)) \
+  $(if $(MUT_OUTPUT_GROUPS),MUT_OUTPUT_GROUPS=$(MUT_OUTPUT_GROUPS))
 
 .PHONY: mutants mutants-dc mutants-vp
 

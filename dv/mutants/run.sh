@@ -17,6 +17,17 @@ BASE=$OUT/base
 RESULTS=$OUT/results.tsv
 [ -f "$TABLE" ] || { echo "mutants: no table $TABLE"; exit 1; }
 
+# Compiler cache: a row recompiles only the C++ files that its changed line reaches, and takes
+# the rest from the build of the unmodified tree. Verilator's default output grouping follows the
+# compile jobs, which differ between the base and the rows, so the groups are fixed here instead
+GROUPS=${MUT_OUTPUT_GROUPS:-8}
+VERILATE="${VERILATOR:-verilator} --output-groups $GROUPS"
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$OUT/ccache CCACHE_BASEDIR=$OUT CCACHE_NOHASHDIR=1
+else
+  echo "mutants: no ccache on PATH, so every row builds its bench in full"
+fi
+
 now() { echo "${EPOCHREALTIME/./}"; }
 seconds() { awk -v a="$1" -v b="$2" 'BEGIN { printf "%.1f", (b - a) / 1e6 }'; }
 row_field() { awk -F'\t' -v id="$1" -v n="$2" '$1 == id { print $n }' "$TABLE"; }
@@ -47,15 +58,18 @@ build() {
   case $bench in
     unit-dc)
       [ -n "$OPT" ] && opt=("DCU_OPT=$OPT")
-      make -C "$tree" -f dv/unit/dc/unit.mk unit-dc-build BUILD_DIR="$tree/build" DCU_JOBS="$jobs" "${opt[@]}" ;;
+      make -C "$tree" -f dv/unit/dc/unit.mk unit-dc-build BUILD_DIR="$tree/build" DCU_JOBS="$jobs" \
+        VERILATOR="$VERILATE" "${opt[@]}" ;;
     unit-mdp)
-      make -C "$tree" -f dv/unit/mdp/unit.mk unit-mdp-build BUILD_DIR="$tree/build" MDU_JOBS="$jobs" ;;
+      make -C "$tree" -f dv/unit/mdp/unit.mk unit-mdp-build BUILD_DIR="$tree/build" MDU_JOBS="$jobs" \
+        VERILATOR="$VERILATE" ;;
     unit-vp)
-      make -C "$tree" -f dv/unit/vp/unit.mk unit-vp-build BUILD_DIR="$tree/build" VPU_JOBS="$jobs" ;;
+      make -C "$tree" -f dv/unit/vp/unit.mk unit-vp-build BUILD_DIR="$tree/build" VPU_JOBS="$jobs" \
+        VERILATOR="$VERILATE" ;;
     *)
       [ -n "$OPT" ] && opt=("TB_OPT=$OPT")
       make -C "$tree" -f dv/harness/harness.mk "$tree/build/$bench/tb_top" BUILD_DIR="$tree/build" \
-        TB_JOBS="$jobs" "${opt[@]}" ;;
+        TB_JOBS="$jobs" VERILATOR="$VERILATE" "${opt[@]}" ;;
   esac > "$tree/build-$bench.log" 2>&1
 }
 

@@ -4,7 +4,8 @@ module gl_agu_cover #(
     parameter int LD_PIPES = 2,
     parameter int SLOTS = 2,
     parameter int ASID_LSB = 44,
-    parameter int ASID_WIDTH = 16
+    parameter int ASID_WIDTH = 16,
+    parameter int IMM_WIDTH = 12
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,8 +27,13 @@ module gl_agu_cover #(
     input logic i_ptw_rsp_access_fault,
     input logic [1:0] i_ptw_rsp_level,
     input logic [7:0] i_ptw_rsp_perm,
-    input logic [SLOTS-1:0] walk_busy,
-    input logic non_canonical
+    input logic [63:0] i_ld_issue_base[LD_PIPES],
+    input logic [IMM_WIDTH-1:0] i_ld_issue_imm[LD_PIPES],
+    input logic i_st_issue_valid,
+    input logic o_st_issue_ready,
+    input logic [63:0] i_st_issue_base,
+    input logic [IMM_WIDTH-1:0] i_st_issue_imm,
+    input logic [SLOTS-1:0] walk_busy
 );
 
   localparam logic [1:0] PRIV_U = 2'd0;
@@ -44,6 +50,23 @@ module gl_agu_cover #(
   logic leaf;
   assign issued = (i_ld_issue_valid & o_ld_issue_ready) != '0;
   assign leaf = i_ptw_rsp_valid && !i_ptw_rsp_page_fault && !i_ptw_rsp_access_fault;
+
+  // An issued access whose address is not sign-extended from bit 38 (Sv39) or 47 (Sv48)
+  function automatic logic canonical(input logic [63:0] base, input logic [IMM_WIDTH-1:0] imm);
+    logic [63:0] va;
+    va = base + 64'(signed'(imm));
+    return sv39 ? (va[63:38] == '0 || va[63:38] == '1) : (va[63:47] == '0 || va[63:47] == '1);
+  endfunction
+
+  logic non_canonical;
+  always_comb begin
+    non_canonical = translate && i_st_issue_valid && o_st_issue_ready && !canonical(i_st_issue_base, i_st_issue_imm);
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (translate && i_ld_issue_valid[p] && o_ld_issue_ready[p] && !canonical(i_ld_issue_base[p], i_ld_issue_imm[p])) begin
+        non_canonical = 1'b1;
+      end
+    end
+  end
 
   // Pages and modes
   c_page_4k: cover property (disable iff (!i_rst_n) leaf && i_ptw_rsp_level == 2'd0);
@@ -83,11 +106,9 @@ bind gl_agu gl_agu_cover #(
     .LD_PIPES(LD_PIPES),
     .SLOTS(TLB_MISS_SLOTS),
     .ASID_LSB(SATP_ASID_LSB),
-    .ASID_WIDTH(ASID_WIDTH)
+    .ASID_WIDTH(ASID_WIDTH),
+    .IMM_WIDTH(IMM_WIDTH)
 ) u_cover (
     .*,
-    .walk_busy(u_walk.busy_r),
-    .non_canonical((g_check[0].u_check.i_translate && !g_check[0].u_check.canonical) ||
-                   (g_check[1].u_check.i_translate && !g_check[1].u_check.canonical) ||
-                   (g_check[2].u_check.i_translate && !g_check[2].u_check.canonical))
+    .walk_busy(u_walk.busy_r)
 );

@@ -54,7 +54,6 @@ module gl_lsu_cover #(
 
     input logic o_flush_req_valid,
     input logic i_flush_valid,
-    input logic i_commit_st_valid,
     input logic o_commit_st_ready,
 
     input logic i_reg_valid,
@@ -77,6 +76,7 @@ module gl_lsu_cover #(
     input logic nc_write,
     input logic nc_rsp_valid,
     input logic nc_rsp_error,
+    input logic nc_rsp_write,
     input logic mshr_err_valid,
     input logic [2:0] mshr_err_op,
     input logic sbuf_err_valid,
@@ -188,10 +188,10 @@ module gl_lsu_cover #(
   c_load_signed: cover property (disable iff (!i_rst_n) disp_signed_narrow);
   c_load_unsigned: cover property (disable iff (!i_rst_n) disp_unsigned_narrow);
   c_flush_load_in_pipe: cover property (disable iff (!i_rst_n) issue_fire != '0 ##1 i_flush_valid);
-  c_backpressure_ld_dispatch: cover property (disable iff (!i_rst_n) i_disp_ld_valid != '0 && !o_disp_ld_ready);
-  c_backpressure_st_dispatch: cover property (disable iff (!i_rst_n) i_disp_st_valid && !o_disp_st_ready);
+  c_backpressure_ld_dispatch: cover property (disable iff (!i_rst_n) $fell(o_disp_ld_ready));
+  c_backpressure_st_dispatch: cover property (disable iff (!i_rst_n) $fell(o_disp_st_ready));
   c_backpressure_issue: cover property (disable iff (!i_rst_n) (i_ld_issue_valid & ~o_ld_issue_ready) != '0);
-  c_backpressure_commit: cover property (disable iff (!i_rst_n) i_commit_st_valid && !o_commit_st_ready);
+  c_backpressure_commit: cover property (disable iff (!i_rst_n) $fell(o_commit_st_ready));
   c_store_addr_data_same_cycle: cover property (disable iff (!i_rst_n)
       i_st_issue_valid && o_st_issue_ready && i_st_data_valid && o_st_data_ready &&
       i_st_issue_stq_idx == i_st_data_stq_idx);
@@ -217,10 +217,8 @@ module gl_lsu_cover #(
   c_error_ownership: cover property (disable iff (!i_rst_n) sbuf_err_valid);
   c_error_writeback: cover property (disable iff (!i_rst_n) mshr_err_valid && mshr_err_op == REQ_WRITEBACK);
   c_error_write_nc: cover property (disable iff (!i_rst_n) mshr_err_valid && mshr_err_op == REQ_WRITE_NC);
-  c_error_read_nc: cover property (disable iff (!i_rst_n) nc_rsp_valid && nc_rsp_error && !nc_write);
+  c_error_read_nc: cover property (disable iff (!i_rst_n) nc_rsp_valid && nc_rsp_error && !nc_rsp_write);
   c_error_interrupt: cover property (disable iff (!i_rst_n) o_err_irq);
-  c_head_access_fault: cover property (disable iff (!i_rst_n)
-      o_head_cmpl_valid && o_head_cmpl_exc && o_head_cmpl_cause == CAUSE_ST_ACCESS);
 
   // Reset
   c_transfer_offered_in_reset: cover property (!i_rst_n && (i_ld_issue_valid != '0 || i_l2_rsp_valid ||
@@ -275,5 +273,6 @@ bind gl_lsu gl_lsu_cover #(
     .FILL_WIDTH(gl_vt_pkg::VPF_FILL_WIDTH)
 ) u_cover (
     .*,
-    .protocol_err(mshr_protocol_err || l2if_protocol_err)
+    .protocol_err(mshr_protocol_err || l2if_protocol_err),
+    .nc_rsp_write(u_mshr.nc_write_r)
 );

@@ -11,17 +11,38 @@ module gl_stq_cover #(
     input logic place_old_data,
     input logic o_st_replay_valid,
     input logic i_st_replay_ready,
-    input logic [STQ_DEPTH-1:0] valid_r
+    input logic [STQ_DEPTH-1:0] valid_r,
+    input logic cmpl_sel_valid_r,
+    input logic [STQ_DEPTH-1:0] cmpl_sel_r,
+    input logic [STQ_DEPTH-1:0] atomic_vec,
+    input logic [STQ_DEPTH-1:0] exc_r,
+    input logic [4:0] cause_r[STQ_DEPTH]
 );
+
+  localparam logic [4:0] CAUSE_LD_ACCESS = 5'd5;
+  localparam logic [4:0] CAUSE_ST_ACCESS = 5'd7;
 
   default clocking @(posedge i_clk);
   endclocking
+
+  // An atomic leaves the STQ's completion port only with an exception
+  logic atomic_access_fault;
+  always_comb begin
+    atomic_access_fault = 1'b0;
+    for (int entry = 0; entry < STQ_DEPTH; entry++) begin
+      if (cmpl_sel_valid_r && cmpl_sel_r[entry] && atomic_vec[entry] && exc_r[entry] &&
+          (cause_r[entry] == CAUSE_LD_ACCESS || cause_r[entry] == CAUSE_ST_ACCESS)) begin
+        atomic_access_fault = 1'b1;
+      end
+    end
+  end
 
   c_store_data_before_address: cover property (disable iff (!i_rst_n) data_accept && !data_placed);
   c_store_data_after_address: cover property (disable iff (!i_rst_n) data_accept && data_placed);
   c_store_address_after_data: cover property (disable iff (!i_rst_n) place_old_data);
   c_store_replay: cover property (disable iff (!i_rst_n) o_st_replay_valid && i_st_replay_ready);
   c_store_queue_full: cover property (disable iff (!i_rst_n) valid_r == '1);
+  c_atomic_access_fault: cover property (disable iff (!i_rst_n) atomic_access_fault);
 
 endmodule
 

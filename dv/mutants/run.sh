@@ -20,8 +20,8 @@ RESULTS=$OUT/results.tsv
 # Compiler cache: a row recompiles only the C++ files that its changed line reaches, and takes
 # the rest from the build of the unmodified tree. Verilator's default output grouping follows the
 # compile jobs, which differ between the base and the rows, so the groups are fixed here instead
-GROUPS=${MUT_OUTPUT_GROUPS:-8}
-VERILATE="${VERILATOR:-verilator} --output-groups $GROUPS"
+OUTPUT_GROUPS=${MUT_OUTPUT_GROUPS:-8}
+VERILATE="${VERILATOR:-verilator} --output-groups $OUTPUT_GROUPS"
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$OUT/ccache CCACHE_BASEDIR=$OUT CCACHE_NOHASHDIR=1
 else

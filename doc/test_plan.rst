@@ -621,16 +621,18 @@ takes minutes in the harness. No test runs that period.
 Code coverage
 -------------
 
-``make coverage`` measures line and branch coverage of the RTL with Verilator's own coverage points. It
-builds the nine top-level harnesses and the three unit benches again under ``$(BUILD_DIR)/cov`` with
-``--coverage-line``, runs ``dv/tests/tests.list`` and the unit test lists through the same runner as
-``make test``, two tests at a time (``COV_JOBS``), and merges the data files of the tests that passed with
-``verilator_coverage``. Expected failures add nothing. Verilator gives each block of statements, each arm
-of an ``if``/``else if`` chain and each ``case`` item a line point, and the two arms of every other
-``if`` and of every ``?:`` in a procedural block a branch point each. It keeps a point for every instance
-and parameter set of a module, so ``dv/coverage/report.awk`` merges the points by their place in the
-source, and a place counts as hit when any instance in any bench hit it. Only files under ``rtl/`` are counted, so the harness and the
-testbench modules stay out of the figure.
+Every simulation of ``make test`` carries Verilator's line, branch and user coverage points
+(``--coverage-line --coverage-user``), so the top-level list runs once and serves both the tests and the
+coverage figures. The nine harnesses and the three unit benches are built with the points, the exclusions
+and the cover checkers of ``dv/coverage``, and every test writes its own data file under
+``$(BUILD_DIR)/cov/data``. ``make coverage`` runs ``make test`` and then ``make cov-report``, which merges
+the data files of the tests that passed with ``verilator_coverage``. Expected failures add nothing.
+``make ci`` runs ``make coverage`` in place of ``make test``. Verilator gives each block of statements,
+each arm of an ``if``/``else if`` chain and each ``case`` item a line point, and the two arms of every
+other ``if`` and of every ``?:`` in a procedural block a branch point each. It keeps a point for every
+instance and parameter set of a module, so ``dv/coverage/report.awk`` merges the points by their place in
+the source, and a place counts as hit when any instance in any bench hit it. Only files under ``rtl/``
+are counted, so the harness, the testbench modules and the checkers stay out of the figure.
 
 Code that synthesis leaves out is excluded through ``dv/coverage/exclusions.txt``, where every rule
 carries its reason. It holds one rule: the ```ifndef SYNTHESIS`` region at the end of each module, with
@@ -638,11 +640,12 @@ the assertions, their helper state and the simulation statistics. The RAM wrappe
 their macro branch is not elaborated without ``GL_ASAP7_MACROS``, and Verilator gives a branch that only
 calls ``$error`` no point.
 
-The target prints the share of places hit for each file, each unit folder and the whole RTL. It fails
-when the line or the branch total is below 90%, when a test fails, or when a bench left no results. The
+The report prints the share of places hit for each file, each unit folder and the whole RTL, then every
+cover point with its count. It fails when the line or the branch total is below 90%, when a bench left no
+results, when a passing test left no data file, and on the cover points as described below. The
 annotated sources are written to ``$(BUILD_DIR)/cov/annotated``, where ``%000000`` marks a point that no
-test reached. ``make coverage COV_RUN=unit-dc`` runs one bench again and reports over the data that the
-others left.
+test reached. ``make unit-dc cov-report`` runs one bench again and reports over the data that the others
+left.
 
 .. list-table::
    :header-rows: 1
@@ -714,21 +717,50 @@ that no test reaches are listed below, so that tests can be written for them.
    * - ``gl_stq.sv``
      - An LR that takes a page fault (its cause turned into a load page fault)
 
+With the cover checkers in place the report was run over the 169 passing tests of the default harness
+(``make tb-tests`` with the default harness's tests only, the other eight harnesses not run) and the three
+unit benches, and it gave 98.6% of the line points (981 of 995) and 99.0% of the branch points (1,049 of
+1,060), with 206 of the 215 cover points reached and the other nine listed in
+``dv/coverage/known_uncovered.txt`` (``make cov-report``). Most of those tests ran on a harness built
+before the last change to the checkers, and the eleven tests that reach the changed points were run again
+on the current ones.
+
 Two kinds of miss are not the tests' fault. Verilator 5.052 never counts a ``case`` item whose statement
 is a ``return``, so the eight items of ``wait_met`` in ``gl_ldq_replay.sv`` read 0 although every wakeup
 passes through them (a ``case`` that assigns a variable and returns it afterwards is counted). The
 constant function ``csa_levels`` in ``gl_at.sv`` runs only at elaboration. Both stay in the figure as
 misses.
 
-The cover points below are not measured by ``make coverage``. The RTL has no cover properties, so each
-point rests on the tests that its row names, and on a counter or a target where the row says so.
-
 Cover points
 ------------
 
-The tables list what must be hit in each area and the tests that hit it. "Stimulated" means the test
-creates the case but no counter confirms that it happened. Where nothing covers a point the table says
-why.
+The tables list what must be hit in each area, the tests that hit it and the cover properties that count
+it. The properties sit in one checker per unit in ``dv/coverage`` (``gl_dc_cover.sv`` and so on), which
+is bound to the unit's module with ``bind`` and reads its ports and internal signals by name, so the RTL
+is not touched. A unit whose case lives in a submodule binds a second small checker there (``gl_stq_fwd``,
+``gl_ldq_ls3``, ``gl_at_update``). The checkers import no package, because the unit benches read them
+ahead of the RTL, so they carry the few encodings they compare against as local parameters, and
+the bind statements pass the widths. A bench that lacks a unit leaves its checker out.
+
+Each property is a named ``cover property`` on the rising clock, mostly with ``disable iff`` on the
+reset, and Verilator counts it by name in the data file. ``dv/coverage/cover.awk`` reads the names from the
+checker sources and sums each one over all instances and benches. A point fails ``make coverage`` when
+no test reaches it, unless ``dv/coverage/known_uncovered.txt`` lists it with its reason. The report also
+fails when a name is declared twice, when a ``cover property`` has no name of its own, when a declared
+point is in no data file at all, and when the known list names a point that does not exist. A listed point
+that is reached is reported so that its line can go.
+
+Besides the points of the tables the checkers count a few that show a test reached its queue limits and
+wait reasons: every wait reason of a parked load (``c_park_*``), a full load queue, store queue and store
+buffer (``c_load_queue_full``, ``c_store_queue_full``, ``c_store_buffer_full``), store replays, the
+prefetch engine's own events (``c_prefetch_*``, among them the four-MSHR gate of ``unit-vp``'s
+``mshr_gate`` as ``c_prefetch_mshr_gate``) and the register writes (``c_ctrl_write``,
+``c_counter_write``, and ``c_err_status_write``, the write that clears a logged error).
+
+Some points are not written as properties. The row then says why: the event is a value or an outcome
+that a model checks, it lies in the program rather than in time, or it belongs to a testbench model. A
+few that could be written are marked as not written yet. "Stimulated" means the test creates the case
+and nothing counts it.
 
 Pipelines and forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -741,22 +773,47 @@ Pipelines and forwarding
      - Tests
    * - Two hits per cycle, one on each pipe
      - ``hit_both_pipes``, ``dir_bank_stream``, ``perf_bank_stream``
+
+       Properties ``c_two_hits``, ``c_hits_both_pipes``.
    * - Two loads to one bank in one cycle, same row and different rows
      - ``bank_conflict``, ``bank_same_row``
+
+       Properties ``c_bank_same_row``, ``c_bank_conflict``.
    * - Dependent load issued 4 cycles after its producer
      - ``perf_load_to_use``, ``dir_chain``, ``prog_pointer_chase_sv39_2m``
+
+       No property. The ports carry no source registers, so only the core model knows which load
+       depends on which.
    * - Wakeup cancelled and the load written back later
      - Every run with misses (the core model counts the cancels)
+
+       Property ``c_wakeup_cancel``. The later writeback is the core model's check.
    * - Forwarding from several stores with partial overlap, and a load waiting for store data
      - ``prog_forward_partial``, ``dir_smoke``, ``dir_random``
+
+       Properties ``c_forward_several_stores``, ``c_forward_partial``, ``c_forward_whole``,
+       ``c_load_waits_store_data``.
    * - Every size, signed and unsigned, unaligned inside a doubleword
      - ``prog_mixed_sizes``, ``dir_smoke``, ``dir_random``
+
+       Properties ``c_load_byte``, ``c_load_half``, ``c_load_word``, ``c_load_double``,
+       ``c_load_signed``, ``c_load_unsigned``, ``c_load_unaligned_in_dw``.
    * - Branch flush with loads in the pipes, and a flushed slot dispatched again
      - ``dir_random_flush``, ``prog_forward_partial``, ``prog_stride_nest_b24_agent``
+
+       Property ``c_flush_load_in_pipe``. No property is written yet for a flushed slot dispatched
+       again.
    * - Backpressure on decode, dispatch, issue and commit
      - ``dir_random_flush``, ``prog_forward_partial``, ``prog_prefix_sum_credit1``
+
+       Properties ``c_backpressure_ld_dispatch``, ``c_backpressure_st_dispatch``,
+       ``c_backpressure_issue``, ``c_backpressure_commit``. Decode has no ready signal, so its
+       backpressure is the core model's own.
    * - Store data before and after the store address
      - Stimulated by every trace run with stores (the core model sends address and data on their own)
+
+       Properties ``c_store_data_before_address``, ``c_store_data_after_address``,
+       ``c_store_address_after_data``, ``c_store_addr_data_same_cycle``.
 
 Cache and MSHRs
 ~~~~~~~~~~~~~~~
@@ -769,58 +826,110 @@ Cache and MSHRs
      - Tests
    * - Two loads to one missing line in one cycle, and in neighbouring cycles (DR-1)
      - ``dr1_same_cycle``, ``dr1_back_to_back``, ``dir_dual_miss``
+
+       Properties ``c_two_misses_one_line``, ``c_miss_line_next_cycle``.
    * - A fill race (tag read before the fill's tag write)
      - ``fill_race``
+
+       Property ``c_fill_race``.
    * - Two misses to two lines of one set in one LS4 cycle, and an ownership request and a load miss to
        one line in one cycle (DR-14)
      - ``dr14_one_allocation``
+
+       Properties ``c_two_lines_one_set``, ``c_own_and_miss_one_line``.
    * - A victim proposal for the way that a drain lookup answers in the LS3 or LS4 cycle (DR-15)
      - ``dr15_lookup_victim``
+
+       Property ``c_victim_on_drain_way``, in the cycle of the drain lookup's answer.
    * - A miss reaching LS4 at every cycle around the first and the last fill beat of its line's MSHR
        (DR-16)
      - ``dr16_merge_at_last_beat``
+
+       Property ``c_merge_at_last_beat``, a merge in the cycle of the last beat. The sweep over the
+       other cycles is the test's.
    * - A miss refused with every MSHR busy and woken by the last beat (DR-17)
      - ``dr17_full_wake``, ``bw_stream_miss``
+
+       Properties ``c_every_mshr_busy``, ``c_full_woken``.
    * - Loads completed from a fill beat, on both pipes, and one that finds no match and replays
      - Stimulated by ``dir_miss_stream``, ``perf_fill_bw_rotate`` and ``bw_stream_miss``. The
        cache-cluster bench prints how many loads ``bw_stream_miss`` served from the beat, and
        ``miss_fill_replay`` accepts either kind of replay. The top level has no counter for it.
+
+       Properties ``c_replay_to_fill_beat``, ``c_replay_to_fill_beat_both``. No property is written yet
+       for the load that finds no match.
    * - A load that loses its bank with a tag miss and allocates from its tags alone
      - Stimulated by ``dir_miss_stream`` and ``perf_fill_bw_rotate``. No counter confirms it.
+
+       Property ``c_tags_without_bank`` (tags granted without the bank). The allocation that follows is
+       not part of it.
    * - Secondary misses merged into one MSHR
      - ``dir_dual_miss``, ``perf_fill_bw_unit``, ``bw_unit_stride``
+
+       Property ``c_secondary_merge``.
    * - Every MSHR busy (MISS_FULL), and a miss that must retry
      - ``bw_stream_miss``, ``dir_miss_stream``, ``perf_fill_bw_rotate``
+
+       Properties ``c_every_mshr_busy``, ``c_miss_full``, ``c_miss_retry``.
    * - Dirty victims with the write-back buffer full at one credit per channel (DR-6)
      - ``dirty_victims_min_credit``, ``dir_store_stream_credit1``, ``prog_copy_dirty_credit1``
+
+       Properties ``c_dirty_victim_wbb_full``, ``c_writeback_last_credit``.
    * - A snoop between two drain writes of one line (DR-2)
      - ``dr2_snoop_between_writes``
+
+       Property ``c_snoop_between_drain_writes``, which matches the snoop by cache set and the writes
+       by set and way.
    * - A SnpInvalid or SnpShared sent from 8 cycles before to 4 after the drain write of a line taken in
        E, alone (held) and behind a held full line (not held), every byte checked in the L2 memory
        (AR-4). The bench sees neither the snoop's acceptance nor the hold
      - ``snoop_around_drain_write``
+
+       Properties ``c_drain_write_held``, ``c_drain_holds_snoop``. The sweep of snoop times is the
+       test's.
    * - A snoop that hits the write-back buffer, and a load to a line in it
      - ``snoop_hits_wbb``
+
+       Properties ``c_snoop_hits_wbb``, ``c_load_to_wbb_line``.
    * - A second snoop of a line whose write-back entry already answered one, after the line was granted
        again
      - Not covered: no test reaches it yet.
+
+       Property ``c_snoop_wbb_answered_before``.
    * - A victim held back because its way was filled in the last 16 cycles
      - Not covered by a counter. No directed test yet.
+
+       Property ``c_fresh_victim_held``.
    * - A store to a line in the write-back buffer
      - Stimulated by ``random_mixed`` and ``dir_evict_dirty``
+
+       Property ``c_own_to_wbb_line`` (an ownership request for a line in the buffer).
    * - An Upgrade lost to a snoop, answered with GrantData
      - ``upgrade_lost``
+
+       Property ``c_upgrade_lost``.
    * - Tree-PLRU victims after hits in random order, checked against a PLRU model
      - ``plru_hit_touch``
+
+       No property. The point is the comparison with the bench's PLRU model.
    * - Urgent drain ahead of loads
      - ``urgent_drain``
+
+       Properties ``c_urgent_drain``, ``c_urgent_drain_over_load``.
    * - Drain pin against an allocation in the same set, and a held ownership request
      - ``pin_alloc_race``, ``own_request_held``
+
+       Properties ``c_pin_meets_alloc``, ``c_own_request_held``.
    * - One line under two colours
      - ``colour_alias``, ``dir_alias_sv39``
+
+       No property. Whether a line is held under a second colour depends on tag contents that no signal
+       shows.
    * - Eviction of a set with 7, 8, 12 and 16 lines in use
      - ``dir_evict_dirty_7lines``, ``dir_evict_dirty_8lines``, ``dir_evict_dirty``,
        ``dir_evict_dirty_16lines``
+
+       Property ``c_dirty_eviction``. The number of lines in use is set by the test's addresses.
 
 Link protocol
 ~~~~~~~~~~~~~
@@ -834,21 +943,38 @@ Link protocol
    * - One credit per channel
      - ``dir_random_credit1``, ``dir_store_stream_credit1``, ``prog_copy_dirty_credit1``,
        ``prog_prefix_sum_credit1``, ``dirty_victims_min_credit``
+
+       Properties ``c_request_last_credit``, ``c_writeback_last_credit``, ``c_snoop_data_last_credit``,
+       ``c_request_without_credit``, ``c_data_without_credit``.
    * - Late responses and a gap between the two GrantData beats
      - ``dir_random_credit1``
+
+       Property ``c_grant_data_beat_gap``. Response latency is the L2 model's.
    * - Grants in S, E and M
      - ``dir_random_grants``
+
+       Properties ``c_grant_s``, ``c_grant_e``, ``c_grant_m``.
    * - Snoops from the second hart on lines the L1 holds
      - ``dir_random_agent``, ``dir_random_agent_written``, ``dir_evict_dirty_agent``,
        ``prog_mixed_sizes_sv39_agent``, ``prog_spill_reload_agent``, ``prog_stride_nest_b24_agent``
+
+       Properties ``c_snoop_shared_held_line``, ``c_snoop_invalid_held_line``, ``c_snoop_arrives``,
+       ``c_snoop_waits_for_cache``.
    * - A snoop to a line the L1 does not hold
      - ``prog_mixed_sizes_sv39_agent``, and the final snoops of every run
+
+       Property ``c_snoop_absent_line``.
    * - Colour snoop before a grant under a new colour
      - ``dir_alias_sv39``, ``colour_alias``
+
+       No property is written yet.
    * - A protocol error setting the sticky error bit
      - ``upgrade_bare_grant`` raises gl_mshr's protocol error with a Grant for an Upgrade whose S copy
        was snooped out. The sticky bit in ERR_STATUS is not covered, because the top-level L2 model sends
        only legal messages. Every other run checks that the bit stays clear.
+
+       Properties ``c_mshr_protocol_error``, ``c_protocol_error`` (top level),
+       ``c_protocol_error_logged``.
 
 Translation
 ~~~~~~~~~~~
@@ -862,32 +988,56 @@ Translation
    * - Every page size: 4 KiB, 2 MiB, 1 GiB
      - ``dir_random_sv39_4k``, ``dir_random_sv48_2m``, ``dir_random_sv39_1g``,
        ``prog_pointer_chase_sv39_2m``, ``prog_stride_sum_d8_sv48_1g``
+
+       Properties ``c_page_4k``, ``c_page_2m``, ``c_page_1g``.
    * - Sv39 and Sv48, U-mode and S-mode
      - ``dir_random_sv39_4k`` (U), ``dir_random_sv48_2m`` (S), ``prog_page_cross_sv48``
+
+       Properties ``c_sv39_user``, ``c_sv39_supervisor``, ``c_sv48_user``, ``c_sv48_supervisor``.
    * - Slow walks, walk requests held, responses out of order
      - ``dir_random_sv39_4k``, ``prog_page_cross_pagefault_sv48``
+
+       Properties ``c_walk_request_held``, ``c_two_walks``, ``c_walk_response_other_pending``. The last
+       is a response while the other walk is outstanding, whichever is older.
    * - Invalid leaf, page fault, handler and SFENCE.VMA
      - ``prog_mixed_sizes_pagefault``, ``prog_pointer_chase_pagefault_2m``,
        ``prog_page_cross_pagefault_sv48``, ``dir_random_pagefault``
+
+       Properties ``c_walk_page_fault``, ``c_sfence``.
    * - A or D clear
      - ``prog_mixed_sizes_clear_ad``
+
+       Properties ``c_pte_accessed_clear``, ``c_pte_dirty_clear``.
    * - Accesses on both sides of a page boundary
      - ``prog_page_cross_sv48``
+
+       No property. The two accesses are neighbours in the program, not in time.
    * - SUM and MXR
      - Not covered: the testbench has no option that maps user pages for S-mode or execute-only pages.
+
+       Properties ``c_sum_in_supervisor``, ``c_mxr``.
    * - Non-canonical address
      - Not covered: no test program or directed list forms one.
+
+       Property ``c_non_canonical``.
    * - ASID 0 and global pages
      - ``dir_reset_walk_remap_asid0``, ``dir_reset_walk_remap_global``, ``dir_random_reset_walk_early``,
        ``dir_random_reset_walk_late``
+
+       Properties ``c_asid_zero``, ``c_global_page``.
    * - Mid-run reset with a walk in flight, a response in the first reset cycle, and pages moved or made
        invalid during the reset
      - ``dir_reset_walk_remap_asid0``, ``dir_reset_walk_remap_global`` and the ``dir_random_reset_walk_``
        tests (see `Translation across reset`_)
+
+       Properties ``c_reset_walk_in_flight``, ``c_walk_response_in_reset``. Moving the pages is the L2
+       TLB model's.
    * - satp change and SFENCE.VMA with a walk in flight (DR-8)
      - Stimulated by ``prog_page_cross_pagefault_sv48`` for SFENCE.VMA. A satp change with a walk in
        flight is not covered, because ``vp_switch``, the only test that changes satp, does so once no
        access is in flight.
+
+       Properties ``c_satp_change_walk_in_flight``, ``c_sfence_walk_in_flight``.
 
 Errors
 ~~~~~~
@@ -900,27 +1050,49 @@ Errors
      - Tests
    * - Cause 4, load address misaligned
      - ``prog_misaligned``, ``dir_smoke``, ``dir_random``
+
+       Property ``c_cause_load_misaligned``.
    * - Cause 6, store address misaligned
      - ``prog_misaligned``, ``dir_smoke``, ``dir_random``
+
+       Property ``c_cause_store_misaligned``.
    * - Cause 5, load access fault, from no PMA region and from a GrantData error
      - ``dir_pma_fault``, ``dir_fill_error``, ``prog_stride_sum_w16_fillerr``, ``fill_error_by_id``,
        ``random_errors``
+
+       Property ``c_cause_load_access``.
    * - Cause 7, store access fault
      - ``dir_pma_fault``
+
+       Property ``c_cause_store_access``.
    * - Cause 13, load page fault
      - ``prog_mixed_sizes_pagefault``, ``prog_mixed_sizes_clear_ad``, ``dir_random_pagefault``
+
+       Property ``c_cause_load_page``.
    * - Cause 15, store page fault
      - ``prog_mixed_sizes_clear_ad``, ``dir_random_pagefault``
+
+       Property ``c_cause_store_page``.
    * - Imprecise error on an ownership request, logged with its address
      - ``dir_ownership_error``, ``ownership_error``
+
+       Properties ``c_error_ownership``, ``c_error_interrupt``.
    * - Imprecise error on a WriteBackAck
      - ``dir_random_wb_error``, ``prog_stride_scale_hu72_wberr``
+
+       Property ``c_error_writeback``.
    * - Imprecise error on a WriteNC, logged with its address
      - ``prog_io_writenc_error``
+
+       Property ``c_error_write_nc``.
    * - Precise load access fault on a ReadNC error, with the load run again
      - ``prog_io_readnc_error``
+
+       Property ``c_error_read_nc``.
    * - Access fault of an atomic to the I/O region (causes 5 and 7)
      - ``prog_amo_io``
+
+       Property ``c_atomic_access_fault``.
 
 Reset
 ~~~~~
@@ -933,19 +1105,32 @@ Reset
      - Tests
    * - Readies, valids and credits low in reset, transfers offered in reset not taken
      - Every top-level run (power-on reset), ``dir_random_reset``, ``prog_mixed_sizes_reset``
+
+       Properties ``c_transfer_offered_in_reset``, ``c_register_held_in_reset``.
    * - Reset in mid-traffic
      - ``dir_random_reset``, ``prog_mixed_sizes_reset``, ``reset_mid_traffic``
+
+       Property ``c_reset_mid_traffic``.
    * - An access in the first cycle after reset
      - Every top-level run (a register read is offered across the end of reset), ``reset_mid_traffic``
+
+       Property ``c_register_access_after_reset``.
    * - 4 response and 2 snoop credits returned after reset
      - ``reset_mid_traffic``
+
+       Property ``c_credits_after_reset``.
    * - Counters restart at reset
      - ``dir_random_reset``, ``prog_mixed_sizes_reset``, and the ``reg_reset_`` tests, which read every
        counter as zero after each reset
+
+       No property. A restart shows only in the values that the tests read.
    * - No register access taken in reset, an access pending at a mid-run reset, a read answered in the
        first reset cycle, and a write in the first cycle after reset
      - ``reg_reset_directed``, ``reg_reset_short``, ``reg_reset_trace``, ``reg_reset_predictor``. Each
        fails unless a read was answered in the first cycle of its mid-run reset.
+
+       Properties ``c_register_held_in_reset``, ``c_register_read_in_reset``,
+       ``c_register_write_after_reset``.
 
 Ordering
 ~~~~~~~~
@@ -959,19 +1144,31 @@ Ordering
    * - FENCE waits for an empty store path, and every older store is in the cache under ownership
      - ``prog_fence_drain_agent`` (store-path check at every FENCE), ``dir_smoke``, ``dir_random``,
        ``dir_bank_stream``, ``dir_ownership_error``
+
+       No property. A FENCE never reaches the LSU's ports.
    * - Stores to different lines drain in any order, bytes of one line in program order
      - Every run with stores (final memory compare)
+
+       No property. The order shows in the final memory image.
    * - Store-load violation flushes the load and the load executes again
      - ``ss_once_mdp0``, ``ss_late_mdp0``, ``rnd_prefix_sum``, ``rnd_spill_reload``, counted by the core
        model. A load in LS2 that replays instead is stimulated by the same runs, and no counter confirms it.
+
+       Property ``c_store_load_violation``.
    * - A line leaving the cache flushes exposed younger loads
      - ``lit_mp``, ``lit_mp_ptr`` and every ``rnd_*`` run, counted by the core model, with the RVWMO
        checker deciding that no required flush was missed
+
+       Properties ``c_line_left``, ``c_exposed_load_flush``, ``c_flush_request``.
    * - Acquire LR and AMO followed by a load of data another hart wrote before the flag (DR-7)
      - ``prog_acquire_litmus``
+
+       No property. The outcome is a value that the test checks.
    * - Second-hart litmus outcomes against the RVWMO-legal set
      - ``lit_mp``, ``lit_mp_fence``, ``lit_mp_ptr``, ``lit_corr``, ``lit_sb``, ``lit_lb``. The acquire
        AMO and LR of DR-7 are checked by value in ``prog_acquire_litmus``, not against the legal set.
+
+       No property. The outcomes are values that the RVWMO checker decides.
 
 Predictor and store sets
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -995,10 +1192,16 @@ before to 2 cycles after a prefetch fill of another doubleword takes the value t
        them are known failures below 40% coverage: the ``stride_nest`` kernels have more instances in
        flight than one row holds, and in the ``stride_sum`` kernels the prefetch engine turns most
        candidates away or cannot get an MSHR and a pipe slot in time.
+
+       No property. These are figures of whole runs.
    * - Prediction exactly three cycles after its lookup (DR-13)
      - Checked on every prediction of every trace run, and measured by ``vp_latency``
+
+       Property ``c_prediction_three_cycles``.
    * - A one-load tight loop (DR-11)
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
+
+       Property ``c_update_chain``.
    * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)
      - ``vp_record_fields`` (coverage and accuracy targets). Six loads of one record are trained in turn,
        mostly two a cycle, so an update's last write is in one of the two oldest slots of the buffer
@@ -1008,8 +1211,12 @@ before to 2 cycles after a prefetch fill of another doubleword takes the value t
        confidence 7 and the test requires 90% coverage instead of 40%. It measures 99.54% at 100%
        accuracy (``make tb-tests``). An update that trains on a wrong entry restarts its confidence,
        which costs about a third of the predictions (mutant m58 in ``dv/mutants/README.md``).
+
+       Property ``c_update_entry_pushed_out``.
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
      - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs
+
+       Properties ``c_forward_partial``, ``c_forward_whole``.
    * - A store commits to a predicted address between prediction and verification
      - ``vp_store_race``, and ``vp_store_race_flush`` with flushes and backpressure (counted as
        ``vp_store_races``). A zero-stride load follows a store to its doubleword in every fourth
@@ -1018,29 +1225,53 @@ before to 2 cycles after a prefetch fill of another doubleword takes the value t
        forwards from the STQ nor was predicted from the new value. The stored value changes every 64
        iterations, so most raced predictions are right and 15 are wrong and recovered. In
        ``vp_store_race`` 223 of the 256 stores race (``make tb-tests``).
+
+       No property. The prediction and the store's commit can lie any number of cycles apart, so the
+       core model counts the race (``vp_store_races``).
    * - A snoop invalidation races a value-prefetch fill
      - Stimulated by ``vp_snoop_prefetch``, ``vp_random_sum2_h24`` and ``vp_random_nest_b24``. No port
        shows the fill.
+
+       Property ``c_snoop_meets_prefetch_fill``, a snoop of the fill's cache set in the fill's cycle or
+       the next.
    * - A predicted load faults, or crosses a line
      - ``vp_fault_cross`` (counted as ``vp_used_faulted`` and ``vp_used_crossing``)
+
+       Properties ``c_predicted_load_faults``, ``c_predicted_load_misaligned``.
    * - Several instances of one load in flight across a flush
      - ``vp_flush_instances`` (counted as ``vp_flush_splits``), ``vp_random_*``
+
+       Properties ``c_several_instances``, ``c_flush_with_instances``.
    * - A flush with prefetches outstanding
      - Stimulated by ``vp_flush_prefetch`` and ``vp_random_*``. No port shows an outstanding prefetch.
+
+       Properties ``c_flush_with_prefetches``, ``c_cancel_with_prefetches``.
    * - Reset in mid-traffic with predictions on
      - ``vp_random_nest_b24``, ``vp_random_scale_w24``
+
+       Property ``c_reset_mid_traffic`` in the predictor tests.
    * - A loop-invariant load with stores to its doubleword, with and without the prefetch engine (DR-18)
      - ``vp_invariant_store``, ``vp_vpf0_invariant_store``. The check that no two valid value-table
        entries hold one physical address is an RTL assertion and not part of these tests.
+
+       Properties ``c_value_table_store_update``, ``c_demand_fill``.
    * - The build without VPF_EN
      - ``vp_vpf0_invariant_store``, ``vp_vpf0_spill_reload``, ``vp_vpf0_stride_nest_w8``, on the harness
        built from ``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``
+
+       No property. This is a build option.
    * - A counter read by a confident load and updated by AMOADD and by LR/SC (DR-3)
      - ``vp_amo_counter``
+
+       Properties ``c_value_table_atomic_update``, ``c_atomic_update``.
    * - The value table cleared by a satp change or a privilege change (DR-8)
      - ``vp_switch`` (counted as ``vp_mode_changes``, at least 2). SFENCE.VMA is not covered.
+
+       Property ``c_clear``.
    * - A predicted pointer whose target the second hart writes
      - ``lit_mp_ptr`` runs the pattern. Whether a prediction was used there is not counted.
+
+       No property. Only the model knows that the agent wrote a prediction's target.
 
 Store sets are tested by the gl_mdp unit bench (``make unit-mdp``, ``dv/unit/mdp``). It drives gl_mdp's
 ports from C++ and compares every output in every cycle with a C++ model of the rules in
@@ -1058,51 +1289,87 @@ cycles once every older store up to that one has an address.
      - Tests
    * - A violation with no sets makes a new set, and the load waits for that store next time
      - ``alloc``
+
+       Properties ``c_train_new_set``, ``c_load_waits_for_store``.
    * - A violation joins a set, or merges two sets into the smaller id
      - ``merge``, ``random``
+
+       Properties ``c_train_join_set``, ``c_train_merge_sets``.
    * - LFST set at store dispatch, cleared by the address and by a flush that squashes the store, the
        same-group older store, an address arriving in the dispatch cycle
      - ``lfst``, ``random``
+
+       No property is written yet.
    * - The STQ slot named for a waiting load
      - ``alloc``, ``merge``, ``lfst``, and every wait in ``random``
+
+       Property ``c_load_waits_for_store``.
    * - Store chains: two stores of a set whose addresses come in reverse order, and in order
      - ``chain``, and every chained store in ``random`` (at least one resolved through its predecessor)
+
+       Property ``c_store_chains``.
    * - A flush that squashes the middle and last stores of a chain: the LFST entry put back on the first
        store, and the stores dispatched again into the squashed slots chained behind it
      - ``squash``, ``random``, and ``ss_flush`` at the top level
+
+       Property ``c_rewind``.
    * - A load dispatched in the cycle of the rewind, a survivor that has resolved, two sets put back one
        a cycle, a second flush that squashes a marked survivor
      - ``rewind``, ``rewind_sets``, ``random``
+
+       Property ``c_rewind_two_sets``.
    * - Loads and a store dispatched after a flush and before the rewind of their set take the marked
        survivor, in two sets of one flush, and a survivor whose address arrives in the dispatch cycle is
        not waited on
      - ``rewind_dispatch``, ``rewind``, ``rewind_reuse``
+
+       Property ``c_dispatch_before_rewind``.
    * - A violation after the periodic clear trains the pair into the store's dispatch set, and a store
        dispatched with no set still takes a new id
      - ``clear_train``, ``random``, and ``ss_clear`` at the top level
+
+       Property ``c_train_after_clear``.
    * - A predecessor that resolves and whose slot is dispatched again while its successor still waits for
        its own address
      - ``reuse``, ``random``
+
+       No property is written yet.
    * - Periodic clear, in the last cycle of the period and the first of the next
      - ``clear``, ``random``, and ``ss_clear`` at the top level
+
+       Property ``c_periodic_clear``.
    * - Prediction gate in D+2, and no gate or wait while disabled
      - ``gate``, ``disable``
+
+       Property ``c_prediction_gate``.
    * - With the enable low, stores still chain and write the LFST, a waiting load stays parked until its
        store resolves, and the entries written meanwhile hold loads once it is set again
      - ``disable_chain``
+
+       Property ``c_store_chains_disabled``.
    * - A load dispatched in the address cycle of a chained store, and in the cycle the chain reaches it,
        still waits, and a store dispatched as the entry clears takes the entry with no predecessor
      - ``wake_at_dispatch``
+
+       No property is written yet.
    * - After a rewind no load names a squashed slot, a survivor resolving in the flush or rewind cycle is
        not put back and its reused slot takes no predecessor, and a rewound entry keeps its store's ROB id
      - ``rewind_reuse``
+
+       No property. These are invariants that the bench's model checks in every cycle.
    * - A flush in the search or report cycle of a violation, with both slots dispatched again in the next
        cycle: the pair that violated is trained
      - ``train_flush``, and the gl_ldq assertion that a reported load is still in the queue
+
+       Property ``c_flush_during_training``.
    * - Violations during training, entries sharing a row or an entry, reset in mid-traffic
      - ``random``, ``random_reset``
+
+       Property ``c_violation_during_training``.
    * - A load that violates once and then waits, at the top level, and a build without ``MDP_EN``
      - ``ss_once``, ``ss_merge``, ``ss_late_*``, ``ss_once_mdp0``, ``ss_late_mdp0``
+
+       Properties ``c_store_load_violation``, ``c_load_waits_for_store``.
 
 Value-table writes and head timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1161,6 +1428,8 @@ The figures come from the core model, the predictor model and the link:
        ahead of its load, which the prefetch has usually fetched, and adds to the element 16 further on,
        which shares its set. Every eighth iteration puts an AMO and every 32nd an LR/SC pair between
        plain stores.
+
+       Property ``c_store_update_beside_fill``.
    * - A store to a doubleword of the value table while a demand fill or a prefetch fill of another
        doubleword of the same set is written, and an AMO with a store right behind it
      - ``vt_set_churn`` (prefetch fills), ``vt_set_churn_demand`` (prefetch engine off in CTRL),
@@ -1168,11 +1437,15 @@ The figures come from the core model, the predictor model and the link:
        load of the set displaces one of them every eighth iteration, and stores and AMOs rewrite them.
        The two runs with demand fills flush in 5% of the cycles, so that some loads are squashed in the
        LS3 cycle of their fill.
+
+       Properties ``c_store_update_beside_fill``, ``c_atomic_update``.
    * - An eviction at MSHR allocation and a lookup of the evicted doubleword, with the agent writing the
        line once it has left the L1
      - ``vt_evict_agent``, ``vt_evict_agent_flush``. Four predicted loop-invariant loads sit on lines that
        a store makes dirty, so their eviction is a WriteBack and the L2 sends no snoop before the agent
        writes them, and four other lines of the same cache set evict them every fourth iteration.
+
+       Property ``c_evict_meets_lookup``, a lookup of the evicted cache set.
    * - A flush of the atomic at the ROB head before, in and after the cycle of its ownership request,
        with the line evicted or taken by the agent
      - ``head_atomic_interrupt``, ``head_atomic_interrupt_agent``, and ``head_atomic_agent`` without
@@ -1182,14 +1455,21 @@ The figures come from the core model, the predictor model and the link:
        the AMO sends an Upgrade. The sweep interrupts the n-th head access n mod 48 (or 32) cycles after
        it reached the head. The LR/SC line is in a set of its own, so that only the agent takes it
        away.
+
+       Properties ``c_flush_in_ownership_request``, ``c_flush_at_head_start``,
+       ``c_flush_after_head_start``.
    * - LR/SC loops whose reservation an eviction by younger loads clears, with and without interrupts
      - ``lrsc_evict``, ``lrsc_evict_interrupt``. The four loads behind each SC, issued early, evict the
        SC's line from its set, so that some SCs fail and their loops run again (``sc_retries``).
+
+       Properties ``c_reservation_lost_to_eviction``, ``c_sc_fails``.
    * - A flush squashing loads that miss in LS4, and counters read in mid-traffic and across a one-cycle
        reset
      - ``ls4_miss_flush`` (every load a new line), ``ls4_miss_flush_reset`` (pointer chase, reset at
        cycle 20,000 for one cycle), both with background register reads, and ``dir_random_miss_flush``
        (directed accesses over 1,024 lines with a flush in 8% of the cycles)
+
+       Property ``c_counter_read``. No property is written yet for the flush in LS4.
 
 In ``make tb-tests`` every one of these tests passes except ``head_atomic_interrupt``,
 ``head_atomic_interrupt_agent`` and ``lrsc_evict_interrupt``, in which the assertion ``a_lookup_held`` of
@@ -1206,20 +1486,37 @@ Atomics and I/O
      - Tests
    * - Every AMO operation, word and doubleword, with each of aq and rl, at the ROB head
      - ``prog_amo_ops``, ``prog_atomics``
+
+       Properties ``c_amo_swap`` to ``c_amo_maxu``, ``c_amo_word``, ``c_amo_double``, ``c_amo_aq``,
+       ``c_amo_rl``.
    * - The same with the agent taking the line between AMOs
      - ``prog_amo_ops_agent``, ``prog_atomics_agent``
+
+       No property. The agent's timing is the L2 model's.
    * - LR/SC loops that succeed under snoop traffic, with the hold-off checked
      - ``prog_lrsc_snoop``
+
+       Properties ``c_sc_succeeds``, ``c_snoop_held_off``.
    * - SC without a reservation: after an SC, to another line than the LR's, after a second LR
      - ``prog_lrsc``
+
+       Property ``c_sc_fails``.
    * - Spin on LR and on ``amoswap`` against the agent's release, within the bounds above
      - ``prog_lr_spin``
+
+       Property ``c_lr_completes``. The bounds are the hold-off monitor's.
    * - Interrupt before, in and after the cycle of ``o_head_started``, for AMOs, LR/SC and I/O loads
      - ``prog_amo_interrupt``, ``prog_lrsc_interrupt``, ``prog_io_interrupt``
+
+       Properties ``c_flush_at_head_start``, ``c_flush_after_head_start``.
    * - AMO and SC updating the value table (DR-3)
      - ``vp_amo_counter``. It passes (``make test``).
+
+       Property ``c_value_table_atomic_update``.
    * - I/O loads and stores in program order, uncached, FIFO reads never repeated
      - ``prog_io_fifo``, ``prog_io_interrupt``, ``dir_io``
+
+       Properties ``c_io_load``, ``c_io_store``.
 
 Build options
 ~~~~~~~~~~~~~

@@ -75,21 +75,22 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint elab test formal mutants`. `.ci/run` installs the packages
-it needs (Debian `make`, `g++`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
-`qemu-user`) and calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`,
+The test command is `make ci`, which runs `make lint elab formal` in one make, then `make coverage`
+(which runs `make test` and reports its coverage) and last `make mutants`. `.ci/run` installs the
+packages it needs (Debian `make`, `g++`, `ccache`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`
+and `qemu-user`) and calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`,
 SymbiYosys with the Yices solver for `make formal`, and eqy for `make mutants`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each of the eight builds |
 | `make elab` | Yosys reads each of the eight builds and fails on a latch, combinational loop, undriven or multiply driven net, or when a build holds a predictor unit that its options leave out or lacks one they call for |
-| `make test` | Programs built and traced, the cache-cluster, store-set and predictor unit benches, the predictor model's self-check and the top-level test list |
+| `make test` | Programs built and traced, the cache-cluster, store-set and predictor unit benches, the predictor model's self-check and the top-level test list, every bench built with coverage points |
 | `make formal` | SymbiYosys proofs of `dv/formal/` at small sizes, two at a time |
 | `make synth` | ASAP7 synthesis and timing before placement, with the area of each unit (outside CI) |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
-| `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time |
-| `make coverage` | Line and branch coverage of `rtl/` over the top-level list and the three unit benches, built again with Verilator's coverage points, against 90% (outside CI) |
+| `make coverage` | `make test`, then line and branch coverage of `rtl/` from its passing tests against 90%, and the cover properties of `dv/coverage/`, each of which must be reached or listed in `dv/coverage/known_uncovered.txt` |
+| `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time, built through ccache |
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -154,7 +155,8 @@ longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_mod
 points that no test reaches are in `doc/test_plan.rst`. The only exclusion is
 the assertion and statistics code under `` `ifndef SYNTHESIS `` (`dv/coverage/exclusions.txt`). The run
 took 18 minutes from an empty build folder with `make -j8 coverage COV_JOBS=8` while little else ran.
-The target is not part of `make ci`, which would then take about an hour.
+That run built every bench a second time. `make coverage` now takes its data from the runs of `make test`,
+and `make ci` runs it, but the figures above have not been measured again that way.
 
 `make formal` passes all eleven SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if,
 gl_mshr_wbb, gl_dc_state and gl_stq_fwd, each a complete k-induction proof (ordering, nothing lost or
@@ -211,8 +213,11 @@ it, 23 of them in the mutant stage.
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
 - An ownership error on an atomic under translation reports the physical address as its exception
   value, because the STQ keeps no virtual address.
-- `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
-  tests named there, because the RTL has no cover properties to count.
+- Some cover points of `doc/test_plan.rst` are not written as cover properties, and the test plan says
+  why for each. Nine cover properties are reached by no test and are listed with their reasons in
+  `dv/coverage/known_uncovered.txt`: Sv39 in S-mode, SUM, MXR, a non-canonical address, a satp change
+  with a walk in flight, a second snoop of a line whose write-back entry already answered one, a
+  protocol error at the top level and its logging in ERR_STATUS, and a write that clears ERR_STATUS.
 - `make formal` covers seven units (`doc/test_plan.rst`). The load queue's ordering checks, the
   forwarding rule against younger stores and the MSHR allocator have no proof yet, and the arbiter's and
   write-back buffer's progress bounds count only cycles in which they advance.

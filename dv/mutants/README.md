@@ -39,6 +39,8 @@ The table is committed before any run. A row leaves it only when it does not bui
 
 The rows then run `MUT_JOBS` at a time (`make mutants MUT_JOBS=N`, default the number of cores), longest first: top-level rows before unit-bench rows, and each group by the time its test took on the unmodified tree. Each row's build gets `MUT_BUILD_JOBS` compile jobs, by default the cores divided by `MUT_JOBS`. A top-level row builds only the harness its test runs on (the default build, or the one its `--tb` option names).
 
+Every build of the run goes through ccache when it is on `PATH` (`.ci/run` installs Debian's `ccache`), with its cache in `$MUT_BUILD/ccache`. The build of the unmodified tree fills the cache, and a row then compiles only the C++ files that its changed line reaches and takes the rest, including the harness's own sources, from the cache. Verilator concatenates its output into as many files as there are compile jobs unless told otherwise, and the unmodified tree builds with more jobs than a row, so `run.sh` fixes that number at eight for every build (`--output-groups`, `MUT_OUTPUT_GROUPS`). Without ccache the run still works, prints a line saying so and builds every row in full. The cache holds no result of a test, so a row's verdict comes from its own build and run as before.
+
 A row copies the snapshot into `$MUT_BUILD/ID` and finds its line. The old text must be on the recorded line, or else on exactly one line of the file, because edits above it move it. Spacing is not compared, because Verible realigns a line when its neighbours change (m07's line was realigned this way). Otherwise the row is line-gone. The row writes the new line into the copy, builds the bench there and runs the test. A failing test kills the mutant, whether it fails on a check, on the cycle watchdog, on an assertion or by a crash. A passing test means the mutant survived. A build error is no-build and a wall-clock time-out (`MUT_TIMEOUT`, 1,800 s) is timeout, and neither counts as a kill.
 
 A top-level test of a row runs with `--max-cycles` at four times the cycles of its run on the unmodified tree plus 10,000, unless the test sets its own limit. That limit is the harness's own cycle check, so a mutant that slows a test more than fourfold fails it, and the run no longer waits for such a mutant to crawl to the default limit of 3,000,000 cycles. Build and test times go to `$MUT_BUILD/results.tsv`.
@@ -49,7 +51,7 @@ A survivor that has a proof in `eqy/ID.eqy` is then given to eqy, with the unmod
 
 ## In CI
 
-`make ci` runs `make mutants` after lint, elab and test, so every row runs in CI and a survivor fails it unless it is proved equivalent, waived, or listed in known_failures.txt with its reason.
+`make ci` runs `make mutants` last, after lint, elab, formal and the tests with their coverage, so every row runs in CI and a survivor fails it unless it is proved equivalent, waived, or listed in known_failures.txt with its reason.
 
 `MUT_OPT` replaces the C++ optimisation flags of the row builds, and CI leaves it at the harness default (`-O1`, with the run-once code at `-O0`). We measured the alternative on one harness build of the default build and on three tests, each on a loaded machine (load average 16 to 21, user CPU seconds from `/usr/bin/time`).
 
@@ -58,11 +60,35 @@ A survivor that has a proof in `eqy/ID.eqy` is then given to eqy, with the unmod
 | default | 261 s | 1.0 s | 0.7 s | 5.7 s | 62 s | 1.4 s |
 | `-O0` everywhere | 168 s | 8.4 s | 6.4 s | 53.6 s | 44 s | 9.0 s |
 
-So `-O0` saves about 90 CPU-seconds on a top-level row whose test runs about as long as on the unmodified tree, and costs up to ten times the test time on a row that runs to its cycle limit. On the cache-cluster bench it saves less than the slower test costs. We have not timed a whole run at `-O0` and did not switch.
+With the cache the choice was measured again, on the unmodified tree and on row m45 (a line of gl_ldq_replay.sv), with eight output groups, by hand with `make -f dv/harness/harness.mk` as `run.sh` calls it, at a load average of 17 to 28 on eight cores (user CPU seconds from `/usr/bin/time`).
+
+| build | unmodified tree, 3 jobs, empty cache | row m45, 1 job | compiles taken from the cache | dir_random_flush |
+| --- | --- | --- | --- | --- |
+| default | 309 s | 40 s (50 s wall) | 64 of 66 | 0.98 s |
+| `-O0` everywhere | 146 s | 31 s (37 s wall) | 65 of 66 | 6.6 s |
+
+Of a row's 40 s about 25 s are Verilator itself, which the cache cannot save. With the cache `-O0` saves about 9 CPU-seconds on a row and costs about 6 s on the shortest top-level test and up to ten times the test time on longer ones, so the rows stay at the default. Before the cache, and with Verilator's output in three groups, a row of gl_sbuf_drain.sv (m15) took 62 s and m45 78 s of the 300 s of a full build.
+
+The rows of vt and vpf, and m07 of agu, could run on the predictor unit bench instead, whose tests kill them. In a scratch copy of the tree with their test column changed, `MUT_JOBS=3 MUT_BUILD_JOBS=1 dv/mutants/run.sh m07 m52 m53 m59` killed all four: m07, m52 and m53 with `unit-vp:pf_hit_fill:1` (no prefetch issued, the prefetch engine's assertion `a_slot_in_pipe`, and the value table's assertion `a_fill_va_matches_set`) and m59 with `unit-vp:random:1` (a lookup returns zero). That bench is one Verilator class compiled without optimisation, though, so a changed line recompiles most of it, and the four rows took 156 to 789 s to build against about 50 s for a top-level row through the cache on the same loaded machine. The table keeps their top-level tests.
 
 ## Run time
 
 In `.ci/run` on c7c22fb, on the 8-core machine with a synthesis running beside it, the mutant stage took 99 s to build and test the unmodified tree and 1,255 s for the 38 rows, eight at a time with one compile job each. A top-level row's build took 281 to 410 s, a cache-cluster bench 29 to 58 s, and the longest tests were the equivalence proofs' rows (m19 224 s, m41 102 s, m20 89 s). The whole of `.ci/run` took 39 min 42 s, of which the mutant stage was about 23 minutes. An earlier run on the same machine under a load of about 20, `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on 098323d, took 1,169 to 1,740 s per top-level build and was stopped after 7,020 s.
+
+With the cache, six top-level rows were run twice from a scratch copy of the tree, `MUT_JOBS=3 MUT_BUILD_JOBS=1 dv/mutants/run.sh m09 m15 m45 m49 m23 m47`, once at the default optimisation and once with `MUT_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"`, each with an empty cache, at a load average of 13 to 20 on eight cores. Times are wall seconds from `results.tsv`, and the totals are the user and system CPU seconds of the whole run from `/usr/bin/time`.
+
+| row | build, default | test, default | build, `-O0` | test, `-O0` |
+| --- | --- | --- | --- | --- |
+| unmodified tree, built and tested | 224 | | 240 | |
+| m09 (gl_ldq_replay.sv, stuck at 1) | 532 | 12.0 | 609 | 91.0 |
+| m15 (gl_sbuf_drain.sv, inverted condition) | 79 | 2.3 | 210 | 7.6 |
+| m23 (gl_sbuf.sv, stuck at 1) | 552 | 9.5 | 614 | 85.9 |
+| m45 (gl_ldq_replay.sv, stuck at 0) | 105 | 0.3 | 120 | 2.8 |
+| m47 (gl_stq.sv, stuck at 1) | 310 | 0.4 | 210 | 4.8 |
+| m49 (gl_at_update.sv, stuck at 1) | 536 | 1.6 | 604 | 2.7 |
+| whole run | 1,083 wall, 1,407 CPU | | 1,158 wall, 1,401 CPU | |
+
+The cache helps only some rows. m15 and m45 compiled one or two of the 66 files again, while m09, m23 and m49 missed the cache in every file, most likely because a constant lets Verilator drop a variable from the model class whose header every file includes (we did not check which file changed). `-O0` took the same CPU time as the default and longer on the wall clock, and its tests ran up to nine times slower, so CI keeps the default. Verilator's hierarchical build, which would keep the other units' code apart from the mutated one, has not been tried in `run.sh`.
 
 ## Status
 

@@ -11,7 +11,7 @@ export TMPDIR := /tmp
 .PHONY: all ci lint elab test formal coverage model synth pnr clean
 all: lint elab test
 
-# Verilator -Wall and slang on every build, one job each; waivers sit beside the code they cover
+# Verilator -Wall and slang on every build, one job each. Waivers sit beside the code they cover
 LINT_TARGETS := $(patsubst rtl/builds/gl_lsu_%.f,lint-%,$(BUILDS))
 .PHONY: $(LINT_TARGETS)
 lint: $(LINT_TARGETS)
@@ -63,7 +63,7 @@ test: vp-model-check unit-dc unit-mdp unit-vp tb-tests
 	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) test-summary
 
 # The CI entry point named in the README. Lint, elab and formal leave most cores idle, so they share
-# one make; the tests and their coverage come next and the mutants last
+# one make. The tests with their coverage come next, and the mutants last
 ci:
 	$(MAKE) lint elab formal
 	$(MAKE) coverage

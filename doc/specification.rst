@@ -205,7 +205,8 @@ Every error the LSU can see and its outcome:
    * - NcData with error for a ReadNC
      - Load access fault, precise, on the I/O load.
    * - Error on the ownership request of an atomic
-     - Access fault on the atomic, precise (cause 5 for LR, 7 for SC and AMO). Nothing is written.
+     - Access fault on the atomic, precise (cause 5 for LR, 7 for SC and AMO), with the atomic's effective
+       address as the exception value. Nothing is written.
    * - Prefetch that misses the DTLB, faults, targets I/O, finds the MSHR gate closed or meets a fill
        error
      - Dropped and counted. A prefetch never raises an exception or starts a walk.
@@ -228,9 +229,9 @@ domain, and the L2 and the L2 TLB must be reset with the LSU, because the L2 wou
 and line ownership that the LSU has forgotten. Resetting the LSU alone is not supported. What the ports
 do during and after reset is stated in ``interface.rst``.
 
-Reset clears flops only. The tag and data macros, the address-table macros and the SSIT macros keep
-their contents, which are unreachable behind cleared valid bits, so no sweep is needed and one reset cycle
-is enough.
+Reset clears flops only. The tag and data macros, the address-table macros, the value-table data
+macros and the SSIT macros keep their contents, which are unreachable behind cleared valid bits, so no
+sweep is needed and one reset cycle is enough.
 
 .. list-table::
    :header-rows: 1

@@ -10,12 +10,13 @@ module gl_at_cover #(
     input logic [DEC_LOADS-1:0] i_dec_valid,
     input logic [COUNT_WIDTH-1:0] p0_count[DEC_LOADS],
     input logic i_flush_valid,
-    input logic [DEC_LOADS-1:0] p2_usable,
     input logic [DEC_LOADS-1:0] p2_store_match,
     input logic [DEC_LOADS-1:0] p2_vt_hit,
     input logic [DEC_LOADS-1:0] i_mdp_block,
     input logic [DEC_LOADS-1:0] o_pred_valid,
-    input logic [DEC_LOADS-1:0] o_pf_cand_valid
+    input logic [DEC_LOADS-1:0] o_pf_cand_valid,
+    input logic sweep_r,
+    input logic training_written
 );
 
   default clocking @(posedge i_clk);
@@ -42,6 +43,7 @@ module gl_at_cover #(
   c_prediction_withheld_store: cover property (disable iff (!i_rst_n) (p2_vt_hit & p2_store_match) != '0);
   c_prediction_withheld_store_set: cover property (disable iff (!i_rst_n) (p2_vt_hit & i_mdp_block) != '0);
   c_prefetch_candidate: cover property (disable iff (!i_rst_n) o_pf_cand_valid != '0);
+  c_training_in_sweep: cover property (disable iff (!i_rst_n) sweep_r && training_written);
 
 endmodule
 
@@ -90,7 +92,8 @@ bind gl_at gl_at_cover #(
     .DEC_LOADS(DEC_LOADS),
     .COUNT_WIDTH(COUNT_WIDTH)
 ) u_cover (
-    .*
+    .*,
+    .training_written(update_we != '0)
 );
 
 bind gl_at_update gl_at_update_cover #(

@@ -7,18 +7,21 @@ module gl_lsu_cover #(
     parameter int STQ_IDX_WIDTH = 6,
     parameter int IMM_WIDTH = 12,
     parameter int DROP_WIDTH = 2,
-    parameter int FILL_WIDTH = 2
+    parameter int FILL_WIDTH = 2,
+    parameter int DEC_TAG_WIDTH = 5
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic [DEC_LOADS-1:0] i_dec_ld_valid,
     input logic [DEC_LOADS-1:0] o_pred_valid,
+    input logic [DEC_TAG_WIDTH-1:0] o_pred_tag[DEC_LOADS],
     input logic o_disp_ld_ready,
     input logic [DEC_LOADS-1:0] i_disp_ld_valid,
     input logic [1:0] i_disp_ld_size[DEC_LOADS],
     input logic [DEC_LOADS-1:0] i_disp_ld_signed,
     input logic [DEC_LOADS-1:0] i_disp_ld_pred_used,
+    input logic [DEC_TAG_WIDTH-1:0] i_disp_ld_dec_tag[DEC_LOADS],
     input logic o_disp_st_ready,
     input logic i_disp_st_valid,
     input logic [1:0] i_disp_st_atomic,
@@ -163,6 +166,26 @@ module gl_lsu_cover #(
     end
   end
 
+  // Used predictions by dispatch cycle. A load dispatched in D+3 meets its own prediction on the
+  // prediction port, and one dispatched later finds its tag there no more.
+  logic pred_used_d3;
+  logic pred_used_later;
+  always_comb begin
+    pred_used_d3 = 1'b0;
+    pred_used_later = 1'b0;
+    for (int l = 0; l < DEC_LOADS; l++) begin
+      logic on_port;
+      on_port = 1'b0;
+      for (int k = 0; k < DEC_LOADS; k++) begin
+        if (o_pred_valid[k] && o_pred_tag[k] == i_disp_ld_dec_tag[l]) on_port = 1'b1;
+      end
+      if (disp_ld_fire[l] && i_disp_ld_pred_used[l]) begin
+        if (on_port) pred_used_d3 = 1'b1;
+        else pred_used_later = 1'b1;
+      end
+    end
+  end
+
   // Cycles since the end of the last reset, saturating
   logic [3:0] since_reset_r;
   always_ff @(posedge i_clk) begin
@@ -260,6 +283,8 @@ module gl_lsu_cover #(
   end
   c_flush_with_prefetches: cover property (disable iff (!i_rst_n) i_flush_valid && prefetches_r != '0);
   c_prediction_used: cover property (disable iff (!i_rst_n) (disp_ld_fire & i_disp_ld_pred_used) != '0);
+  c_prediction_used_in_d3: cover property (disable iff (!i_rst_n) pred_used_d3);
+  c_prediction_used_later: cover property (disable iff (!i_rst_n) pred_used_later);
 
 endmodule
 
@@ -270,7 +295,8 @@ bind gl_lsu gl_lsu_cover #(
     .STQ_IDX_WIDTH(STQ_IDX_WIDTH),
     .IMM_WIDTH(IMM_WIDTH),
     .DROP_WIDTH(gl_vt_pkg::VPF_DROP_WIDTH),
-    .FILL_WIDTH(gl_vt_pkg::VPF_FILL_WIDTH)
+    .FILL_WIDTH(gl_vt_pkg::VPF_FILL_WIDTH),
+    .DEC_TAG_WIDTH(DEC_TAG_WIDTH)
 ) u_cover (
     .*,
     .protocol_err(mshr_protocol_err || l2if_protocol_err),

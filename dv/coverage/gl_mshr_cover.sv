@@ -18,7 +18,6 @@ module gl_mshr_cover #(
     input logic [BUSY_WIDTH-1:0] o_busy_count,
     input logic o_miss_wake,
     input logic i_own_valid,
-    input logic [LINE_WIDTH-1:0] i_own_line,
     input logic o_own_ready,
     input logic fill_last,
     input logic i_victim_data_valid,
@@ -32,6 +31,10 @@ module gl_mshr_cover #(
     input logic prefetch_gated,
     input logic load_to_wbb_line,
     input logic own_in_wbb,
+    input logic own_decided,
+    input logic [LINE_WIDTH-1:0] own_decided_line,
+    input logic [LD_PIPES-1:0] ls4_load,
+    input logic [LINE_WIDTH-1:0] ls4_line[LD_PIPES],
     input logic o_protocol_err,
 
     input logic snoop_check,
@@ -90,7 +93,7 @@ module gl_mshr_cover #(
   c_two_lines_one_set: cover property (disable iff (!i_rst_n)
       miss_valid == '1 && miss_set[0] == miss_set[1] && miss_line[0] != miss_line[1]);
   c_own_and_miss_one_line: cover property (disable iff (!i_rst_n)
-      i_own_valid && ((miss_valid[0] && miss_line[0] == i_own_line) || (miss_valid[1] && miss_line[1] == i_own_line)));
+      own_decided && ((ls4_load[0] && ls4_line[0] == own_decided_line) || (ls4_load[1] && ls4_line[1] == own_decided_line)));
   c_own_request_held: cover property (disable iff (!i_rst_n) i_own_valid && !o_own_ready);
   c_secondary_merge: cover property (disable iff (!i_rst_n) result_merge != '0);
   c_merge_at_last_beat: cover property (disable iff (!i_rst_n) result_merge != '0 && fill_last);
@@ -103,7 +106,7 @@ module gl_mshr_cover #(
       alloc_wanted && victim_valid && victim_dirty && !wbb_free_any);
   c_prefetch_mshr_gate: cover property (disable iff (!i_rst_n) prefetch_gated);
   c_load_to_wbb_line: cover property (disable iff (!i_rst_n) load_to_wbb_line);
-  c_own_to_wbb_line: cover property (disable iff (!i_rst_n) i_own_valid && own_in_wbb);
+  c_own_to_wbb_line: cover property (disable iff (!i_rst_n) own_decided && own_in_wbb);
   c_victim_data: cover property (disable iff (!i_rst_n) i_victim_data_valid);
 
   // Snoops and upgrades
@@ -135,6 +138,10 @@ bind gl_mshr gl_mshr_cover #(
     .wbb_free_any(u_alloc.wbb_free_any),
     .upgrade_lost(upgrade_lost != '0),
     .own_in_wbb(u_alloc.own_in_wbb),
+    .own_decided(u_alloc.own_valid),
+    .own_decided_line(u_alloc.req_line_r),
+    .ls4_load(u_alloc.ls4_valid_r & ~u_alloc.prefetch),
+    .ls4_line(u_alloc.ls4_line_r),
     .load_to_wbb_line((u_alloc.ls4_valid_r & ~u_alloc.prefetch & u_alloc.in_wbb) != '0),
     .prefetch_gated((u_alloc.ls4_valid_r & u_alloc.prefetch) != '0 && !u_alloc.prefetch_room),
     .snoop_check(u_snoop.state_r == u_snoop.SNOOP_CHECK),

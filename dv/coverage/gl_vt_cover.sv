@@ -4,7 +4,9 @@ module gl_vt_cover #(
     parameter int DEC_LOADS = 2,
     parameter int VA_WIDTH = 48,
     parameter int DW_WIDTH = 53,
-    parameter int SET_WIDTH = 8
+    parameter int SET_WIDTH = 8,
+    parameter int VT_SET_WIDTH = 4,
+    parameter int VT_WAYS = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,7 +26,17 @@ module gl_vt_cover #(
     input logic [SET_WIDTH-1:0] i_snoop_set,
     input logic i_evict_valid,
     input logic [SET_WIDTH-1:0] i_evict_set,
-    input logic i_clear
+    input logic i_clear,
+
+    input logic [DEC_LOADS-1:0] read_enable,
+    input logic [VT_SET_WIDTH+$clog2(VT_WAYS)-1:0] read_row[DEC_LOADS],
+    input logic write_enable,
+    input logic [VT_SET_WIDTH+$clog2(VT_WAYS)-1:0] write_row,
+    input logic fill_clean,
+    input logic [VT_SET_WIDTH-1:0] alloc_set,
+    input logic [$clog2(VT_WAYS)-1:0] alloc_way,
+    input logic [VT_SET_WIDTH-1:0] update_set,
+    input logic [VT_WAYS-1:0] update_ways
 );
 
   default clocking @(posedge i_clk);
@@ -48,6 +60,21 @@ module gl_vt_cover #(
     end
   end
 
+  // A lookup of a row that the write bus takes at the edge that samples the read
+  logic lookup_row_written;
+  always_comb begin
+    lookup_row_written = 1'b0;
+    for (int l = 0; l < DEC_LOADS; l++) begin
+      if (read_enable[l] && write_enable && read_row[l] == write_row) lookup_row_written = 1'b1;
+    end
+  end
+
+  // A store's update beside an allocation, on the updated entry's way or on another
+  logic update_beside_alloc;
+  logic update_alloc_same_way;
+  assign update_beside_alloc = fill_clean && update_ways != '0;
+  assign update_alloc_same_way = update_beside_alloc && alloc_set == update_set && update_ways[alloc_way];
+
   c_lookup_hit: cover property (disable iff (!i_rst_n) o_lookup_hit != '0);
   c_prefetch_fill_taken: cover property (disable iff (!i_rst_n) pf_fill_valid && o_pf_fill_taken);
   c_prefetch_fill_waits: cover property (disable iff (!i_rst_n) pf_fill_valid && !o_pf_fill_taken);
@@ -59,6 +86,9 @@ module gl_vt_cover #(
       i_snoop_valid && ((pf_fill_valid && i_snoop_set == fill_set) || (fill_valid_r && i_snoop_set == fill_set_r)));
   c_evict_meets_lookup: cover property (disable iff (!i_rst_n) evict_meets_lookup);
   c_clear: cover property (disable iff (!i_rst_n) i_clear);
+  c_lookup_row_written: cover property (disable iff (!i_rst_n) lookup_row_written);
+  c_update_alloc_same_way: cover property (disable iff (!i_rst_n) update_alloc_same_way);
+  c_update_alloc_other_way: cover property (disable iff (!i_rst_n) update_beside_alloc && !update_alloc_same_way);
 
 endmodule
 
@@ -66,7 +96,9 @@ bind gl_vt gl_vt_cover #(
     .DEC_LOADS(DEC_LOADS),
     .VA_WIDTH(VA_WIDTH),
     .DW_WIDTH(DW_ADDR_WIDTH),
-    .SET_WIDTH(DC_SET_WIDTH)
+    .SET_WIDTH(DC_SET_WIDTH),
+    .VT_SET_WIDTH(VT_SET_WIDTH),
+    .VT_WAYS(VT_WAYS)
 ) u_cover (
     .*,
     .pf_fill_valid(i_pf_fill.valid),

@@ -1242,7 +1242,8 @@ the value of every hit is checked in the next cycle against the memory that the 
        ``vp_dispatch_mixed`` (waits of 3 or 4 cycles with flushes and backpressure, at least 100 of each),
        all with the 99.5% accuracy target. The floors show that each run reached its case in volume.
 
-       No property. The floors of the tests count the two cases.
+       Properties ``c_prediction_used_in_d3`` and ``c_prediction_used_later``. A used prediction
+       counts as used in D+3 when its decode tag is still on the prediction port in its dispatch cycle.
    * - A one-load tight loop (DR-11)
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
 
@@ -1257,10 +1258,12 @@ the value of every hit is checked in the next cycle against the memory that the 
        place, so the model has nearly every lookup at confidence 7 (24,510 of 24,576 for six loads) and
        the tests require 90% coverage instead of 40%. They measure 98.77% and 98.98% at 100% accuracy
        (``make tb-tests``). Loads that commit during the address table's reset sweep lose their
-       training, which costs about half a percent here (99.54% for six loads before the sweep). An update that trains on a wrong entry restarts its
-       confidence, which costs about a third of the predictions (mutant m58 in ``dv/mutants/README.md``).
+       training, which costs about half a percent here (99.54% for six loads before the sweep). An
+       update that trains on a wrong entry restarts its confidence, which costs about a third of the
+       predictions (mutant m58 in ``dv/mutants/README.md``).
 
-       Property ``c_update_entry_pushed_out``.
+       Properties ``c_update_entry_pushed_out``, and ``c_training_in_sweep`` for a training write
+       dropped during the reset sweep.
    * - A load that takes bytes from the STQ, in-place prefix sum and spill/reload (DR-4)
      - ``vp_prefix_sum``, ``vp_spill_reload``, ``vp_vpf0_spill_reload``, in the accuracy over all runs
 
@@ -1303,6 +1306,16 @@ the value of every hit is checked in the next cycle against the memory that the 
        entries hold one physical address is an RTL assertion and not part of these tests.
 
        Properties ``c_value_table_store_update``, ``c_demand_fill``.
+   * - A store's update in the cycle a fill takes the write bus, with the fill replacing the updated
+       entry's way and another way (DR-20)
+     - ``unit-vp`` ``update_beside_fill_rows``
+
+       Properties ``c_update_alloc_same_way``, ``c_update_alloc_other_way``.
+   * - A lookup of a data-macro row that a store, a fill or a demand fill writes at the edge that
+       samples the read (DR-21)
+     - ``unit-vp`` ``same_row_read_write``
+
+       Property ``c_lookup_row_written``. The lookup must miss.
    * - The build without VPF_EN
      - ``vp_vpf0_invariant_store``, ``vp_vpf0_spill_reload``, ``vp_vpf0_stride_nest_w8``, on the harness
        built from ``rtl/builds/gl_lsu_vp1_vpf0_mdp1.f``

@@ -686,8 +686,8 @@ left.
      - 100.0% (79 of 79)
      - 97.7% (84 of 86)
    * - ``rtl/common``
-     - 100.0% (12 of 12)
-     - 100.0% (26 of 26)
+     - 100.0% (15 of 15)
+     - 100.0% (34 of 34)
    * - ``rtl/dc``
      - 100.0% (92 of 92)
      - 100.0% (104 of 104)
@@ -695,34 +695,36 @@ left.
      - 100.0% (8 of 8)
      - 100.0% (20 of 20)
    * - ``rtl/ldq``
-     - 94.2% (130 of 138)
+     - 94.4% (136 of 144)
      - 100.0% (82 of 82)
    * - ``rtl/mdp``
      - 100.0% (69 of 69)
      - 100.0% (84 of 84)
    * - ``rtl/mshr``
-     - 99.2% (125 of 126)
-     - 99.4% (165 of 166)
+     - 99.3% (133 of 134)
+     - 99.4% (175 of 176)
    * - ``rtl/sbuf``
-     - 100.0% (179 of 179)
-     - 97.9% (237 of 242)
+     - 99.4% (179 of 180)
+     - 98.3% (238 of 242)
    * - ``rtl/stq``
-     - 98.4% (62 of 63)
-     - 100.0% (68 of 68)
+     - 98.5% (65 of 66)
+     - 100.0% (76 of 76)
    * - ``rtl/top``
      - 100.0% (23 of 23)
      - 92.1% (35 of 38)
    * - ``rtl/vp``
-     - 99.0% (204 of 206)
-     - 100.0% (144 of 144)
+     - 98.2% (214 of 218)
+     - 100.0% (146 of 146)
    * - All of ``rtl/``
-     - 98.8% (983 of 995)
-     - 99.0% (1,049 of 1,060)
+     - 98.5% (1,013 of 1,028)
+     - 99.1% (1,078 of 1,088)
 
-The figures come from one run of ``make coverage`` on the current RTL: the whole list on the nine
-harnesses (212 passing tests and the 10 expected failures, which add nothing) and the 82 tests of the
-unit benches. The places
-that no test reaches are listed below, so that tests can be written for them.
+The figures come from one run of ``make coverage`` on the merged RTL, in which the tests of ``make test``
+ran once on benches built with the points: the whole list on the nine harnesses (216 passing tests and
+13 expected failures, which add nothing) and the 84 tests of the three unit benches. The same run
+reached 212 of the 221 cover points, and the other nine are listed in
+``dv/coverage/known_uncovered.txt``. The places that no test reaches are listed below, so that tests can
+be written for them.
 
 .. list-table::
    :header-rows: 1
@@ -733,25 +735,18 @@ that no test reaches are listed below, so that tests can be written for them.
    * - ``gl_regs.sv``
      - A write that clears ERR_STATUS (its valid bit and its protocol bit), and a protocol error
    * - ``gl_sbuf_amo.sv``
-     - An atomic whose ownership request ends in a fill error, a line or pin event while the ownership
-       request waits in HEAD_OWN, and a pin event in HEAD_READ
+     - An atomic whose ownership request ends in a fill error, and a pin event in HEAD_READ
    * - ``gl_agu_check.sv``
      - A translated access whose walk ends in an access fault
    * - ``gl_agu_dtlb.sv``
      - An SFENCE.VMA and a TLB install in one cycle
    * - ``gl_mshr.sv``
-     - An uncached request that waits in NC_SEND, and the default arm of the uncached state machine,
-       which no state encoding reaches
+     - The default arm of the uncached state machine, which no state encoding reaches
    * - ``gl_stq.sv``
      - An LR that takes a page fault (its cause turned into a load page fault)
-
-With the cover checkers in place the report was run over the 169 passing tests of the default harness
-(``make tb-tests`` with the default harness's tests only, the other eight harnesses not run) and the three
-unit benches, and it gave 98.6% of the line points (981 of 995) and 99.0% of the branch points (1,049 of
-1,060), with 206 of the 215 cover points reached and the other nine listed in
-``dv/coverage/known_uncovered.txt`` (``make cov-report``). Most of those tests ran on a harness built
-before the last change to the checkers, and the eleven tests that reach the changed points were run again
-on the current ones.
+   * - ``gl_at_update.sv``
+     - The shifts of the write-through buffer past its first two slots. With two entries (WTB_DEPTH)
+       their loops have no iteration, so their two line points cannot be reached.
 
 Two kinds of miss are not the tests' fault. Verilator 5.052 never counts a ``case`` item whose statement
 is a ``return``, so the eight items of ``wait_met`` in ``gl_ldq_replay.sv`` read 0 although every wakeup

@@ -94,6 +94,27 @@ SymbiYosys with the Yices and Bitwuzla solvers for `make formal`, and eqy for `m
 | `make coverage` | `make test`, then line and branch coverage of `rtl/` from its passing tests against 90%, and the cover properties of `dv/coverage/`, each of which must be reached or listed in `dv/coverage/known_uncovered.txt` |
 | `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time, built through ccache |
 
+`make coverage` builds every bench once with Verilator's line, branch and user coverage points and the
+bound cover checkers of `dv/coverage/`, so the top-level list runs a single time and serves both the tests
+and the coverage report. `make mutants` keeps each row cheap in three ways. A row of a unit with its own
+bench (dc, mshr and l2if on the cache-cluster bench, mdp on the store-set bench) runs there, every build
+goes through ccache with a fixed number of Verilator output files, so a row recompiles only the C++ that
+its changed line reaches, and a top-level row builds only the harness that its test runs on.
+
+The two long stages were measured on the current tree, on the 8-core machine shared with a synthesis and
+other jobs, each limited to three parallel jobs.
+
+| Stage | Command | Wall time |
+| --- | --- | --- |
+| `make coverage` | `make -j1 coverage JOBS=3 TB_JOBS=3 DCU_JOBS=3 MDU_JOBS=3 VPU_JOBS=3 TB_BUILD_SIDE=3 TB_BUILD_JOBS=1` at a load average of 9 to 18 | 45 min 8 s |
+| `make mutants` | `make mutants MUT_JOBS=2 MUT_BUILD_JOBS=1` under `taskset` on three cores, from an empty cache | 25 min 30 s |
+
+Of the coverage stage, the unit benches took about 3 minutes, the nine harnesses, three at a time with
+one compile job each, 29 minutes, and the test programs and the top-level list on three jobs 13
+minutes. `make lint`, `make elab` and `make formal` were not run for this measurement, and `.ci/run`,
+which gives `make ci` all eight cores, has not been run on this tree, so the time of the whole of
+`make ci` against its half hour is not known yet.
+
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
 the harness replays. The test programs are the project's own and live in `dv/tests/cases/`.
@@ -120,13 +141,14 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Fill bandwidth, streaming misses, cache-cluster bench | at least 80% of 32 B/cycle | 83.8% (26.8 B/cycle) | `unit-dc bw_stream_miss` |
 | Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
 | Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.0% to 98.2% | `vp_stride_*`, `vp_tight_loop` |
-| Correct used predictions, all 176 trace runs | at least 99.5% | 99.66% (405,690 of 407,074) | every trace run |
+| Correct used predictions, all 183 trace runs | at least 99.5% | 99.69% (451,682 of 453,083) | every trace run |
 
-`make test` ran 292 tests: 282 passed, none failed unexpectedly, and 10 are expected failures listed in
-`dv/tests/known_failures.txt` (the strided kernels below the coverage target). The count covers the
+`make test`, run inside `make coverage` on the current tree, ran 299 tests: 286 passed, none failed
+unexpectedly, and 13 are expected failures listed in `dv/tests/known_failures.txt` (the ten strided
+kernels below the coverage target and the three atomic ownership-error tests). The count covers the
 top-level list on nine harnesses (the eight builds and the short store-set clear), the cache-cluster and
-store-set unit benches, and it leaves out the 12 tests of the predictor unit bench and the predictor
-model's self-check, which also passed. The 176 trace runs counted 5,181 store-load violations and 32,612
+store-set unit benches, and it leaves out the 14 tests of the predictor unit bench and the predictor
+model's self-check, which also passed. The 183 trace runs counted 5,695 store-load violations and 33,578
 exposed-load flushes, and the RVWMO checker accepted every committed load. Every counter of the register
 block is read through the register port at the end of every run and compared with the harness's own
 count of its port event, or bounded where the event is internal, and `reg_counter_write` checks 23,823
@@ -153,13 +175,13 @@ and the registered ownership request, drain refusal and counter events.
 `make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
 
-`make coverage` reached 98.8% of the line points (983 of 995) and 99.0% of the branch points (1,049 of
-1,060) of `rtl/` on the current RTL, against the 90% of the requirements. The figures per unit and the
-points that no test reaches are in `doc/test_plan.rst`. The only exclusion is
-the assertion and statistics code under `` `ifndef SYNTHESIS `` (`dv/coverage/exclusions.txt`). The run
-took 18 minutes from an empty build folder with `make -j8 coverage COV_JOBS=8` while little else ran.
-That run built every bench a second time. `make coverage` now takes its data from the runs of `make test`,
-and `make ci` runs it, but the figures above have not been measured again that way.
+`make coverage` reached 98.5% of the line points (1,013 of 1,028) and 99.1% of the branch points (1,078
+of 1,088) of `rtl/` on the current RTL, against the 90% of the requirements, and 212 of the 221 cover
+properties of `dv/coverage/`. The other nine are listed with their reasons in
+`dv/coverage/known_uncovered.txt`, and the run passed. The figures per unit and the places that no test
+reaches are in `doc/test_plan.rst`. The only exclusion is the assertion and statistics code under
+`` `ifndef SYNTHESIS `` (`dv/coverage/exclusions.txt`). The run took 45 minutes on three jobs (see
+Building and testing).
 
 `make formal` passes all 23 SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if, gl_mshr_wbb,
 gl_dc_state, gl_stq_fwd, gl_ldq_order and gl_mshr_alloc, each a complete k-induction proof (ordering,
@@ -169,11 +191,11 @@ after the first fill beat, and bounded progress), in 1,023 s on eight cores at a
 19 (`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
 
 `make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
-own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is
-listed as a known failure (`dv/mutants/README.md`). m51 left the table when its line went, and m58 and
-m59 were drawn in its place. `.ci/run` took 42 minutes on eight cores with a synthesis running beside
-it, 23 of them in the mutant stage. After the address-table cuts, `dv/mutants/run.sh at` killed all four
-rows of the address table, m48 among them, so no row of the table survives (`dv/mutants/README.md`).
+own copy of the RTL. On the current tree it killed 35, proved 3 equivalent with eqy and left m60, so the
+stage failed. m60 is the row that `draw.py` drew on gl_vt in place of m59, whose line left with the value
+table's data. Its fault stops every prefetch of a new doubleword, which `vp_snoop_prefetch` cannot see
+because it has no coverage floor. With `vp_stride_sum_d8` as its test the row is killed (0% coverage
+against 40%), so no row of the table survives and none is waived (`dv/mutants/README.md`).
 
 ## Known issues
 
@@ -218,9 +240,6 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   finds the surviving store itself (unit bench `rewind_dispatch`), but no top-level test reaches that
   case, because the core model dispatches three cycles after decode. No test runs the product's clear
   period of 2^20 cycles. The clear is tested at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
-- Mutant row m48 survives its tests and is listed in `dv/tests/known_failures.txt`, so it does not fail
-  `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. The
-  other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).
 - The counters VT_HITS, the three prefetch counters, HITS, BANK_CONFLICTS, VIOLATIONS and
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
 - Atomics pay for the exact exception value of an ownership error. An atomic whose address arrives while
@@ -228,15 +247,26 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   several atomics in flight run slower. Measured with `make test` on the same harness before and after
   this rule: `prog_atomics` 48,364 to 49,602 cycles, `prog_amo_ops` 16,115 to 17,908, `prog_lrsc` 8,226
   to 8,824 and `prog_lrsc_snoop` 19,355 to 26,175 (not analysed further). No target covers atomics.
+- The three `atomic_own_error` tests fail. Every atomic faults once with its effective address as tval
+  and runs again, but ERR_STATUS and ERR_ADDR then log the first ownership error, which the register
+  specification leaves out of the log because the atomic took it as a precise access fault.
 - Some cover points of `doc/test_plan.rst` are not written as cover properties, and the test plan says
-  why for each. Nine cover properties are reached by no test and are listed with their reasons in
+  why for each. Seven of them could be written and are not yet: a flushed slot dispatched again, a load
+  that meets a fill beat and finds no match, a colour snoop before a grant under a new colour, the LFST
+  set and cleared at dispatch, address and flush, a predecessor whose slot is dispatched again while its
+  successor waits, a load dispatched in the address cycle of a chained store, and a flush squashing loads
+  in LS4. Nine cover properties are reached by no test and are listed with their reasons in
   `dv/coverage/known_uncovered.txt`: Sv39 in S-mode, SUM, MXR, a non-canonical address, a satp change
   with a walk in flight, a second snoop of a line whose write-back entry already answered one, a
   protocol error at the top level and its logging in ERR_STATUS, and a write that clears ERR_STATUS.
+- Two line points of `gl_at_update.sv`, the buffer shifts past the second slot, cannot be reached with
+  the two-entry write-through buffer, and they stay in the coverage figure as misses.
 - `make formal` covers nine units (`doc/test_plan.rst`). The arbiter's and write-back buffer's progress
   bounds count only cycles in which they advance, no proof shows that an ownership request is accepted
   in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
   which the exposed-load rule needs, is not proved.
+- The half hour that the requirements set for `make ci` is not shown yet. `.ci/run` has not been run on
+  the current tree, and the coverage and mutant stages, measured on three jobs, took 45 and 26 minutes.
 - `make pnr` has not been run. At this size the layout will have to go unit by unit.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

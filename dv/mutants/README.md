@@ -8,12 +8,12 @@ We check the tests by planting one-line faults in the RTL of the units and runni
 
 The first draw covered agu, ldq, stq, sbuf, dc, mshr and l2if, which hold 30 rows between them, 15 control and 15 data. Their control and their data lines are each shuffled once by `shuf` with `seed.bin` as its random source, and the first lines of each list that take a fault become rows. seed.bin is 4,096 bytes from /dev/urandom, taken once, and is the random source of every draw.
 
-The units that landed later get a share of their own, in proportion to their logic lines against those of the first units and at least one row each. Each is shuffled on its own, so adding a unit never moves the rows of another. A share of odd size gives its extra row to the class that has fewer rows among the later units so far. The shares are worked out from the line counts of the tree being drawn, so a unit whose logic grows can gain a row and a share can change class. The table gives the counts of `draw.py` on 03224b6, where the first units hold 2,753 logic lines. At the first draw they held 2,662, at had 280 lines and three rows (two control, one data) and vt had 108 lines and one data row.
+The units that landed later get a share of their own, in proportion to their logic lines against those of the first units and at least one row each. Each is shuffled on its own, so adding a unit never moves the rows of another. A share of odd size gives its extra row to the class that has fewer rows among the later units so far. The shares are worked out from the line counts of the tree being drawn, so a unit whose logic grows can gain a row and a share can change class. The table gives the counts of `draw.py` on the tree of 16f3640, where the first units hold 2,850 logic lines. At the first draw they held 2,662, at had 280 lines and three rows (two control, one data) and vt had 108 lines and one data row. On 03224b6 the first units held 2,753.
 
 | unit | files | logic lines | rows | control | data |
 | --- | --- | --- | --- | --- | --- |
-| at | rtl/vp/gl_at.sv, gl_at_count.sv, gl_at_update.sv | 323 | 4 | 2 | 2 |
-| vt | rtl/vp/gl_vt.sv | 114 | 1 | 1 | 0 |
+| at | rtl/vp/gl_at.sv, gl_at_count.sv, gl_at_update.sv | 336 | 4 | 2 | 2 |
+| vt | rtl/vp/gl_vt.sv | 119 | 1 | 1 | 0 |
 | vpf | rtl/vp/gl_vpf.sv | 154 | 2 | 1 | 1 |
 | mdp | rtl/mdp/gl_mdp.sv | 217 | 2 | 1 | 1 |
 
@@ -73,6 +73,8 @@ The rows of vt and vpf, and m07 of agu, could run on the predictor unit bench in
 
 ## Run time
 
+The latest stage was run on the tree of 4b7bc37 with `make mutants MUT_JOBS=2 MUT_BUILD_JOBS=1` under `taskset` on three of the eight cores, while a synthesis and other jobs used the rest. It took 25 min 30 s of wall time and 2,437 s of user CPU. The unmodified tree was built, which filled an empty cache, and tested in 173 s. Of the 23 top-level rows, 10 took 26 to 41 s to build, where the cache supplied most files, and 13 took 131 to 170 s. The 16 rows of the cache-cluster and store-set benches took 7 to 24 s. The longest tests were those whose survivors went on to eqy (m19 81 s, m41 53 s and m20 42 s with their proofs), and every other test took under 7 s. The rerun of m60 alone took 51 s.
+
 In `.ci/run` on c7c22fb, on the 8-core machine with a synthesis running beside it, the mutant stage took 99 s to build and test the unmodified tree and 1,255 s for the 38 rows, eight at a time with one compile job each. A top-level row's build took 281 to 410 s, a cache-cluster bench 29 to 58 s, and the longest tests were the equivalence proofs' rows (m19 224 s, m41 102 s, m20 89 s). The whole of `.ci/run` took 39 min 42 s, of which the mutant stage was about 23 minutes. An earlier run on the same machine under a load of about 20, `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on 098323d, took 1,169 to 1,740 s per top-level build and was stopped after 7,020 s.
 
 With the cache, six top-level rows were run twice from a scratch copy of the tree, `MUT_JOBS=3 MUT_BUILD_JOBS=1 dv/mutants/run.sh m09 m15 m45 m49 m23 m47`, once at the default optimisation and once with `MUT_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"`, each with an empty cache, at a load average of 13 to 20 on eight cores. Times are wall seconds from `results.tsv`, and the totals are the user and system CPU seconds of the whole run from `/usr/bin/time`.
@@ -92,7 +94,7 @@ The cache helps only some rows. m15 and m45 compiled one or two of the 66 files 
 
 ## Status
 
-The latest run of every row but m58 and m59 was the mutant stage of `make ci`, run by `.ci/run` on a clean clone of c7c22fb. Every test of the table passed on the unmodified tree. Of the 38 rows of that run, 33 were killed, m19, m20 and m41 were proved equivalent by eqy, m51 survived with its waiver and m48 survived and is listed in dv/tests/known_failures.txt. No row was line-gone, no-build, base-fails or timeout. Since then m51 has left the table and m58 and m59 have joined it (see Rows drawn on 03224b6), so the table now holds 39 rows, of which 35 are killed, three are equivalent, m48 survives and none is waived. The four rows of at were then run again on the address-table cuts (see Rows of at run again), and all four are killed, so none of the 39 rows survives.
+The latest run of every row was the mutant stage of `make ci` on the tree of 4b7bc37, run as `make mutants MUT_JOBS=2 MUT_BUILD_JOBS=1` on three cores (see Run time). Every test of the table passed on the unmodified tree. Of the 39 rows, 35 were killed, m19, m20 and m41 were proved equivalent by eqy, and m60 survived `vp_snoop_prefetch`, so the stage failed. No row was line-gone, no-build, base-fails or timeout. m60 was then given `vp_stride_sum_d8` (see Rows drawn on 16f3640), which kills it, so none of the 39 rows survives and none is waived.
 
 | id | unit | file | test | status |
 | --- | --- | --- | --- | --- |
@@ -135,7 +137,7 @@ The latest run of every row but m58 and m59 was the mutant stage of `make ci`, r
 | m56 | mshr | gl_mshr.sv | `unit-dc:random_mixed_relookup:4` | killed |
 | m57 | stq | gl_stq.sv | `dir_random_flush` | killed |
 | m58 | at | gl_at_update.sv | `vp_record_four` | killed |
-| m59 | vt | gl_vt.sv | `vp_snoop_prefetch` | killed |
+| m60 | vt | gl_vt.sv | `vp_stride_sum_d8` | killed |
 
 m48 resets `p2_valid_r` of gl_at to ones. P2's other flops have no reset, so after a reset of a single cycle P2 can still hold a confident lookup from before the reset. It then looks up the value table, which the reset has cleared, so no prediction is made, and offers the prefetch engine one stale candidate, which at most adds a prefetch that the cleared DTLB drops. No check sees that. After a longer reset P2 holds nothing confident. m48 survived both `vp_stride_scale_d8` and `reg_reset_one_cycle`, a trace run across a one-cycle reset, and no eqy proof of it has been tried. The assertion `a_p2_outputs_from_lookup` of gl_at, added since, now catches it (see Rows of at run again).
 
@@ -204,3 +206,10 @@ The address table was then cut down: the in-flight key became the AT index, the 
 `a_p2_outputs_from_lookup` requires that a VT lookup or a prefetch candidate leaves P2 only for a lookup made on its lane two cycles before, counted from reset by two flops of its own. It fires only if the lookup in P1 during the reset cycle was confident, which `reg_reset_one_cycle` has because its kernel, stride_scale_d8, is predicted on 98% of its loads. A reset in a cycle without such a lookup would leave m48 unseen.
 
 With two buffer entries, `vp_record_fields` no longer meets m58's case. Six entries in turn push an update's last write out of the buffer before it is needed, so m58 survived that test in a run on 9c09674. `vp_record_four` trains four entries of one record. Its two pairs often leave the queue with a cycle between them, so an update finds its entry in the buffer in the cycle that the other pair in U1 pushes it out, which is m58's case, and the row now names that test.
+
+### Rows drawn on 16f3640
+
+When the value table's data moved into register-file macros, the lookup mux of gl_vt went, and with it m59's line. Its text, with other spacing, is on three lines of gl_vt.sv, in the new way-picking function and in the allocation, so it is neither on its own line nor on exactly one line, and `run.sh` finds no line for it. The row is line-gone. We checked every row against the tree of 16f3640 with the rule that `run.sh` uses, and m59 was the only one. `draw.py` then dropped m59 and drew m60 for vt's single control row. The other shares stayed as they were (see Drawing).
+
+m60 flips the value table's probe of prefetch candidates, so the prefetch engine takes a candidate that the table already holds as covered and drops every other one. No prefetch fills a new doubleword, and with the engine present there are no demand fills either, so the table stays empty and no prediction is made. Every value that is still predicted is right, so `vp_snoop_prefetch`, which has no coverage floor, passes. `vp_stride_sum_d8`, the test of gl_vpf.sv, requires 40% coverage and measures 0% on the mutant (57.9% unmutated). `MUT_JOBS=1 MUT_BUILD_JOBS=3 dv/mutants/run.sh m60` on 90bdb5b killed the row, and the unmodified tree passed the test in the same run.
+

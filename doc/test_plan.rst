@@ -723,7 +723,9 @@ The figures come from one run of ``make coverage`` on the current RTL, in which 
 ran once on benches built with the points: the whole list on the nine harnesses (216 passing tests and
 13 expected failures, which add nothing) and the 84 tests of the three unit benches. The same run
 reached 212 of the 221 cover points, and the other nine are listed in
-``dv/coverage/known_uncovered.txt``. The places that no test reaches are listed below, so that tests can
+``dv/coverage/known_uncovered.txt``. Three points of the store-set checker were added afterwards, and
+``make unit-mdp cov-report`` then reached 215 of 224 over the new store-set data and the data of the
+other benches from that run. The places that no test reaches are listed below, so that tests can
 be written for them.
 
 .. list-table::
@@ -1355,7 +1357,8 @@ cycles once every older store up to that one has an address.
        same-group older store, an address arriving in the dispatch cycle
      - ``lfst``, ``random``
 
-       No property is written yet.
+       Properties ``c_lfst_cleared_by_address``, ``c_lfst_cleared_by_flush``. The set at dispatch is
+       ``c_store_chains``.
    * - The STQ slot named for a waiting load
      - ``alloc``, ``merge``, ``lfst``, and every wait in ``random``
 
@@ -1407,7 +1410,7 @@ cycles once every older store up to that one has an address.
        still waits, and a store dispatched as the entry clears takes the entry with no predecessor
      - ``wake_at_dispatch``
 
-       No property is written yet.
+       Property ``c_load_waits_in_address_cycle``, for the load dispatched in the address cycle.
    * - After a rewind no load names a squashed slot, a survivor resolving in the flush or rewind cycle is
        not put back and its reused slot takes no predecessor, and a rewound entry keeps its store's ROB id
      - ``rewind_reuse``

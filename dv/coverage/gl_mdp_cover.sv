@@ -3,7 +3,9 @@
 module gl_mdp_cover #(
     parameter int DEC_LOADS = 2,
     parameter int STQ_DEPTH = 48,
-    parameter int SSID_WIDTH = 6
+    parameter int SSID_WIDTH = 6,
+    parameter int STQ_IDX_WIDTH = 6,
+    parameter int LFST_ENTRIES = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -11,6 +13,12 @@ module gl_mdp_cover #(
     input logic i_enable,
     input logic [DEC_LOADS-1:0] o_ld_block,
     input logic [DEC_LOADS-1:0] o_disp_ld_wait,
+    input logic [STQ_IDX_WIDTH-1:0] o_disp_ld_wait_idx[DEC_LOADS],
+    input logic i_st_addr_wake_valid,
+    input logic [STQ_IDX_WIDTH-1:0] i_st_addr_wake_idx,
+    input logic [LFST_ENTRIES-1:0] lfst_valid_r,
+    input logic [LFST_ENTRIES-1:0] lfst_live,
+    input logic [LFST_ENTRIES-1:0] lfst_valid_nxt,
     input logic i_violation_valid,
     input logic i_flush_valid,
     input logic train_accept,
@@ -44,6 +52,17 @@ module gl_mdp_cover #(
   logic train_write;
   assign train_write = train_state_r == TRAIN_WRITE_STORE;
 
+  // A load that names the store whose address arrives in its dispatch cycle
+  logic wait_in_address_cycle;
+  always_comb begin
+    wait_in_address_cycle = 1'b0;
+    for (int l = 0; l < DEC_LOADS; l++) begin
+      if (o_disp_ld_wait[l] && i_st_addr_wake_valid && o_disp_ld_wait_idx[l] == i_st_addr_wake_idx) begin
+        wait_in_address_cycle = 1'b1;
+      end
+    end
+  end
+
   // Training
   c_train_new_set: cover property (disable iff (!i_rst_n) train_write && !train_store_valid_r && !train_load_valid_r);
   c_train_join_set: cover property (disable iff (!i_rst_n) train_write && (train_store_valid_r != train_load_valid_r));
@@ -59,6 +78,9 @@ module gl_mdp_cover #(
   c_prediction_gate: cover property (disable iff (!i_rst_n) o_ld_block != '0);
   c_store_chains: cover property (disable iff (!i_rst_n) disp_st_fire && disp_st_pred_valid);
   c_store_chains_disabled: cover property (disable iff (!i_rst_n) disp_st_fire && disp_st_pred_valid && !i_enable);
+  c_load_waits_in_address_cycle: cover property (disable iff (!i_rst_n) wait_in_address_cycle);
+  c_lfst_cleared_by_address: cover property (disable iff (!i_rst_n) (lfst_valid_r & ~lfst_live) != '0);
+  c_lfst_cleared_by_flush: cover property (disable iff (!i_rst_n) i_flush_valid && (lfst_live & ~lfst_valid_nxt) != '0);
 
   // Rewind after a flush
   c_rewind: cover property (disable iff (!i_rst_n) relink_write);
@@ -70,7 +92,9 @@ endmodule
 bind gl_mdp gl_mdp_cover #(
     .DEC_LOADS(DEC_LOADS),
     .STQ_DEPTH(STQ_DEPTH),
-    .SSID_WIDTH(SSID_WIDTH)
+    .SSID_WIDTH(SSID_WIDTH),
+    .STQ_IDX_WIDTH(STQ_IDX_WIDTH),
+    .LFST_ENTRIES(LFST_ENTRIES)
 ) u_cover (
     .*
 );

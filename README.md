@@ -178,7 +178,9 @@ longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_mod
 `make coverage` reached 98.5% of the line points (1,013 of 1,028) and 99.1% of the branch points (1,078
 of 1,088) of `rtl/` on the current RTL, against the 90% of the requirements, and 212 of the 221 cover
 properties of `dv/coverage/`. The other nine are listed with their reasons in
-`dv/coverage/known_uncovered.txt`, and the run passed. The figures per unit and the places that no test
+`dv/coverage/known_uncovered.txt`, and the run passed. Three store-set points were written after that
+run, and `make unit-mdp cov-report` reached 215 of the 224 over the new store-set data and the other
+benches' data of that run. The figures per unit and the places that no test
 reaches are in `doc/test_plan.rst`. The only exclusion is the assertion and statistics code under
 `` `ifndef SYNTHESIS `` (`dv/coverage/exclusions.txt`). The run took 45 minutes on three jobs (see
 Building and testing).
@@ -251,11 +253,10 @@ against 40%), so no row of the table survives and none is waived (`dv/mutants/RE
   and runs again, but ERR_STATUS and ERR_ADDR then log the first ownership error, which the register
   specification leaves out of the log because the atomic took it as a precise access fault.
 - Some cover points of `doc/test_plan.rst` are not written as cover properties, and the test plan says
-  why for each. Seven of them could be written and are not yet: a flushed slot dispatched again, a load
-  that meets a fill beat and finds no match, a colour snoop before a grant under a new colour, the LFST
-  set and cleared at dispatch, address and flush, a predecessor whose slot is dispatched again while its
-  successor waits, a load dispatched in the address cycle of a chained store, and a flush squashing loads
-  in LS4. Nine cover properties are reached by no test and are listed with their reasons in
+  why for each. Five of them could be written and are not yet: a flushed slot dispatched again, a load
+  that meets a fill beat and finds no match, a colour snoop before a grant under a new colour, a
+  predecessor whose slot is dispatched again while its successor waits, and a flush squashing loads in
+  LS4. Nine cover properties are reached by no test and are listed with their reasons in
   `dv/coverage/known_uncovered.txt`: Sv39 in S-mode, SUM, MXR, a non-canonical address, a satp change
   with a walk in flight, a second snoop of a line whose write-back entry already answered one, a
   protocol error at the top level and its logging in ERR_STATUS, and a write that clears ERR_STATUS.

@@ -211,5 +211,5 @@ With two buffer entries, `vp_record_fields` no longer meets m58's case. Six entr
 
 When the value table's data moved into register-file macros, the lookup mux of gl_vt went, and with it m59's line. Its text, with other spacing, is on three lines of gl_vt.sv, in the new way-picking function and in the allocation, so it is neither on its own line nor on exactly one line, and `run.sh` finds no line for it. The row is line-gone. We checked every row against the tree of 16f3640 with the rule that `run.sh` uses, and m59 was the only one. `draw.py` then dropped m59 and drew m60 for vt's single control row. The other shares stayed as they were (see Drawing).
 
-m60 flips the value table's probe of prefetch candidates, so the prefetch engine takes a candidate that the table already holds as covered and drops every other one. No prefetch fills a new doubleword, and with the engine present there are no demand fills either, so the table stays empty and no prediction is made. Every value that is still predicted is right, so `vp_snoop_prefetch`, which has no coverage floor, passes. `vp_stride_sum_d8`, the test of gl_vpf.sv, requires 40% coverage and measures 0% on the mutant (57.9% unmutated). `MUT_JOBS=1 MUT_BUILD_JOBS=3 dv/mutants/run.sh m60` on 90bdb5b killed the row, and the unmodified tree passed the test in the same run.
+m60 flips the value table's probe of prefetch candidates, so the prefetch engine takes a candidate that the table already holds as covered and drops every other one. No prefetch fills a new doubleword, and with the engine present there are no demand fills either, so the table stays empty and no prediction is made. Every value that is still predicted is right, so `vp_snoop_prefetch`, which has no coverage floor, passes. `vp_stride_sum_d8`, the test of gl_vpf.sv, requires 40% coverage and measures 0% on the mutant (57.9% unmutated). `MUT_JOBS=1 MUT_BUILD_JOBS=3 dv/mutants/run.sh m60` on 6801000 killed the row, and the unmodified tree passed the test in the same run.
 

@@ -719,7 +719,7 @@ left.
      - 98.5% (1,013 of 1,028)
      - 99.1% (1,078 of 1,088)
 
-The figures come from one run of ``make coverage`` on the current RTL, in which the tests of ``make test``
+The figures come from one run of ``make coverage`` on the RTL of c242ff7, in which the tests of ``make test``
 ran once on benches built with the points: the whole list on the nine harnesses (216 passing tests and
 13 expected failures, which add nothing) and the 84 tests of the three unit benches. The same run
 reached 212 of the 221 cover points, and the other nine are listed in

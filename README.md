@@ -101,7 +101,7 @@ bench (dc, mshr and l2if on the cache-cluster bench, mdp on the store-set bench)
 goes through ccache with a fixed number of Verilator output files, so a row recompiles only the C++ that
 its changed line reaches, and a top-level row builds only the harness that its test runs on.
 
-The two long stages were measured on the current tree, on the 8-core machine shared with a synthesis and
+The two long stages were measured on the trees of c242ff7 (coverage) and c35b8eb (mutants), on the 8-core machine shared with a synthesis and
 other jobs, each limited to three parallel jobs.
 
 | Stage | Command | Wall time |
@@ -143,7 +143,7 @@ Figures measured by `make test` on the default build. Each is compared with the 
 | Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.0% to 98.2% | `vp_stride_*`, `vp_tight_loop` |
 | Correct used predictions, all 183 trace runs | at least 99.5% | 99.69% (451,682 of 453,083) | every trace run |
 
-`make test`, run inside `make coverage` on the current tree, ran 299 tests: 286 passed, none failed
+`make test`, run inside `make coverage` on c242ff7, ran 299 tests: 286 passed, none failed
 unexpectedly, and 13 are expected failures listed in `dv/tests/known_failures.txt` (the ten strided
 kernels below the coverage target and the three atomic ownership-error tests). The count covers the
 top-level list on nine harnesses (the eight builds and the short store-set clear), the cache-cluster and
@@ -176,7 +176,7 @@ and the registered ownership request, drain refusal and counter events.
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
 
 `make coverage` reached 98.5% of the line points (1,013 of 1,028) and 99.1% of the branch points (1,078
-of 1,088) of `rtl/` on the current RTL, against the 90% of the requirements, and 212 of the 221 cover
+of 1,088) of `rtl/` on c242ff7, against the 90% of the requirements, and 212 of the 221 cover
 properties of `dv/coverage/`. The other nine are listed with their reasons in
 `dv/coverage/known_uncovered.txt`, and the run passed. Three store-set points were written after that
 run, and `make unit-mdp cov-report` reached 215 of the 224 over the new store-set data and the other
@@ -193,7 +193,7 @@ after the first fill beat, and bounded progress), in 1,023 s on eight cores at a
 19 (`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
 
 `make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
-own copy of the RTL. On the current tree it killed 35, proved 3 equivalent with eqy and left m60, so the
+own copy of the RTL. On c35b8eb it killed 35, proved 3 equivalent with eqy and left m60, so the
 stage failed. m60 is the row that `draw.py` drew on gl_vt in place of m59, whose line left with the value
 table's data. Its fault stops every prefetch of a new doubleword, which `vp_snoop_prefetch` cannot see
 because it has no coverage floor. With `vp_stride_sum_d8` as its test the row is killed (0% coverage
@@ -267,7 +267,7 @@ against 40%), so no row of the table survives and none is waived (`dv/mutants/RE
   in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
   which the exposed-load rule needs, is not proved.
 - The half hour that the requirements set for `make ci` is not shown yet. `.ci/run` has not been run on
-  the current tree, and the coverage and mutant stages, measured on three jobs, took 45 and 26 minutes.
+  this tree, and the coverage and mutant stages, measured on three jobs, took 45 and 26 minutes.
 - `make pnr` has not been run. At this size the layout will have to go unit by unit.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

@@ -73,7 +73,7 @@ The rows of vt and vpf, and m07 of agu, could run on the predictor unit bench in
 
 ## Run time
 
-The latest stage was run on the tree of 4b7bc37 with `make mutants MUT_JOBS=2 MUT_BUILD_JOBS=1` under `taskset` on three of the eight cores, while a synthesis and other jobs used the rest. It took 25 min 30 s of wall time and 2,437 s of user CPU. The unmodified tree was built, which filled an empty cache, and tested in 173 s. Of the 23 top-level rows, 10 took 26 to 41 s to build, where the cache supplied most files, and 13 took 131 to 170 s. The 16 rows of the cache-cluster and store-set benches took 7 to 24 s. The longest tests were those whose survivors went on to eqy (m19 81 s, m41 53 s and m20 42 s with their proofs), and every other test took under 7 s. The rerun of m60 alone took 51 s.
+The latest stage was run on the tree of c35b8eb with `make mutants MUT_JOBS=2 MUT_BUILD_JOBS=1` under `taskset` on three of the eight cores, while a synthesis and other jobs used the rest. It took 25 min 30 s of wall time and 2,437 s of user CPU. The unmodified tree was built, which filled an empty cache, and tested in 173 s. Of the 23 top-level rows, 10 took 26 to 41 s to build, where the cache supplied most files, and 13 took 131 to 170 s. The 16 rows of the cache-cluster and store-set benches took 7 to 24 s. The longest tests were those whose survivors went on to eqy (m19 81 s, m41 53 s and m20 42 s with their proofs), and every other test took under 7 s. The rerun of m60 alone took 51 s.
 
 In `.ci/run` on c7c22fb, on the 8-core machine with a synthesis running beside it, the mutant stage took 99 s to build and test the unmodified tree and 1,255 s for the 38 rows, eight at a time with one compile job each. A top-level row's build took 281 to 410 s, a cache-cluster bench 29 to 58 s, and the longest tests were the equivalence proofs' rows (m19 224 s, m41 102 s, m20 89 s). The whole of `.ci/run` took 39 min 42 s, of which the mutant stage was about 23 minutes. An earlier run on the same machine under a load of about 20, `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on 098323d, took 1,169 to 1,740 s per top-level build and was stopped after 7,020 s.
 
@@ -94,7 +94,7 @@ The cache helps only some rows. m15 and m45 compiled one or two of the 66 files 
 
 ## Status
 
-The latest run of every row was the mutant stage of `make ci` on the tree of 4b7bc37, run as `make mutants MUT_JOBS=2 MUT_BUILD_JOBS=1` on three cores (see Run time). Every test of the table passed on the unmodified tree. Of the 39 rows, 35 were killed, m19, m20 and m41 were proved equivalent by eqy, and m60 survived `vp_snoop_prefetch`, so the stage failed. No row was line-gone, no-build, base-fails or timeout. m60 was then given `vp_stride_sum_d8` (see Rows drawn on 16f3640), which kills it, so none of the 39 rows survives and none is waived.
+The latest run of every row was the mutant stage of `make ci` on the tree of c35b8eb, run as `make mutants MUT_JOBS=2 MUT_BUILD_JOBS=1` on three cores (see Run time). Every test of the table passed on the unmodified tree. Of the 39 rows, 35 were killed, m19, m20 and m41 were proved equivalent by eqy, and m60 survived `vp_snoop_prefetch`, so the stage failed. No row was line-gone, no-build, base-fails or timeout. m60 was then given `vp_stride_sum_d8` (see Rows drawn on 16f3640), which kills it, so none of the 39 rows survives and none is waived.
 
 | id | unit | file | test | status |
 | --- | --- | --- | --- | --- |

@@ -101,8 +101,8 @@ bench (dc, mshr and l2if on the cache-cluster bench, mdp on the store-set bench)
 goes through ccache with a fixed number of Verilator output files, so a row recompiles only the C++ that
 its changed line reaches, and a top-level row builds only the harness that its test runs on.
 
-The two long stages were measured on the trees of c242ff7 (coverage) and c35b8eb (mutants), on the 8-core machine shared with a synthesis and
-other jobs, each limited to three parallel jobs.
+The two long stages were measured on the trees of c242ff7 (coverage) and c35b8eb (mutants), on the
+8-core machine shared with a synthesis and other jobs, each limited to three parallel jobs.
 
 | Stage | Command | Wall time |
 | --- | --- | --- |

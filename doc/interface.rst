@@ -82,7 +82,10 @@ is never held for one. Without a value table in the build, ``o_pred_valid`` is a
 macro through the byte select and sign extension, so it is a late output, valid no later than 0.7 ns
 after the edge that starts D+3 at the WC corner, and the core must not sample it earlier. The SDC gives
 it a maximum output delay of 2,353 - 700 = 1,653 ps, against 706 ps for the other outputs. The value
-holds until the end of D+3, so a load dispatched in D+3 still takes it.
+holds until the end of D+3, so a load dispatched in D+3 still takes it. Such a load returns the value
+and its used flag on ``i_disp_ld_pred_value`` and ``i_disp_ld_pred_used`` in the same cycle, so these
+two inputs may arrive as late as 700 + 471 = 1,171 ps after the edge, and the SDC gives them that
+maximum input delay instead of the common 471 ps.
 
 The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU
 counts such loads as older instances, so the core must dispatch, or flush, every load it looked up, in
@@ -706,6 +709,11 @@ Where requests meet
        training write finds the old entry.
    * - Periodic clear of the store sets and a training write in one cycle
      - The training write stands.
+   * - Two load commits in one cycle and a full address-table update queue
+     - Both commits are taken. The training record of the second is discarded, and the queued records
+       of its load are marked as wrong, so lookups of that load get no prediction until it has
+       retrained. A discarded record with no other record of its load in the queue marks nothing
+       (``spec_predictor.rst``, "Queue overflow").
    * - Prefetch fill and store or snoop
      - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed
        store, AMO or SC to its doubleword, or a context change came in the prefetch's LS2 or LS3 cycle or

@@ -334,6 +334,13 @@ accepted stays marked stale once an event has hit it. A request is stale when:
 * its line was installed or lost to a snoop since the lookup, or its MSHR is completing,
 * for an Upgrade, the S way it names was taken as a victim or is reserved by another MSHR.
 
+An MSHR is completing from the cycle in which it takes its last fill beat until it is freed. The
+allocator compares a request with the MSHRs one cycle before it decides it. With the last beat taken in
+cycle f, a request compared in f is decided in f+1 while the MSHR is done but still valid, and is stale.
+One compared earlier waits on the MSHR and sees its ``fill_done``, which comes after the decision. So no
+request waits on a fill that has already gone (``own_at_last_beat`` in the cache-cluster bench, at f-2 to
+f+2).
+
 A stale request is accepted with MSHR id 0 without sending anything to the L2, and a fill of id 0
 without error follows, so the store buffer looks the line up again. Only one stale request is
 outstanding at a time. Loads and a prefetch waiting on MSHR 0 wake on that fill too. They replay, and a
@@ -410,9 +417,10 @@ Fill errors
 
 A beat with its error flag set is not written, and with an error on either beat no tag is written.
 ``fill_done`` carries the error, the way's reservation is released (the evicted way stays invalid), and
-the GrantAck is still sent. Loads waiting on that id complete with a load access fault. A store-buffer
-request logs an imprecise error (``spec_store.rst``), and an Upgrade that fails leaves the line in S. A
-prefetch waiting on the MSHR is dropped.
+the GrantAck is still sent. Loads waiting on that id complete with a load access fault. A request of the
+drain logs an imprecise error, and one of the head engine does so only if no atomic takes the error
+(``spec_store.rst``). An Upgrade that fails leaves the line in S. A prefetch waiting on the MSHR is
+dropped.
 
 Write-back buffer
 -----------------

@@ -29,7 +29,7 @@ GLS_UNIT_FLAGS := --cc --x-assign unique --x-initial unique -Wno-fatal -Wno-lint
   --output-split 20000 --output-split-cfuncs 20000
 # The unit libraries are compiled at -O0, which needs half the memory and half the time of -O1
 GLS_UNIT_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
-GLS_VERILATOR_FLAGS := $(filter-out --top-module gl_lsu -j $(TB_JOBS),$(TB_VERILATOR_FLAGS)) \
+GLS_VERILATOR_FLAGS := $(filter-out --top-module gl_lsu -j $(TB_BUILD_JOBS),$(TB_VERILATOR_FLAGS)) \
   --build-jobs $(GLS_JOBS) --top-module gl_lsu_gate --prefix Vgl_lsu
 GLS_DEFINES := $(shell sed -n 's/^+define+/+define+/p' $(GLS_ROOT)/rtl/builds/gl_lsu_vp1_vpf1_mdp1.f)
 

@@ -2116,10 +2116,10 @@ The unit libraries took from 19 s (``gl_l2if``) to 406 s (``gl_ldq``) each, and 
 harness 54 s. Sampled every 5 s while the harness was built, the available memory of the machine did not
 fall below 12 GB.
 
-To show that the test on the netlist can fail, one flop of the ``gl_l2if`` netlist (bit 5 of the
-response data register) was tied to 0, that unit library was built again and the harness relinked.
-``dir_smoke`` then failed with four load values and one final memory doubleword wrong in bit 5. The
-faulty netlist was made by hand and is not part of the target.
+To show that the test on the netlist can fail, we tied one flop of the ``gl_l2if`` netlist (bit 5 of
+the response data register) to 0, built that unit library again with the commands of ``make gls-test``
+and relinked its harness. ``dir_smoke`` then failed with four load values and one final memory
+doubleword wrong in bit 5. The faulty netlist was edited by hand and is not part of the target.
 
 Verilator reports circular combinational logic (``UNOPTFLAT``) between the unit wrappers in the top run,
 because it cannot see inside a library and so takes every output of a unit to depend on every input.

@@ -27,7 +27,8 @@ GLS_SPLIT := $(GLS_BUILD)/netlist
 GLS_UNIT_DIR := $(GLS_BUILD)/units
 GLS_UNIT_FLAGS := --cc --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --output-split 20000 --output-split-cfuncs 20000
-# The unit libraries are compiled at -O0, which needs half the memory and half the time of -O1
+# The unit libraries are compiled at -O0, which needs far less memory and time than -O1 on code of
+# this size
 GLS_UNIT_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 GLS_VERILATOR_FLAGS := $(filter-out --top-module gl_lsu -j $(TB_BUILD_JOBS),$(TB_VERILATOR_FLAGS)) \
   --build-jobs $(GLS_JOBS) --top-module gl_lsu_gate --prefix Vgl_lsu

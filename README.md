@@ -306,7 +306,7 @@ against 40%), so no row of the table survives and none is waived (`dv/mutants/RE
 - The address table reads a row in the cycle in which its update stage writes that row, and uses the
   old data. `gl_ram_1r1w` promises old data, but the fakeregfile_128x64 macro defines no value there, so
   our macro model returns random bits in the written bits. `gls_vp_stride_sum_d8` (`make gls-test` on
-  the synthesized netlist) hit this 16,361 times, and the predictor's coverage fell to 0.01% against
+  the netlist of 8d82586) hit this 16,361 times, and the predictor's coverage fell to 0.01% against
   57.94% on the RTL. Committed values stayed correct. The RTL has to bypass the entry being written or
   hold the lookup off that row.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit

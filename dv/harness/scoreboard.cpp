@@ -192,6 +192,56 @@ bool Scoreboard::access_fault(const TraceRecord &record, unsigned cause, uint64_
   return false;
 }
 
+void Scoreboard::store_committed(uint64_t line, uint64_t cycle) { stored_lines_.emplace(line, cycle); }
+
+void Scoreboard::atomic_flushed(uint64_t line, uint64_t cycle) { atomic_flushes_.push_back({cycle, line}); }
+
+ImpreciseErrors Scoreboard::imprecise_errors(uint64_t since) {
+  // The head engine reports whether it took the error a cycle after the fill, so its error reaches
+  // the log this many cycles after a store-buffer error with the same response cycle
+  constexpr uint64_t ATOMIC_ERROR_LAG = 3;
+
+  ImpreciseErrors result;
+  const std::vector<ErrorEvent> &errors = l2_.errors();
+  uint64_t first_report = UINT64_MAX;
+  std::vector<std::pair<uint64_t, size_t>> reports;
+  for (size_t index = 0; index < errors.size(); index++) {
+    const ErrorEvent &event = errors[index];
+    if (event.cycle < since || precise_errors_.count(index)) continue;
+    bool ownership = (event.rsp_op == RSP_GRANT || event.rsp_op == RSP_GRANT_DATA) &&
+                     (event.req_op == REQ_READ_UNIQUE || event.req_op == REQ_UPGRADE);
+    if (!ownership && event.rsp_op != RSP_WB_ACK && event.rsp_op != RSP_NC_ACK) continue;
+
+    // Store-buffer line or flushed atomic
+    bool atomic = false;
+    if (ownership && program_) {
+      auto stored = stored_lines_.find(event.line);
+      atomic = stored == stored_lines_.end() || stored->second > event.cycle;
+    }
+    if (atomic) {
+      bool flushed = false;
+      for (const auto &flush : atomic_flushes_)
+        flushed |= flush.second == event.line && flush.first <= event.cycle + ATOMIC_ERROR_LAG;
+      if (!flushed)
+        fail("ownership error on line " + hex(event.line << LINE_SHIFT) + " in cycle " + std::to_string(event.cycle) +
+             " with no committed store on the line, no atomic fault and no flush of an atomic to explain it");
+      stats_.flushed_atomic_errors++;
+    } else if (ownership) {
+      result.lost_lines.push_back(event.line);
+    }
+
+    uint64_t report = event.cycle + (atomic ? ATOMIC_ERROR_LAG : 0);
+    reports.push_back({report, index});
+    first_report = std::min(first_report, report);
+  }
+
+  // An atomic's error and one that arrives exactly the lag later reach the log in one cycle, and
+  // the order is left open, so both are accepted
+  for (const auto &report : reports)
+    if (report.first == first_report) result.logged_first.push_back(report.second);
+  return result;
+}
+
 bool Scoreboard::expected_fault(size_t index, const TraceRecord &record, unsigned cause, uint64_t tval) {
   sync(index);
   Expectation expected = ref_.expect(access_of(record));

@@ -3,6 +3,7 @@
 #define GL_SCOREBOARD_H
 
 #include <cstdint>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -44,6 +45,13 @@ struct Observed {
 
 enum class Verdict { committed, retry, skip, wrong };
 
+// Imprecise errors of a run: the lines whose store-buffer stores were dropped, and the errors that
+// the error log may hold first, as indices into L2Model::errors()
+struct ImpreciseErrors {
+  std::vector<uint64_t> lost_lines;
+  std::vector<size_t> logged_first;
+};
+
 struct ScoreboardStats {
   uint64_t loads_checked = 0;
   uint64_t stores_committed = 0;
@@ -54,6 +62,7 @@ struct ScoreboardStats {
   uint64_t io_accesses = 0;
   uint64_t nc_error_faults = 0;
   uint64_t ownership_error_faults = 0;
+  uint64_t flushed_atomic_errors = 0;
   uint64_t skipped_faults = 0;
   uint64_t store_path_checks = 0;
 };
@@ -73,6 +82,8 @@ class Scoreboard {
     skipped_.clear();
     repaired_.clear();
     fenced_.clear();
+    stored_lines_.clear();
+    atomic_flushes_.clear();
   }
 
   // Directed runs: one access at its commit or at its exception. committed applies the access to
@@ -95,6 +106,12 @@ class Scoreboard {
   // A fault the reference model raises too, such as an atomic to an I/O region: the handler skips the
   // instruction, so the trace record at index is never applied
   bool expected_fault(size_t index, const TraceRecord &record, unsigned cause, uint64_t tval);
+  // Plain stores at their commit, and atomics that an interrupt flushed at the ROB head
+  void store_committed(uint64_t line, uint64_t cycle);
+  void atomic_flushed(uint64_t line, uint64_t cycle);
+  // Sorts the errors from cycle since on that no access took. An ownership error on a line without a
+  // committed plain store comes from the head engine, so it drops nothing
+  ImpreciseErrors imprecise_errors(uint64_t since);
   // At a FENCE or the start of an atomic, every store before trace index must be in the L1 under
   // ownership or in the L2's memory
   void check_store_path(size_t index, const std::string &what);
@@ -124,6 +141,8 @@ class Scoreboard {
   std::set<uint64_t> fenced_;    // repaired pages with an SFENCE.VMA since
   std::set<size_t> skipped_;     // trace records whose instruction the handler skipped
   std::set<size_t> precise_errors_;
+  std::map<uint64_t, uint64_t> stored_lines_;  // line, first plain store commit
+  std::vector<std::pair<uint64_t, uint64_t>> atomic_flushes_;  // cycle, line
   size_t store_path_checked_ = 0;
   ScoreboardStats stats_;
 };

@@ -183,7 +183,8 @@ struct Options {
                "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
-               "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults)\n");
+               "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
+               "          flushed_atomic_errors)\n");
   std::exit(2);
 }
 
@@ -1920,11 +1921,15 @@ int main(int argc, char **argv) {
         Translation translation = ref.translate(record.addr, false, false);
         return translation.cause == CAUSE_NONE && checker.watched(translation.pa);
       };
-      core->core().on_commit = [&checker, &ref](const CommitEvent &event) {
+      core->core().on_commit = [&checker, &ref, &scoreboard, &l2](const CommitEvent &event) {
         uint64_t pa = 0;
         if (event.record->is_memory()) {
           Translation translation = ref.translate(event.record->addr, false, false);
           pa = translation.cause == CAUSE_NONE ? translation.pa : 0;
+        }
+        if (pa && event.record->cls == InstClass::store) {
+          scoreboard.store_committed(line_of(pa), l2.cycle());
+          scoreboard.store_committed(line_of(pa + event.record->size - 1), l2.cycle());
         }
         return checker.commit(event, pa);
       };
@@ -1985,8 +1990,9 @@ int main(int argc, char **argv) {
           failures.fail(l2.cycle(), "core", "atomic at pc " + hex(record.pc) + " started while the L2 lists its line as " +
                                                 state_name(state));
       };
-      core->core().on_head_interrupt = [&head_flushes, &l2, pa_of](const TraceRecord &record) {
+      core->core().on_head_interrupt = [&head_flushes, &l2, &scoreboard, pa_of](const TraceRecord &record) {
         head_flushes.interrupt(l2.cycle(), line_of(pa_of(record.addr).pa));
+        if (record.cls != InstClass::load) scoreboard.atomic_flushed(line_of(pa_of(record.addr).pa), l2.cycle());
       };
       core->core().on_fence = [&scoreboard](size_t index) {
         scoreboard.check_store_path(index, "FENCE at trace record " + std::to_string(index) + " committed");
@@ -2605,25 +2611,15 @@ int main(int argc, char **argv) {
 
   // End-of-run checks: memory, I/O order, then the error log and counters
   std::string counter_line;
-  std::vector<uint64_t> lost_lines;
-  const ErrorEvent *logged = nullptr;
-  for (size_t index = 0; index < l2.errors().size(); index++) {
-    const ErrorEvent &event = l2.errors()[index];
-    if (event.cycle < last_reset_end || scoreboard.precise_error(index)) continue;
-    bool ownership = (event.rsp_op == RSP_GRANT || event.rsp_op == RSP_GRANT_DATA) &&
-                     (event.req_op == REQ_READ_UNIQUE || event.req_op == REQ_UPGRADE);
-    bool imprecise = ownership || event.rsp_op == RSP_WB_ACK || event.rsp_op == RSP_NC_ACK;
-    if (ownership) lost_lines.push_back(event.line);
-    if (imprecise && !logged) logged = &event;
-  }
   if (abort_reason.empty()) {
     scoreboard.set_cycle(cycle);
+    ImpreciseErrors imprecise = scoreboard.imprecise_errors(last_reset_end);
     scoreboard.finish_trace();
     scoreboard.check_trace_image();
     // Doublewords the agent wrote end with the last write of the coherence order
     for (uint64_t dw : checker.doublewords())
       for (unsigned byte = 0; byte < 8; byte++) ref.write_physical(dw + byte, 1, checker.final_byte(dw + byte));
-    scoreboard.check_memory(lost_lines, &initial);
+    scoreboard.check_memory(imprecise.lost_lines, &initial);
     scoreboard.check_io();
     if (device.pops() != ref.fifo_pops())
       failures.fail(cycle, "io", "the device FIFO was read " + std::to_string(device.pops()) + " times, the program committed " +
@@ -2640,15 +2636,23 @@ int main(int argc, char **argv) {
 #endif
     uint64_t status = values[REG_ERR_STATUS];
     if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
-    if (logged) {
-      unsigned info = logged->rsp_op == RSP_WB_ACK ? 2 : logged->rsp_op == RSP_NC_ACK ? 3 : 1;
+    if (!imprecise.logged_first.empty()) {
+      auto info_of = [](const ErrorEvent &event) -> uint64_t {
+        return event.rsp_op == RSP_WB_ACK ? 2 : event.rsp_op == RSP_NC_ACK ? 3 : 1;
+      };
+      const ErrorEvent *logged = nullptr;
+      std::string expected;
+      for (size_t index : imprecise.logged_first) {
+        const ErrorEvent &event = l2.errors()[index];
+        if ((values[REG_ERR_ADDR] >> LINE_SHIFT) == event.line && values[REG_ERR_INFO] == info_of(event)) logged = &event;
+        expected += (expected.empty() ? "" : " or ") + hex(event.line << LINE_SHIFT) + " source " +
+                    std::to_string(info_of(event));
+      }
       if (!(status & 1)) failures.fail(cycle, "registers", "ERR_STATUS does not log the injected imprecise error");
-      if ((values[REG_ERR_ADDR] >> LINE_SHIFT) != logged->line)
-        failures.fail(cycle, "registers", "ERR_ADDR " + hex(values[REG_ERR_ADDR]) + ", first imprecise error was on " +
-                                              hex(logged->line << LINE_SHIFT));
-      if (values[REG_ERR_INFO] != info)
-        failures.fail(cycle, "registers", "ERR_INFO " + std::to_string(values[REG_ERR_INFO]) + ", expected " +
-                                              std::to_string(info));
+      else if (!logged)
+        failures.fail(cycle, "registers", "ERR_ADDR " + hex(values[REG_ERR_ADDR]) + " ERR_INFO " +
+                                              std::to_string(values[REG_ERR_INFO]) + ", first imprecise error was " +
+                                              expected);
     } else if (status & 1) {
       bool precise = false;
       for (size_t index = 0; index < l2.errors().size(); index++)
@@ -2743,9 +2747,10 @@ int main(int argc, char **argv) {
       known = core_model != nullptr;
       value = double(head_flushes.meetings());
     }
-    if (target.figure == "ownership_error_faults") {
+    if (target.figure == "ownership_error_faults" || target.figure == "flushed_atomic_errors") {
       known = traced;
-      value = double(scoreboard.stats().ownership_error_faults);
+      value = double(target.figure == "ownership_error_faults" ? scoreboard.stats().ownership_error_faults
+                                                               : scoreboard.stats().flushed_atomic_errors);
     }
     if (target.figure == "refetches") {
       known = true;
@@ -2779,10 +2784,10 @@ int main(int argc, char **argv) {
                 mdp_on_violations, mdp_off_violations, mdp_off_loads);
   std::printf("tlb: %" PRIu64 " walks, %" PRIu64 " page faults, %" PRIu64 " out of order; scoreboard: %" PRIu64
               " loads checked, %" PRIu64 " lines compared, %" PRIu64 " store-path checks, %" PRIu64
-              " atomic faults on an ownership error\n",
+              " atomic faults on an ownership error, %" PRIu64 " ownership errors of flushed atomics\n",
               tlb.stats().walks, tlb.stats().page_faults, tlb.stats().out_of_order, scoreboard.stats().loads_checked,
               scoreboard.stats().lines_compared, scoreboard.stats().store_path_checks,
-              scoreboard.stats().ownership_error_faults);
+              scoreboard.stats().ownership_error_faults, scoreboard.stats().flushed_atomic_errors);
   if (!counter_line.empty()) std::printf("%s\n", counter_line.c_str());
   if (options.reg_traffic)
     std::printf("register port: %" PRIu64 " accesses, %" PRIu64 " reads answered in the first cycle of a reset, %" PRIu64

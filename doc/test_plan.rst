@@ -467,6 +467,19 @@ succeeds. The scoreboard accepts such a fault only against an ownership error on
 other fault has taken, and the figure ``ownership_error_faults`` counts them, exactly 8 in these tests. An
 error taken this way is precise, so it loses no store and ERR_STATUS must not log it (``registers.rst``).
 
+``atomic_own_error_interrupt`` adds interrupts at the ROB head, so some atomics are flushed while their
+ReadUnique is out and the error reaches no access. The scoreboard takes an ownership error that no fault
+explains as the head engine's when no plain store to its line has committed before the error, because the
+engine runs only while the store buffer is empty. Such an error must follow an interrupt of an atomic to
+that line, it drops no store, and the line's final contents are compared with the reference model like any
+other line, so the atomic's later run must have written it. The figure ``flushed_atomic_errors`` counts
+these errors. Every other ownership error is a store-buffer line's, whose line must keep its old contents.
+
+The error log must hold the imprecise error that the specification reports first. Errors are ordered by the
+cycle of their first response message, and a flushed atomic's error counts three cycles late
+(``spec_store.rst``). When an atomic's error and an error that arrives exactly three cycles after it tie,
+the log may hold either, because the order of that tie is not stated.
+
 The L2 model has a device at the base of the I/O region (``dv/harness/io_device.h``). Its doubleword at
 0x40_0000_0100 is a FIFO, and every ReadNC of it pops one entry, whatever the size. A ReadNC answered with an
 error pops nothing. The reference model numbers the entries by the FIFO reads committed before, so an I/O load
@@ -975,7 +988,7 @@ Errors
      - ``atomic_own_error_bare``, ``atomic_own_error_sv39``, ``atomic_own_error_sv48``
    * - Ownership error of an atomic that an interrupt flushed before it took the error, logged as
        imprecise
-     - ``atomic_own_error_interrupt`` (fails, ``known_failures.txt``)
+     - ``atomic_own_error_interrupt``
 
 Reset
 ~~~~~

@@ -236,13 +236,15 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   several atomics in flight run slower. Measured with `make test` on the same harness before and after
   this rule: `prog_atomics` 48,364 to 49,602 cycles, `prog_amo_ops` 16,115 to 17,908, `prog_lrsc` 8,226
   to 8,824 and `prog_lrsc_snoop` 19,355 to 26,175 (not analysed further). No target covers atomics.
-- `atomic_own_error_interrupt` fails (`dv/tests/known_failures.txt`). Its interrupts flush atomics whose
-  ReadUnique then comes back with an error. No access takes those errors, so the first one is logged as
-  `doc/registers.rst` asks, but the scoreboard takes each of them for the lost stores of a store-buffer
-  line and expects the line's initial contents, so the values that the atomics wrote when they ran again
-  are not checked. Such an error is also reported three cycles later than a store-buffer line's
-  (`doc/spec_store.rst`), so another imprecise error that arrives up to two cycles after it is logged
-  first, where the harness expects the earlier one. No test makes two errors meet this closely.
+- The ownership error of an atomic that a flush cancelled is reported three cycles later than a
+  store-buffer line's (`doc/spec_store.rst`), so another imprecise error that arrives up to two cycles
+  after it is logged first. The harness expects the log in that order, but no test makes two errors meet
+  this closely, and a copy of the harness without the three-cycle lag still passes
+  `atomic_own_error_interrupt`.
+- The harness takes an ownership error on a line without a committed plain store as a flushed atomic's,
+  and any other one as a store-buffer line's, whose line must keep its old contents. A test that gave an
+  interrupted atomic an error on a line that plain stores had written earlier would fail in the harness,
+  not in the design. No test does this.
 - `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
   tests named there, because the RTL has no cover properties to count.
 - A store to a line that a load miss has just brought in asks the allocator for ownership once more

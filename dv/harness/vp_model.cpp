@@ -72,6 +72,7 @@ void VpModel::reset() {
   recent_.clear();
   head_write_.reset();
   last_load_pc_ = 0;
+  queue_bound_ = 0;
   mode_known_ = false;
   mid_run_reset_ = true;
 }
@@ -253,6 +254,7 @@ void VpModel::check_predictions(const LsuOutputs &out) {
       }
       if (matched) {
         if (candidate.version != newest) stats_.older_version++;
+        if (candidate.short_by) stats_.short_after_discard++;
         break;
       }
     }
@@ -391,6 +393,13 @@ void VpModel::flush(uint8_t rob, bool inclusive) {
 // Commit: training and the committed image
 
 void VpModel::commit(const LsuInputs &in) {
+  // Update queue bound. Below four records the queue may not drain at all, and from four up it
+  // drains at least one a cycle. When it can be full, the second record of a cycle may be discarded
+  unsigned queued = queue_bound_;
+  unsigned draining = queued >= UPDATE_DRAIN_FROM ? 1 : 0;
+  unsigned room = UPDATE_QUEUE - queued + draining;
+  unsigned records = 0;
+
   bool sc_success = false;
   for (unsigned lane = 0; lane < LD_PIPES; lane++) {
     if (!in.commit_ld_valid[lane]) continue;
@@ -415,8 +424,10 @@ void VpModel::commit(const LsuInputs &in) {
         (load.dispatch_delay == PREDICTION_LATENCY ? stats_.correct_d3 : stats_.correct_later)++;
       } else if (load.store_in_flight) stats_.wrong_store_in_flight++;
     }
-    train(load);
+    records++;
+    train(load, records > room);
   }
+  queue_bound_ = queued + std::min(records, room) - draining;
 
   if (!in.commit_st_valid) return;
   if (stores_.empty()) {
@@ -462,9 +473,14 @@ void VpModel::commit(const LsuInputs &in) {
 
 // Training table of the specification, with the confidence an upper bound: rules that depend on
 // timing (a byte from the STQ) are left out, so they can only lower the design's confidence
-void VpModel::train(const Load &load) {
+void VpModel::train(const Load &load, bool maybe_discarded) {
   note_pc(load.pc);
   PcEntry &entry = table_[load.pc];
+  if (maybe_discarded) {
+    stats_.possible_discards++;
+    entry.discarded.push_back(entry.commits + 1);
+  }
+  while (!entry.discarded.empty() && entry.discarded.front() + HISTORY <= entry.commits) entry.discarded.pop_front();
   uint64_t va = load.va & VA_MASK;
   bool wrong = load.pred_used && (!load.wb_seen || load.wb_value != load.pred_value);
 
@@ -571,6 +587,14 @@ void VpModel::lookup(const LsuInputs &in) {
         if (state.confidence == MAX_CONFIDENCE) {
           uint64_t steps = lookup.position - version + 1;
           lookup.candidates.push_back({(state.last + uint64_t(state.stride) * steps) & VA_MASK, version});
+
+          // A discarded record after this version leaves the entry here and drops out of the in-flight
+          // count, so the design may predict one stride short for each
+          unsigned lost = unsigned(std::count_if(entry.discarded.begin(), entry.discarded.end(),
+                                                 [&](uint64_t commit) { return commit > version; }));
+          for (unsigned shorter = 1; shorter <= lost && shorter < steps; shorter++)
+            lookup.candidates.push_back(
+                {(state.last + uint64_t(state.stride) * (steps - shorter)) & VA_MASK, version, shorter});
         }
         version++;
       }
@@ -636,7 +660,7 @@ std::string VpModel::figures() const {
 
 std::string VpModel::summary() const {
   const VpStats &s = stats_;
-  char text[1200];
+  char text[1600];
   std::snprintf(text, sizeof text,
                 "vp model: %" PRIu64 " lookups, %" PRIu64 " at model confidence 7 (%" PRIu64 " of them not predicted), %" PRIu64
                 " predictions (%" PRIu64 " from an older table version, %" PRIu64 " unchecked for %u PCs that share a key, %" PRIu64
@@ -646,11 +670,14 @@ std::string VpModel::summary() const {
                 " doubleword in flight at lookup); store races %" PRIu64 ", used and faulted %" PRIu64
                 ", used and crossing %" PRIu64 ", flushes splitting a load's instances %" PRIu64
                 ", satp or privilege changes %" PRIu64 ", atomic writes %" PRIu64 ", second-hart writes %" PRIu64
-                ", used on a doubleword written in the %" PRIu64 " cycles before %" PRIu64,
+                ", used on a doubleword written in the %" PRIu64 " cycles before %" PRIu64
+                "; update records the queue bound allows to be discarded %" PRIu64
+                ", predictions matched only short of them %" PRIu64,
                 s.lookups, s.confident_lookups, s.confident_unpredicted, s.predictions, s.older_version, s.aliased_skipped,
                 s.aliased_pcs, s.index_shared, s.max_in_flight, s.sweep_confident, s.after_sweep,
                 s.loads, s.used, s.correct, s.wrong_store_in_flight, s.store_races, s.used_faulted, s.used_crossing, s.flush_splits,
-                s.mode_changes, s.atomic_writes, s.agent_writes, RECENT_CYCLES, s.used_written);
+                s.mode_changes, s.atomic_writes, s.agent_writes, RECENT_CYCLES, s.used_written, s.possible_discards,
+                s.short_after_discard);
   return text;
 }
 

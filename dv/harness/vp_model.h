@@ -56,6 +56,10 @@ struct VpStats {
   uint64_t after_sweep = 0;
   uint64_t atomic_writes = 0;
   uint64_t agent_writes = 0;
+  // training records that a full update queue may have discarded, and predictions that matched only
+  // an address short by such records
+  uint64_t possible_discards = 0;
+  uint64_t short_after_discard = 0;
 };
 
 class VpModel {
@@ -93,6 +97,8 @@ class VpModel {
   static constexpr uint64_t RECENT_CYCLES = 256;
   static constexpr uint64_t VA_MASK = (uint64_t{1} << 48) - 1;
   static constexpr uint64_t SWEEP_CYCLES = 128;
+  static constexpr unsigned UPDATE_QUEUE = 8;
+  static constexpr unsigned UPDATE_DRAIN_FROM = 4;
 
   struct Version {
     uint64_t last = 0;
@@ -103,11 +109,13 @@ class VpModel {
   struct PcEntry {
     uint64_t commits = 0;
     std::deque<Version> versions;  // after commits (commits - size + 1) to commits
+    std::deque<uint64_t> discarded;  // commit numbers whose record may have been lost
   };
 
   struct Candidate {
     uint64_t addr;
     uint64_t version;
+    unsigned short_by = 0;
   };
 
   struct Lookup {
@@ -177,7 +185,7 @@ class VpModel {
 
   void flush(uint8_t rob, bool inclusive);
   void commit(const LsuInputs &in);
-  void train(const Load &load);
+  void train(const Load &load, bool maybe_discarded);
   void dispatch(const LsuInputs &in, const LsuOutputs &out);
   void lookup(const LsuInputs &in);
   void issue(const LsuInputs &in, const LsuOutputs &out);
@@ -200,6 +208,7 @@ class VpModel {
   uint8_t head_ = 0;
   bool mode_known_ = false;
   uint64_t sweep_end_ = 0;
+  unsigned queue_bound_ = 0;  // most records the AT update queue can hold
   bool mid_run_reset_ = false;
   uint64_t satp_ = 0;
   uint8_t priv_ = 0;

@@ -14,6 +14,7 @@ constexpr uint64_t BASE = 0x20000;
 constexpr uint64_t STORE_PC = 0x10200;
 // Same address-table index as PC, another in-flight key
 constexpr uint64_t NEIGHBOUR_PC = PC ^ 0x410;
+constexpr uint64_t OTHER_PC = 0x10180;
 
 class Bench {
  public:
@@ -177,6 +178,66 @@ class Bench {
     return value;
   }
 
+  // Pairs of loads, PC on lane 1 at stride 8 from va, committed back to back a pair a cycle, or a load
+  // a cycle
+  void run_pairs(unsigned count, uint64_t va, bool together) {
+    uint8_t first = next_rob_;
+    auto rob_of = [&](unsigned pair, unsigned lane) { return uint8_t(first + 2 * pair + lane); };
+    auto va_of = [&](unsigned pair, unsigned lane) { return lane ? va + 8 * pair : BASE + 0x1000; };
+
+    for (unsigned pair = 0; pair < count; pair++) {
+      LsuOutputs out = ready();
+      LsuInputs in{};
+      in.rob_head = first;
+      for (unsigned lane = 0; lane < 2; lane++) {
+        out.disp_ldq_idx[lane] = uint8_t(rob_of(pair, lane) % 64);
+        in.disp_ld_valid[lane] = true;
+        in.disp_ld_rob_id[lane] = rob_of(pair, lane);
+        in.disp_ld_has_dest[lane] = true;
+        in.disp_ld_size[lane] = 3;
+        in.disp_ld_pc[lane] = lane ? PC : OTHER_PC;
+        in.disp_ld_dec_tag[lane] = uint8_t(tag_++ % 32);
+      }
+      step(in, out);
+    }
+
+    for (unsigned pair = 0; pair < count; pair++) {
+      LsuInputs in{};
+      in.rob_head = first;
+      for (unsigned pipe = 0; pipe < 2; pipe++) {
+        in.ld_issue_valid[pipe] = true;
+        in.ld_issue_ldq_idx[pipe] = uint8_t(rob_of(pair, pipe) % 64);
+        in.ld_issue_base[pipe] = va_of(pair, pipe);
+      }
+      step(in, ready());
+    }
+
+    for (unsigned pair = 0; pair < count; pair++) {
+      LsuOutputs out = ready();
+      for (unsigned pipe = 0; pipe < 2; pipe++) {
+        out.wb_valid[pipe] = true;
+        out.wb_rob_id[pipe] = rob_of(pair, pipe);
+        out.wb_data[pipe] = memory(va_of(pair, pipe));
+      }
+      LsuInputs in{};
+      in.rob_head = first;
+      step(in, out);
+    }
+
+    for (unsigned pair = 0; pair < count; pair++) {
+      LsuInputs in{};
+      in.rob_head = rob_of(pair, 0);
+      in.commit_ld_valid[0] = true;
+      in.commit_ld_valid[1] = together;
+      step(in, ready());
+      if (together) continue;
+      in.rob_head = rob_of(pair, 1);
+      in.commit_ld_valid[1] = false;
+      step(in, ready());
+    }
+    next_rob_ = rob_of(count, 0);
+  }
+
   uint64_t failures() const { return failures_.count(); }
   uint64_t cycle() const { return cycle_; }
   VpModel &model() { return model_; }
@@ -331,6 +392,19 @@ int main() {
     results.push_back({after ? "prediction of a lookup after the address-table sweep"
                              : "prediction of a lookup during the address-table sweep",
                        !after, bench.failures()});
+  }
+
+  // Pairs of commits that can fill the update queue, so the second record of a cycle may be lost and
+  // the design may predict one stride short
+  for (bool together : {true, false}) {
+    Bench bench;
+    train(bench);
+    bench.run_pairs(6, BASE + 72, together);
+    bench.run_load(PC, BASE + 120, true, bench.memory(BASE + 112));
+    bool counted = (bench.model().stats().short_after_discard == 1) == together;
+    results.push_back({together ? "prediction one stride short after records the full queue may have discarded"
+                                : "prediction one stride short with no record discarded",
+                       !together, bench.failures() + (counted ? 0 : 1)});
   }
 
   int status = 0;

@@ -104,6 +104,18 @@ program's own loads can collide, and so can the handler of misaligned accesses, 
 Two PCs that share only the index, which can be 1,040 bytes apart, replace each other's entry at commit.
 That can only lower the design's confidence, so their predictions are checked as usual.
 
+A full AT update queue discards the second training record of a cycle (``spec_predictor.rst``, "Queue
+overflow"). The model cannot see the queue, so it keeps an upper bound of its records: up to two in per
+cycle, none out below four records and one out from four up. When the bound is at 8 at the start of a cycle
+with two load commits, the second record may be lost. A discard that marks its load's queued records only
+lowers the design's confidence. One that marks nothing leaves the entry one instance behind and drops the
+instance from the in-flight count, so the design may predict one stride short for each such record after
+the version it predicts from. The model accepts those shorter addresses as well, for the versions older
+than a possibly lost record. The bound is loose and allows discards where the design has none, for example
+4,091 in ``vp_record_four``, whose queue never holds more than 4 records. In ``vp_queue_overflow``,
+``vp_record_four`` and ``vp_tight_loop`` no prediction matched only a shorter address (``make tb-tests``).
+Every run reports both counts on its model line.
+
 For every ``o_pred_valid`` in cycle t the model checks the following:
 
 * The lookup of the same decode tag on the same lane was made in cycle t-3 (DR-13).
@@ -145,8 +157,11 @@ its writeback, and checks that the model counts one store race and one wrong pre
 in flight. Two more dispatch an AMO before a lookup, and the model must reject the prediction while the
 AMO is in flight and accept it once the AMO has committed. Two more look up a load of the same index and
 another key just before a confident load, and the model must check the confident load's prediction,
-accepting the right address and rejecting the one that counts the other load. The last two make a
+accepting the right address and rejecting the one that counts the other load. Two more make a
 prediction of a lookup in the sweep, which must be rejected, and of one after it, which must be accepted.
+The last two commit six pairs of loads, the confident load on lane 1, either a pair a cycle, which fills
+the queue bound, or a load a cycle, and then predict one stride short. The model must accept the
+prediction after the pairs and reject it after the single commits.
 
 The core model checks the rest of the recovery: that a wrong used prediction completes with
 ``o_ld_cmpl_flush_younger``, and that no instruction that consumed a wrong value commits.

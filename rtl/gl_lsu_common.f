@@ -11,7 +11,6 @@ rtl/vp/gl_vt_pkg.sv
 rtl/common/gl_fifo.sv
 rtl/common/gl_ram_1p.sv
 rtl/common/gl_ram_1r1w.sv
-rtl/common/gl_ram_1r1w_mask.sv
 rtl/common/gl_rr_arb.sv
 rtl/agu/gl_agu.sv
 rtl/agu/gl_agu_check.sv

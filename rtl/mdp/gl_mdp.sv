@@ -209,7 +209,8 @@ module gl_mdp
         .o_rdata(row_rdata[copy]),
         .i_we   (row_we),
         .i_waddr(row_waddr),
-        .i_wdata(row_wdata)
+        .i_wdata(row_wdata),
+        .i_wmask('1)
     );
   end
 
@@ -487,7 +488,8 @@ module gl_mdp
       .o_rdata(store_index_rdata),
       .i_we   (disp_st_fire),
       .i_waddr(i_disp_stq_idx),
-      .i_wdata(ssit_index(i_disp_st_pc))
+      .i_wdata(ssit_index(i_disp_st_pc)),
+      .i_wmask('1)
   );
 
   // The two load lanes take consecutive slots, so even and odd slots are kept
@@ -518,7 +520,8 @@ module gl_mdp
         .o_rdata(load_index_rdata[bank]),
         .i_we   (load_bank_we[bank]),
         .i_waddr(load_bank_waddr[bank]),
-        .i_wdata(load_bank_wdata[bank])
+        .i_wdata(load_bank_wdata[bank]),
+        .i_wmask('1)
     );
   end
 

@@ -284,7 +284,8 @@ module gl_at
         .o_rdata(bank_rdata[bank]),
         .i_we(bank_we[bank]),
         .i_waddr(bank_waddr[bank]),
-        .i_wdata(bank_wdata[bank])
+        .i_wdata(bank_wdata[bank]),
+        .i_wmask('1)
     );
   end
 

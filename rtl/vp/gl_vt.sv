@@ -120,9 +120,10 @@ module gl_vt
 
   // Data, one copy per lookup lane
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_data
-    gl_ram_1r1w_mask #(
+    gl_ram_1r1w #(
         .DEPTH(ENTRIES),
-        .WIDTH(XLEN)
+        .WIDTH(XLEN),
+        .MACRO_64X64(1'b1)
     ) u_data (
         .i_clk  (i_clk),
         .i_re   (read_enable[lane]),

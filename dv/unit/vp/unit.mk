@@ -15,7 +15,7 @@ VPU_TIMEOUT ?= 300
 VPU_PKGS := rtl/common/gl_pkg.sv rtl/agu/gl_agu_pkg.sv rtl/mshr/gl_mshr_pkg.sv rtl/vp/gl_vt_pkg.sv
 VPU_RTL := $(VPU_PKGS) rtl/agu/gl_agu.sv rtl/agu/gl_agu_check.sv rtl/agu/gl_agu_dtlb.sv \
   rtl/agu/gl_agu_pma.sv rtl/agu/gl_agu_walk.sv rtl/mshr/gl_mshr_alloc.sv \
-  rtl/common/gl_ram_1r1w_mask.sv rtl/vp/gl_vt.sv rtl/vp/gl_vpf.sv
+  rtl/common/gl_ram_1r1w.sv rtl/vp/gl_vt.sv rtl/vp/gl_vpf.sv
 
 # Test name and seed; the seed matters only to the random test
 VPU_TESTS := \

@@ -19,10 +19,12 @@ offered in that time is not taken. An access offered in the first cycle in which
 taken normally.
 
 Reset invalidates every cache line (dirty data is lost), empties every queue and the store buffer, cancels
-walks and prefetches, and clears the predictor tables. The credits that the LSU holds on the L2 link are
-zero during reset. After reset the LSU returns 4 response credits and 2 snoop credits to the L2, one pulse
-per cycle on each from the first cycle after reset, and the L2 returns its request and data credits once it
-leaves its own reset. The LSU and its L2 link are one reset domain, so the L2 must be reset with the LSU.
+walks and prefetches, and clears the predictor tables. The address table is cleared by a sweep in the
+128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits
+that the LSU holds on the L2 link are zero during reset. After reset the LSU returns 4 response credits
+and 2 snoop credits to the L2, one pulse per cycle on each from the first cycle after reset, and the L2
+returns its request and data credits once it leaves its own reset. The LSU and its L2 link are one reset
+domain, so the L2 must be reset with the LSU.
 
 Decode lookup and prediction
 ----------------------------
@@ -70,15 +72,17 @@ Decode lookup and prediction
      - The predicted value, already sized and sign- or zero-extended. Late output, valid 0.7 ns into the
        cycle at WC.
 
-A lookup in cycle D is answered in cycle D+3 on the same lane and with the lookup's decode tag.
-``o_pred_valid`` and ``o_pred_tag`` come from flops. ``o_pred_value`` comes from the value table's data
-macro through the byte select and sign extension, so it is a late output, valid no later than 0.7 ns
-after the edge that starts D+3 at the WC corner, and the core must not sample it earlier. The SDC gives
-it a maximum output delay of 2,353 - 700 = 1,653 ps against 706 ps for the other outputs. The value
-holds until the end of D+3, so a load dispatched in D+3 still takes it. ``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
+A lookup in cycle D is answered in cycle D+3, on the same lane and with the lookup's decode tag.
+``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
 in one doubleword, for which the store-set predictor names no store in flight, and which no store or
 atomic in the STQ withholds (the use rule in ``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
 is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
+
+``o_pred_valid`` and ``o_pred_tag`` come from flops. ``o_pred_value`` comes from the value table's data
+macro through the byte select and sign extension, so it is a late output, valid no later than 0.7 ns
+after the edge that starts D+3 at the WC corner, and the core must not sample it earlier. The SDC gives
+it a maximum output delay of 2,353 - 700 = 1,653 ps, against 706 ps for the other outputs. The value
+holds until the end of D+3, so a load dispatched in D+3 still takes it.
 
 The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU
 counts such loads as older instances, so the core must dispatch, or flush, every load it looked up, in

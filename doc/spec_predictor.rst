@@ -96,10 +96,11 @@ end of the cycle.
        in flight. Enter the lookup into the window.
    * - P1
      - D+1
-     - AT data out, valid bit and tag check. Predicted address = last + stride x count + stride, formed
-       as nine rows (seven shifted strides selected by the count bits, the stride and the last address)
-       in a four-level carry-save tree with one final add, over the low bits only (see below). Stride x
-       distance is formed alongside.
+     - AT data out, or the entry written in P0 from the write-through buffer. Valid bit and tag
+       check. Predicted address = last + stride x count + stride, formed as nine rows (seven shifted
+       strides selected by the count bits, the stride and the last address) in a four-level carry-save
+       tree with one final add, over the low bits only (see below). Stride x distance is formed
+       alongside.
    * - P2
      - D+2
      - VT tag lookup in flops with the predicted address, and the set and hit way presented to the
@@ -128,11 +129,13 @@ In P0 the load's PC key is compared with every place an older instance of the sa
 
 * every valid LDQ entry (64),
 * the window of loads looked up but not yet dispatched (32), and lane 0 of the same cycle for lane 1,
-* the AT update queue (8) and the two updates in its write stage, because an update counts until the
-  cycle of its macro write. A P0 read in that cycle still returns the old entry, and a read in the next
-  cycle sees the new one, so the count and the entry always describe the same moment.
+* the AT update queue (8).
 
-The count is the number of matches, at most 107, so it is 7 bits wide. Each older instance moves the
+An update counts while it is in the queue, and no longer once it reaches U1. A P0 read in the cycle of
+the U1 write takes the written entry (see Reads that meet a write below), and a read in a later cycle
+finds it in the bank, so the count and the entry always describe the same moment.
+
+The count is the number of matches, at most 105, so it is 7 bits wide. Each older instance moves the
 predicted address on by one stride, so back-to-back instances of a loop load predict successive
 addresses. An instance is counted without a gap and never twice: dispatch clears its window slot at the
 clock edge that fills its LDQ entry, and commit frees the LDQ entry at the edge that puts its record into
@@ -143,7 +146,7 @@ clears it, and a flush clears every slot, because every load that has been looke
 younger than any dispatched instruction. A lookup in the cycle of a flush is not entered. Flushed
 instances leave the LDQ and the window in the same way, so the count stays right across a flush.
 
-The PC key is the 9-bit AT index and the low 3 bits of the tag, 12 bits in all, so that each lane's 107
+The PC key is the 9-bit AT index and the low 3 bits of the tag, 12 bits in all, so that each lane's 105
 compares and the adder tree that sums them fit in P0. Two different loads share a key only if they share
 an index and three tag bits, that is if their PCs agree in bits 16:1 and differ by a multiple of 128 KiB
 in a 64 MiB region, or alias through the folded upper bits. Such a false match only adds to the count,
@@ -153,6 +156,46 @@ catches it like any other wrong prediction.
 For example, let a loop load at PC 0x40 have last address 0x1000, stride 8 and distance 2, with two older
 instances in flight. It predicts 0x1000 + 8 x 2 + 8 = 0x1018, and its prefetch address is
 0x1018 + 8 x 2 = 0x1028.
+
+Reads that meet a write
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A regfile macro returns undefined data for a row that is read at the edge that writes it
+(``interface.rst``, Where requests meet). The RAM wrapper's simulation model returns X there, and in
+Verilator a pattern that differs from both the old and the new row in every byte. Two AT readers can meet
+a write of their row, and neither uses such data:
+
+* A lookup in P0 and the U1 write of its entry. Each lane compares its row with the row that the update
+  writes into the lane's bank in that cycle, and a lane that matches takes its entry in P1 from the
+  write-through buffer, into which the write has just gone. U1 names the buffer slot of each write: lane
+  1's write goes to slot 0, and lane 0's to slot 1 when lane 1 writes too and to slot 0 otherwise. P1
+  therefore picks between the bank's data and one buffer slot, with no index compare.
+* An update read in U0 and the U1 write of its entry. U0 never reads an entry that U1 writes in the same
+  cycle, because it then takes the entry from the write-through buffer in U1 (Update queue below).
+
+The reset sweep writes a row of every bank in each of its cycles, so a read in that time can meet a
+sweep write. Such a read counts as invalid, as does every read made before the sweep ends.
+
+For example, let the loop load at PC 0x40 (bank 0, row 4) reach U1 in the cycle in which a younger
+instance is looked up. The lookup reads row 4 of bank 0 at the edge at which U1 writes it. It takes the
+new entry from slot 0 of the buffer instead, and because the committed instance left the count in that
+cycle, it predicts the same address that the old entry would have given with that instance counted, as
+long as the committed address followed the stride. What it does see one instance sooner is a change of
+confidence or prefetch distance made by that update.
+
+Making no prediction for such a lookup would save the entry select. But in a loop that runs steadily a
+load's lookups and its updates come at the same rate and a fixed number of cycles apart, so when they
+meet at all they tend to meet in every iteration, and the load would lose nearly all of its predictions.
+In ``vp_tight_loop`` 12,267 of the 12,288 lookups met the write of their entry, and in
+``vp_stride_sum_d8`` 16,361 of 16,410 (gl_at's report line, ``make tb-tests``).
+
+The bypass costs a 7-bit row compare, a match flop and a slot flop per lane in P0, and a 2-to-1 select
+of the 88-bit entry per lane in P1. Leaving the two U1 records out of the count removed four 12-bit key
+compares from P0 (two per lane) in exchange. The assertions ``a_collided_lookup_unused`` and
+``a_bypass_takes_written_entry`` in gl_at check in every simulation that a lookup that met a write took
+the entry that the write put in the buffer, ``a_write_in_named_slot`` in gl_at_update that the slot U1
+names holds that entry, and ``a_update_read_not_written`` that U0 never read a row that U1 wrote outside
+the sweep.
 
 Use rule
 ~~~~~~~~
@@ -170,8 +213,7 @@ Use rule
 * if the AT entry is marked store-dependent, no store is between decode and its address, that is, none
   looked up in decode and not yet dispatched and none in the STQ waiting for its address,
 * no older instance with the same PC key is held, that is, none in the LDQ has executed with a wrong used
-  prediction or with a byte from the STQ, and no record in the update queue or its write stage carries
-  either flag,
+  prediction or with a byte from the STQ, and no record in the update queue carries either flag,
 * value prediction is built and enabled in CTRL.
 
 The hold covers the time between an instance that proves wrong and the write that sets its entry's
@@ -179,8 +221,8 @@ confidence to 0. Without it every instance looked up in that time is predicted f
 after the flush of a wrong prediction the core refills the window with instances of the same loop, so
 most of them are wrong as well. The hold is an OR of the in-flight compares, each masked by its entry's
 flags, so it adds no compare to P0 and sits beside the count adder tree. An LDQ entry is held from the
-LS3 cycle that sets its flags until it commits, and its record is held in the update queue until U1
-writes the entry. A false key match can only withhold a prediction.
+LS3 cycle that sets its flags until it commits, and its record is held while it is in the update queue.
+A lookup in the cycle of the record's U1 write takes the written entry, whose confidence is already 0. A false key match can only withhold a prediction.
 
 The store conditions exist because the VT learns a store only when it enters the store buffer at commit.
 A load looked up while an older store to its doubleword is still in the STQ would be predicted from the
@@ -293,7 +335,9 @@ can, and each passes through two stages:
 
 The write-through buffer holds the last two entries written, newest first, and U1 takes an entry from it
 in preference to the bank read. A bank read in U0 sees every write up to the cycle before, and the buffer
-holds the writes of the cycle of the read, so U1 never trains on a stale bank read. A loop load that
+holds the writes of the cycle of the read, so U1 never trains on a stale bank read. Because U0 skips
+the read of an entry that U1 writes, its bank read never meets a write of its row, and an update never
+trains on undefined data. A loop load that
 commits every cycle finds its entry in U1 or in the buffer, so it reads its bank once, not once per
 instance, and leaves the read port to lookups (DR-11). An update skips its read only if its entry will
 still be in the buffer in U1, that is if the writes of the cycle do not push it out.
@@ -319,7 +363,7 @@ the queue never held more than 4 records. A queue of 4 with a watermark of 2 was
 the read ports from lookups twice as early.
 
 At the end of a simulation ``gl_at`` prints two report lines: its lookups, those lost to lane 0 and to
-update reads, the confident lookups, VT hits and predictions, the usable predictions withheld by the
+update reads, those that took the written entry from the buffer, the confident lookups, VT hits and predictions, the usable predictions withheld by the
 store match, by an atomic and by the store-dependent condition (each counted once, in that order), and
 then the training records, how many were
 confident and how many of those had the right address, the chained pairs and the largest number of

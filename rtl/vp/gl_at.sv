@@ -94,10 +94,14 @@ module gl_at
   logic [AT_BANKS-1:0] lookup_banks;
   at_count_t p0_count[DEC_LOADS];
   logic [DEC_LOADS-1:0] p0_hold;
+  logic [DEC_LOADS-1:0] p0_row_written;
+  wtb_slot_t p0_written_slot[DEC_LOADS];
 
   // P1
   logic [DEC_LOADS-1:0] p1_valid_r;
   logic [DEC_LOADS-1:0] p1_granted_r;
+  logic [DEC_LOADS-1:0] p1_bypass_r;
+  wtb_slot_t p1_bypass_slot_r[DEC_LOADS];
   at_index_t p1_index_r[DEC_LOADS];
   at_tag_t p1_tag_r[DEC_LOADS];
   at_count_t p1_count_r[DEC_LOADS];
@@ -106,6 +110,7 @@ module gl_at
   logic [DEC_LOADS-1:0] p1_signed_r;
   dec_tag_t p1_dec_tag_r[DEC_LOADS];
   at_entry_t p1_entry[DEC_LOADS];
+  logic [DEC_LOADS-1:0] p1_entry_valid;
   logic [DEC_LOADS-1:0] p1_confident;
   vaddr_t p1_pred_va[DEC_LOADS];
   pf_offset_t p1_pf_offset[DEC_LOADS];
@@ -154,6 +159,8 @@ module gl_at
   logic [AT_BANKS-1:0] update_we;
   at_row_t update_waddr[AT_BANKS];
   at_entry_t update_wdata[AT_BANKS];
+  wtb_slot_t update_wslot[AT_BANKS];
+  at_entry_t wtb_entry[WTB_DEPTH];
   logic [AT_BANKS-1:0] bank_we;
   at_row_t bank_waddr[AT_BANKS];
   at_entry_t bank_wdata[AT_BANKS];
@@ -165,9 +172,9 @@ module gl_at
   at_row_t sweep_row_r;
 
   // Update keys for the count
-  logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_valid;
-  pc_key_t update_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES];
-  logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_hold;
+  logic [UPDATE_QUEUE_DEPTH-1:0] update_key_valid;
+  pc_key_t update_key[UPDATE_QUEUE_DEPTH];
+  logic [UPDATE_QUEUE_DEPTH-1:0] update_key_hold;
 
   // Last + stride x count + stride, as rows of a carry-save tree with one final add
   function automatic int csa_rows(input int rows, input int levels);
@@ -280,6 +287,18 @@ module gl_at
     end
   end
 
+  // A lookup whose row the update writes at its read edge gets undefined data
+  // from the macro. P1 takes the written entry from the write-through buffer
+  // slot that the write names instead, so no index compare is needed there.
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      at_bank_t bank;
+      bank = index_bank(p0_index[lane]);
+      p0_row_written[lane] = update_we[bank] && (update_waddr[bank] == index_row(p0_index[lane]));
+      p0_written_slot[lane] = update_wslot[bank];
+    end
+  end
+
   for (genvar bank = 0; bank < AT_BANKS; bank++) begin : g_bank
     gl_ram_1r1w #(
         .DEPTH(AT_ROWS),
@@ -363,6 +382,8 @@ module gl_at
       .o_write_en(update_we),
       .o_write_row(update_waddr),
       .o_write_data(update_wdata),
+      .o_write_slot(update_wslot),
+      .o_wtb_entry(wtb_entry),
       .o_key_valid(update_key_valid),
       .o_key(update_key),
       .o_key_hold(update_key_hold)
@@ -379,6 +400,8 @@ module gl_at
 
   always_ff @(posedge i_clk) begin
     p1_granted_r <= p0_granted;
+    p1_bypass_r <= p0_row_written;
+    p1_bypass_slot_r <= p0_written_slot;
     p1_hold_r <= p0_hold;
     p1_signed_r <= i_dec_signed;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
@@ -390,13 +413,20 @@ module gl_at
     end
   end
 
-  // P1: tag check and predicted address
+  // P1: entry, tag check and predicted address
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      p1_entry[lane] = bank_rdata[index_bank(p1_index_r[lane])];
-      p1_confident[lane] = p1_valid_r[lane] && p1_granted_r[lane] &&
-          bank_rvalid[index_bank(p1_index_r[lane])] && (p1_entry[lane].tag == p1_tag_r[lane]) &&
-          (p1_entry[lane].conf == CONF_MAX);
+      at_bank_t bank;
+      bank = index_bank(p1_index_r[lane]);
+      p1_entry[lane] = p1_bypass_r[lane] ? wtb_entry[p1_bypass_slot_r[lane]] : bank_rdata[bank];
+      p1_entry_valid[lane] = bank_swept_r[bank] && p1_entry[lane].valid;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p1_confident[lane] = p1_valid_r[lane] && p1_granted_r[lane] && p1_entry_valid[lane] &&
+          (p1_entry[lane].tag == p1_tag_r[lane]) && (p1_entry[lane].conf == CONF_MAX);
       p1_pred_va[lane] = predict(p1_entry[lane].last, p1_entry[lane].stride, p1_count_r[lane]);
       p1_pf_offset[lane] = pf_offset_t'(signed'(PF_OFFSET_WIDTH'(signed'(p1_entry[lane].stride))) *
                                         signed'(PF_OFFSET_WIDTH'(p1_entry[lane].distance)));
@@ -605,6 +635,7 @@ module gl_at
   longint stat_lookups;
   longint stat_lost_lane;
   longint stat_lost_update;
+  longint stat_bypassed;
   longint stat_confident;
   longint stat_vt_hits;
   longint stat_predictions;
@@ -616,6 +647,7 @@ module gl_at
       stat_lookups <= 0;
       stat_lost_lane <= 0;
       stat_lost_update <= 0;
+      stat_bypassed <= 0;
       stat_confident <= 0;
       stat_vt_hits <= 0;
       stat_predictions <= 0;
@@ -627,6 +659,9 @@ module gl_at
       stat_lost_lane <= stat_lost_lane + longint'($countones(i_dec_valid & ~p0_bank_free));
       stat_lost_update <= stat_lost_update + longint'($countones(
           i_dec_valid & p0_bank_free & ~p0_granted
+      ));
+      stat_bypassed <= stat_bypassed + longint'($countones(
+          p1_valid_r & p1_granted_r & p1_bypass_r
       ));
       stat_confident <= stat_confident + longint'($countones(o_vt_lookup_valid));
       stat_vt_hits <= stat_vt_hits + longint'($countones(p2_vt_hit));
@@ -644,8 +679,8 @@ module gl_at
 
   final begin
     $display(
-        "gl_at: lookups %0d lost to lane 0 %0d lost to updates %0d confident %0d vt hits %0d predictions %0d withheld for a store %0d for an atomic %0d for an unaddressed store %0d",
-        stat_lookups, stat_lost_lane, stat_lost_update, stat_confident, stat_vt_hits,
+        "gl_at: lookups %0d lost to lane 0 %0d lost to updates %0d written entry taken %0d confident %0d vt hits %0d predictions %0d withheld for a store %0d for an atomic %0d for an unaddressed store %0d",
+        stat_lookups, stat_lost_lane, stat_lost_update, stat_bypassed, stat_confident, stat_vt_hits,
         stat_predictions, stat_store_withheld, stat_atomic_withheld, stat_unaddressed_withheld);
   end
 
@@ -677,6 +712,22 @@ module gl_at
     end
     a_one_reader :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(readers));
+
+    // U0 does not read an entry that U1 writes, and a read during the sweep counts as invalid
+    a_update_read_not_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_re[bank] && bank_we[bank] && (update_raddr[bank] == bank_waddr[bank]) |-> sweep_r);
+  end
+
+  // Bank reads that met a write of their row, and what the update wrote
+  logic [AT_BANKS-1:0] read_collided_r;
+  at_entry_t update_written_r[AT_BANKS];
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      read_collided_r[bank] <= bank_re[bank] && bank_we[bank] &&
+          (bank_raddr[bank] == bank_waddr[bank]);
+      update_written_r[bank] <= update_wdata[bank];
+    end
   end
 
   logic [DEC_LOADS-1:0][DEC_TAG_WIDTH-1:0] dec_tags;
@@ -710,6 +761,18 @@ module gl_at
     ) && (o_pred_tag[lane] == $past(
         dec_tags[lane], 3
     )));
+    a_collided_lookup_unused :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p1_granted_r[lane] && read_collided_r[index_bank(
+        p1_index_r[lane]
+    )] |-> p1_bypass_r[lane] || !bank_swept_r[index_bank(
+        p1_index_r[lane]
+    )]);
+    a_bypass_takes_written_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p1_granted_r[lane] && p1_bypass_r[lane] |-> p1_entry[lane] == update_written_r[index_bank(
+        p1_index_r[lane]
+    )]);
     a_pred_confident :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pred_valid[lane] |-> $past(
         p2_confident_r[lane] && p2_vt_hit[lane]

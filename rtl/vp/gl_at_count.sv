@@ -1,8 +1,8 @@
 // In-flight instance count of the two decode lookups. We compare each lookup's
 // PC key with every place an older instance of the same load can be: the LDQ,
-// the window of loads looked up but not dispatched, the AT update queue and
-// its write stage, and for lane 1 the lane-0 lookup of the same cycle. The
-// matches are summed by an adder tree so that the count fits in P0.
+// the window of loads looked up but not dispatched, the AT update queue, and
+// for lane 1 the lane-0 lookup of the same cycle. The matches are summed by an
+// adder tree so that the count fits in P0.
 module gl_at_count
   import gl_pkg::*;
   import gl_at_pkg::*;
@@ -18,15 +18,14 @@ module gl_at_count
     input logic [LDQ_DEPTH-1:0] i_ldq_hold,
     input logic [WINDOW_DEPTH-1:0] i_window_valid,
     input pc_key_t i_window_key[WINDOW_DEPTH],
-    input logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] i_update_valid,
-    input pc_key_t i_update_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES],
-    input logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] i_update_hold,
+    input logic [UPDATE_QUEUE_DEPTH-1:0] i_update_valid,
+    input pc_key_t i_update_key[UPDATE_QUEUE_DEPTH],
+    input logic [UPDATE_QUEUE_DEPTH-1:0] i_update_hold,
 
     output at_count_t o_count[DEC_LOADS],
     output logic [DEC_LOADS-1:0] o_hold
 );
 
-  localparam int UPDATE_SOURCES = UPDATE_QUEUE_DEPTH + UPDATE_LANES;
   localparam int SOURCES = IN_FLIGHT_SOURCES + 1;
   localparam int TREE_LEAVES = 1 << $clog2(SOURCES);
   localparam int TREE_LEVELS = $clog2(TREE_LEAVES);
@@ -43,7 +42,7 @@ module gl_at_count
       for (int i = 0; i < WINDOW_DEPTH; i++) begin
         match[lane][LDQ_DEPTH+i] = i_window_valid[i] && (i_window_key[i] == i_lookup_key[lane]);
       end
-      for (int i = 0; i < UPDATE_SOURCES; i++) begin
+      for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
         match[lane][LDQ_DEPTH+WINDOW_DEPTH+i] = i_update_valid[i] &&
             (i_update_key[i] == i_lookup_key[lane]);
       end
@@ -64,7 +63,7 @@ module gl_at_count
       for (int i = 0; i < LDQ_DEPTH; i++) begin
         o_hold[lane] = o_hold[lane] || (match[lane][i] && i_ldq_hold[i]);
       end
-      for (int i = 0; i < UPDATE_SOURCES; i++) begin
+      for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
         o_hold[lane] = o_hold[lane] || (match[lane][LDQ_DEPTH+WINDOW_DEPTH+i] && i_update_hold[i]);
       end
     end

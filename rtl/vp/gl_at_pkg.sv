@@ -26,9 +26,10 @@ package gl_at_pkg;
   localparam int UPDATE_LANES = 2;
   localparam int WTB_DEPTH = 2;
 
-  // Count of older instances: every LDQ entry, the window, the queue, the
-  // write stage and lane 0 of the same cycle
-  localparam int IN_FLIGHT_SOURCES = LDQ_DEPTH + WINDOW_DEPTH + UPDATE_QUEUE_DEPTH + UPDATE_LANES;
+  // Count of older instances: every LDQ entry, the window, the queue and lane
+  // 0 of the same cycle. The write stage is left out, because a lookup in the
+  // cycle of its write takes the written entry.
+  localparam int IN_FLIGHT_SOURCES = LDQ_DEPTH + WINDOW_DEPTH + UPDATE_QUEUE_DEPTH;
   localparam int COUNT_WIDTH = $clog2(IN_FLIGHT_SOURCES + 2);
 
   // VT byte writes per cycle: the store buffer's and the atomic unit's
@@ -51,6 +52,7 @@ package gl_at_pkg;
   typedef logic [CONF_WIDTH-1:0] conf_t;
   typedef logic [PF_DIST_WIDTH-1:0] dist_t;
   typedef logic [PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] page_dw_t;
+  typedef logic [$clog2(WTB_DEPTH)-1:0] wtb_slot_t;
 
   // One AT row, as stored in the macros
   typedef struct packed {

@@ -25,11 +25,15 @@ module gl_at_update
     output logic [AT_BANKS-1:0] o_write_en,
     output at_row_t o_write_row[AT_BANKS],
     output at_entry_t o_write_data[AT_BANKS],
+    output wtb_slot_t o_write_slot[AT_BANKS],
 
-    // Updates in flight, for the lookup count
-    output logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] o_key_valid,
-    output pc_key_t o_key[UPDATE_QUEUE_DEPTH+UPDATE_LANES],
-    output logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] o_key_hold
+    // Write-through buffer, for lookups whose row is written at their read edge
+    output at_entry_t o_wtb_entry[WTB_DEPTH],
+
+    // Queued updates, for the lookup count
+    output logic [UPDATE_QUEUE_DEPTH-1:0] o_key_valid,
+    output pc_key_t o_key[UPDATE_QUEUE_DEPTH],
+    output logic [UPDATE_QUEUE_DEPTH-1:0] o_key_hold
 );
 
   localparam int OCCUPANCY_WIDTH = $clog2(UPDATE_QUEUE_DEPTH + 1);
@@ -291,17 +295,21 @@ module gl_at_update
     write[1] = u1_valid_r[1];
   end
 
-  // Bank writes; a pair that is not chained always has two banks
+  // Bank writes; a pair that is not chained always has two banks. Each write
+  // also names the buffer slot it lands in: lane 1 takes slot 0, and lane 0
+  // takes slot 1 when lane 1 writes as well.
   always_comb begin
     for (int bank = 0; bank < AT_BANKS; bank++) begin
       o_write_en[bank]   = 1'b0;
       o_write_row[bank]  = '0;
       o_write_data[bank] = '0;
+      o_write_slot[bank] = '0;
       for (int lane = 0; lane < UPDATE_LANES; lane++) begin
         if (write[lane] && (index_bank(u1_rec_r[lane].index) == at_bank_t'(bank))) begin
           o_write_en[bank]   = 1'b1;
           o_write_row[bank]  = index_row(u1_rec_r[lane].index);
           o_write_data[bank] = result[lane];
+          o_write_slot[bank] = wtb_slot_t'((lane == 0) && write[1]);
         end
       end
     end
@@ -346,7 +354,10 @@ module gl_at_update
     end
   end
 
-  // Updates in flight: the queue, then U1 until its write is visible
+  assign o_wtb_entry = wtb_entry_r;
+
+  // Queued updates. A record in U1 is not counted, because a lookup in that
+  // cycle takes the written entry.
   always_comb begin
     for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
       queue_ptr_t age;
@@ -354,12 +365,6 @@ module gl_at_update
       o_key_valid[i] = occupancy_t'(age) < occupancy_r;
       o_key[i] = pc_key(queue_r[i].index, queue_r[i].tag);
       o_key_hold[i] = o_key_valid[i] && (queue_r[i].used_wrong || queue_r[i].from_stq);
-    end
-    for (int lane = 0; lane < UPDATE_LANES; lane++) begin
-      o_key_valid[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane];
-      o_key[UPDATE_QUEUE_DEPTH+lane] = pc_key(u1_rec_r[lane].index, u1_rec_r[lane].tag);
-      o_key_hold[UPDATE_QUEUE_DEPTH+lane] = u1_valid_r[lane] &&
-          (u1_rec_r[lane].used_wrong || u1_rec_r[lane].from_stq);
     end
   end
 
@@ -445,6 +450,23 @@ module gl_at_update
     a_base_without_read_buffered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u1_valid_r[lane] && !u1_read_r[lane] && !((lane == 1) && u1_chain_r) |-> in_buffer);
+  end
+
+  // Every bank write is in the buffer slot it named from the next cycle
+  logic [AT_BANKS-1:0] written_r;
+  wtb_slot_t written_slot_r[AT_BANKS];
+  at_entry_t written_data_r[AT_BANKS];
+  always_ff @(posedge i_clk) begin
+    written_r <= i_rst_n ? o_write_en : '0;
+    written_slot_r <= o_write_slot;
+    written_data_r <= o_write_data;
+  end
+
+  for (genvar bank = 0; bank < AT_BANKS; bank++) begin : g_bank_checks
+    a_write_in_named_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      written_r[bank] |-> wtb_valid_r[written_slot_r[bank]] &&
+      (wtb_entry_r[written_slot_r[bank]] == written_data_r[bank]));
   end
 
   a_urgent_updates_read :

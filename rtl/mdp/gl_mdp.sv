@@ -93,6 +93,10 @@ module gl_mdp
   ssit_column_t read_column_r[LOOKUP_LANES];
   logic [DEC_TAG_WIDTH-1:0] read_tag_r[LOOKUP_LANES];
   store_set_t read_set[LOOKUP_LANES];
+  logic [LOOKUP_LANES-1:0] read_row_written_r;
+  logic store_row_written_r;
+  ssit_row_t written_row_old;
+  ssit_row_t read_row[LOOKUP_LANES];
   logic [DEC_LOADS-1:0] gate_valid_r;
   ssid_t gate_ssid_r[DEC_LOADS];
 
@@ -155,6 +159,7 @@ module gl_mdp
   store_set_t train_dispatch_set_r;
   ssit_row_t train_store_row_r;
   ssit_row_t train_load_row_r;
+  ssid_t train_id_r;
   ssid_t train_store_id;
   ssid_t train_load_id;
   ssid_t train_id;
@@ -214,7 +219,10 @@ module gl_mdp
     );
   end
 
-  // Read stage: valid bits are sampled in the lookup cycle, ids come from the macro
+  // Read stage: valid bits are sampled in the lookup cycle, ids come from the
+  // macro. A lookup whose row training writes at the same edge gets undefined
+  // data from the macro, so it takes the row as training read it, which is the
+  // row as it stood before the write.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= '0;
@@ -232,16 +240,21 @@ module gl_mdp
       read_set_valid_r[lane] <= ssit_valid_r[lookup_index[lane]];
       read_column_r[lane] <= ssit_column(lookup_index[lane]);
       read_tag_r[lane] <= lookup_tag[lane];
+      read_row_written_r[lane] <= row_we && (row_waddr == row_raddr[lane]);
     end
+    store_row_written_r <= train_state_r == TRAIN_WRITE_STORE;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       gate_ssid_r[lane] <= read_set[lane].ssid;
     end
   end
 
+  assign written_row_old = store_row_written_r ? train_store_row_r : train_load_row_r;
+
   always_comb begin
     for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      read_row[lane] = read_row_written_r[lane] ? written_row_old : row_rdata[lane];
       read_set[lane].valid = read_set_valid_r[lane];
-      read_set[lane].ssid  = row_id(row_rdata[lane], read_column_r[lane]);
+      read_set[lane].ssid = row_id(read_row[lane], read_column_r[lane]);
     end
   end
 
@@ -474,6 +487,7 @@ module gl_mdp
   end
 
   // SSIT index of every queued instruction, by slot, for training
+  logic [LOAD_BANKS-1:0] load_bank_re;
   logic [LOAD_BANKS-1:0] load_bank_we;
   logic [LOAD_BANK_ADDR_WIDTH-1:0] load_bank_waddr[LOAD_BANKS];
   logic [SSIT_INDEX_WIDTH-1:0] load_bank_wdata[LOAD_BANKS];
@@ -509,13 +523,19 @@ module gl_mdp
     end
   end
 
+  always_comb begin
+    for (int bank = 0; bank < LOAD_BANKS; bank++) begin
+      load_bank_re[bank] = train_accept && (i_violation_ldq_idx[0] == 1'(bank));
+    end
+  end
+
   for (genvar bank = 0; bank < LOAD_BANKS; bank++) begin : g_load_index
     gl_ram_1r1w #(
         .DEPTH(LOAD_BANK_DEPTH),
         .WIDTH(SSIT_INDEX_WIDTH)
     ) u_load_index (
         .i_clk  (i_clk),
-        .i_re   (train_accept),
+        .i_re   (load_bank_re[bank]),
         .i_raddr(i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1]),
         .o_rdata(load_index_rdata[bank]),
         .i_we   (load_bank_we[bank]),
@@ -575,8 +595,8 @@ module gl_mdp
       train_load_valid_r <= ssit_valid_r[valid_read_index];
     end
     if (train_state_r == TRAIN_WRITE_STORE) begin
-      train_load_row_r <=
-          row_with_id(row_rdata[TRAIN_COPY], ssit_column(train_load_index_r), train_id);
+      train_load_row_r <= row_rdata[TRAIN_COPY];
+      train_id_r <= train_id;
     end
   end
 
@@ -604,7 +624,7 @@ module gl_mdp
   always_comb begin
     row_we = 1'b0;
     row_waddr = ssit_row(train_store_index_r);
-    row_wdata = train_load_row_r;
+    row_wdata = row_with_id(train_load_row_r, ssit_column(train_load_index_r), train_id_r);
     set_store_valid = 1'b0;
     set_load_valid = 1'b0;
     if (train_state_r == TRAIN_WRITE_STORE) begin
@@ -657,6 +677,25 @@ module gl_mdp
 `ifndef SYNTHESIS
   if (CLEAR_PERIOD < 2) begin : g_bad_period
     $error("gl_mdp: CLEAR_PERIOD must be at least 2");
+  end
+
+  // Simulation report of lookups that met a training write of their row
+  longint stat_lookups;
+  longint stat_written_rows;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_lookups <= 0;
+      stat_written_rows <= 0;
+    end else begin
+      stat_lookups <= stat_lookups + longint'($countones(read_valid_r));
+      stat_written_rows <= stat_written_rows + longint'($countones(
+          read_valid_r & read_row_written_r
+      ));
+    end
+  end
+
+  final begin
+    $display("gl_mdp: lookups %0d that met a training write %0d", stat_lookups, stat_written_rows);
   end
 
   // Live LFST entries name distinct STQ slots, because a slot is reused only
@@ -723,6 +762,40 @@ module gl_mdp
   a_one_write_per_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_we |-> (train_state_r == TRAIN_WRITE_STORE) || (train_state_r == TRAIN_WRITE_LOAD));
+  a_train_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_re[TRAIN_COPY] |-> !row_we);
+  a_store_index_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    train_accept && disp_st_fire |-> i_violation_stq_idx != i_disp_stq_idx);
+  for (genvar bank = 0; bank < LOAD_BANKS; bank++) begin : g_load_index_checks
+    a_load_index_read_not_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_bank_re[bank] && load_bank_we[bank] |->
+      i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1] != load_bank_waddr[bank]);
+  end
+
+  // Shadow of the id rows. A lookup of a valid entry must read the id that
+  // stood at the start of its cycle, whether or not training wrote its row.
+  ssit_row_t shadow_rows_r[SSIT_ROWS];
+  ssit_row_t shadow_read_r[LOOKUP_LANES];
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      shadow_read_r[lane] <= shadow_rows_r[row_raddr[lane]];
+    end
+    if (row_we) begin
+      shadow_rows_r[row_waddr] <= row_wdata;
+    end
+  end
+
+  for (genvar lane = 0; lane < LOOKUP_LANES; lane++) begin : g_lookup_checks
+    a_lookup_reads_old_id :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r[lane] && read_set_valid_r[lane] |->
+      read_set[lane].ssid == row_id(
+        shadow_read_r[lane], read_column_r[lane]
+    ));
+  end
+
   a_training_runs_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     train_accept |=> (train_state_r == TRAIN_READ_STORE) ##1 (train_state_r == TRAIN_READ_LOAD)

@@ -103,6 +103,9 @@ predicted.
        no prediction.
    * - A lookup and an older instance of the same load still in flight
      - The predicted address moves on by one stride per older instance (``spec_predictor.rst``).
+   * - A lookup and an address-table update that writes the lookup's entry in its decode cycle (D)
+     - The lookup is answered from the written entry, and the load that the update trained no longer
+       counts as an older instance.
    * - A lookup and a value-table write (a store entering the store buffer, an atomic's write or a
        fill) to the value-table entry it hits, in its P2 cycle (D+2)
      - The lookup makes no prediction. A lookup one cycle later sees the written value.
@@ -706,6 +709,15 @@ Where requests meet
        training write finds the old entry.
    * - Periodic clear of the store sets and a training write in one cycle
      - The training write stands.
+   * - A read and a write of one row of a regfile macro at one edge
+     - The read data is undefined (X in the RAM wrapper's simulation model), and no user takes it. A
+       value-table lookup whose row is written in its P2 cycle makes no prediction. An address-table
+       lookup whose row an update writes in its P0 cycle takes the written entry from the write-through
+       buffer. An address-table update never reads its bank in the cycle in which the update before it
+       writes the same entry, so it never trains on such data. A store-set lookup whose row training
+       writes in its cycle takes the row as training read it. Training's own reads, of the id rows and
+       of the SSIT indices kept by queue slot, never meet a write of the same row
+       (``spec_predictor.rst``, ``spec_ordering.rst``).
    * - Prefetch fill and store or snoop
      - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed
        store, AMO or SC to its doubleword, or a context change came in the prefetch's LS2 or LS3 cycle or

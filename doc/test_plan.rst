@@ -1042,6 +1042,14 @@ the value of every hit is checked in the next cycle against the memory that the 
        all with the 99.5% accuracy target. The floors show that each run reached its case in volume.
    * - A one-load tight loop (DR-11)
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
+   * - A lookup whose address-table row an update writes at its read edge, and a store-set lookup in
+       the cycle of a training write to its row
+     - Every run, under the assertions ``a_collided_lookup_unused``, ``a_bypass_takes_written_entry``,
+       ``a_write_in_named_slot`` and ``a_lookup_reads_old_id``. The RAM wrapper's Verilator model
+       returns a pattern unlike both rows for such a read, so a lookup that used it would lose its
+       prediction or predict a wrong address. gl_at's report line counts the lookups that took the
+       written entry, 12,267 of 12,288 in ``vp_tight_loop`` (``make tb-tests``). No figure counts the
+       store-set lookups that met a training write.
    * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)
      - ``vp_record_four`` and ``vp_record_fields`` (coverage and accuracy targets), four and six loads of
        one record trained in turn, mostly two a cycle. With four loads the two pairs often leave the

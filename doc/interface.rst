@@ -715,9 +715,8 @@ Where requests meet
        lookup whose row an update writes in its P0 cycle takes the written entry from the write-through
        buffer. An address-table update never reads its bank in the cycle in which the update before it
        writes the same entry, so it never trains on such data. A store-set lookup whose row training
-       writes in its cycle takes the row as training read it. Training's own reads, of the id rows and
-       of the SSIT indices kept by queue slot, never meet a write of the same row
-       (``spec_predictor.rst``, ``spec_ordering.rst``).
+       writes in its cycle takes the row as training read it, and training's own reads of the id rows
+       never meet a write of their row (``spec_predictor.rst``, ``spec_ordering.rst``).
    * - Prefetch fill and store or snoop
      - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed
        store, AMO or SC to its doubleword, or a context change came in the prefetch's LS2 or LS3 cycle or

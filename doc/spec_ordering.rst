@@ -355,20 +355,21 @@ of v+4. Each entry's valid bit is set with its row write. A violation reported i
 v+4 when there are two writes, is not trained. Violations are rare, and the next violation of that pair
 trains it.
 
-The id rows and the SSIT indices kept by slot sit behind the 1R1W RAM wrapper, whose read data is
-undefined for a row written at the same edge (``interface.rst``, Where requests meet). A decode lookup
-can read a row at the end of v+3 or v+4, while training writes it. Each lookup lane therefore compares
-its row with the write row, and a lane that matches takes the row from training's own registers, which
-hold it as training read it in v+1 (the store's row) or v+2 (the load's row). No write comes between
-those reads and v+3, so this is the entry as it stood at the start of the lookup's cycle, the same
-answer that a lookup one cycle earlier gets from the macro. Training keeps the load's row as read and the
-new id beside it until v+4 and merges the two on the way to the macro. Training's own reads never meet a
-write. Its id-row reads come in v+1 and v+2, ahead of its own writes, and the next violation is accepted
-in v+4 at the earliest and reads from v+5. The reads of the two slots in v meet no dispatch write of the
-same slot, because both instructions still hold their slots at the start of v, and the dispatch readies
-come from flops. The assertions ``a_lookup_reads_old_id``, ``a_train_read_not_written``,
-``a_store_index_read_not_written`` and ``a_load_index_read_not_written`` in gl_mdp check all of this in
-every simulation.
+The id rows sit behind the 1R1W RAM wrapper, whose read data is undefined for a row written at the same
+edge (``interface.rst``, Where requests meet). A decode lookup can read a row at the end of v+3 or v+4,
+while training writes it. Each lookup lane therefore compares its row with the write row, and a lane that
+matches takes the row from training's own registers, which hold it as training read it in v+1 (the
+store's row) or v+2 (the load's row). No write comes between those reads and v+3, so this is the entry as
+it stood at the start of the lookup's cycle, the same answer that a lookup one cycle earlier gets from
+the macro. Training keeps the load's row as read and the new id beside it until v+4 and merges the two on
+the way to the macro. Training's own reads of the id rows never meet a write. They come in v+1 and v+2,
+ahead of its own writes, and the next violation is accepted in v+4 at the earliest and reads from v+5.
+The assertions ``a_lookup_reads_old_id`` and ``a_train_read_not_written`` in gl_mdp check this in every
+simulation, and at the end of a simulation gl_mdp prints how many of its lookups met a training write.
+
+The SSIT indices kept by slot are in flops and not behind the wrapper. gl_mdp accepts a report in the
+cycle that dispatches a new instruction into one of its slots (unit bench ``train_flush``), and training
+must then read the index from before that dispatch, which a flop gives and the wrapper leaves undefined.
 
 For example, a store at PC 0x1000 (index 0x002) and a load at PC 0x1004 (index 0x000) violate while neither
 has a set, and the store was dispatched with no set. Both entries are in row 0, so both get SSID 0 at the

@@ -148,9 +148,8 @@ module gl_mdp
   // Training
   train_state_e train_state_r;
   logic train_accept;
-  logic load_bank_r;
-  ssit_index_t store_index_rdata;
-  logic [SSIT_INDEX_WIDTH-1:0] load_index_rdata[LOAD_BANKS];
+  ssit_index_t store_index_read_r;
+  ssit_index_t load_index_read_r;
   ssit_index_t train_store_index_r;
   ssit_index_t train_load_index_r;
   ssit_index_t train_store_index;
@@ -486,25 +485,24 @@ module gl_mdp
     end
   end
 
-  // SSIT index of every queued instruction, by slot, for training
-  logic [LOAD_BANKS-1:0] load_bank_re;
+  // SSIT index of every queued instruction, by slot, for training. These are
+  // flops rather than the RAM wrapper, because a report can arrive in the cycle
+  // that dispatches a new instruction into its slot after a flush, and training
+  // must read the index from before that write.
+  ssit_index_t store_index_r[STQ_DEPTH];
+  ssit_index_t load_index_r[LOAD_BANKS][LOAD_BANK_DEPTH];
   logic [LOAD_BANKS-1:0] load_bank_we;
   logic [LOAD_BANK_ADDR_WIDTH-1:0] load_bank_waddr[LOAD_BANKS];
   logic [SSIT_INDEX_WIDTH-1:0] load_bank_wdata[LOAD_BANKS];
 
-  gl_ram_1r1w #(
-      .DEPTH(STQ_DEPTH),
-      .WIDTH(SSIT_INDEX_WIDTH)
-  ) u_store_index (
-      .i_clk  (i_clk),
-      .i_re   (train_accept),
-      .i_raddr(i_violation_stq_idx),
-      .o_rdata(store_index_rdata),
-      .i_we   (disp_st_fire),
-      .i_waddr(i_disp_stq_idx),
-      .i_wdata(ssit_index(i_disp_st_pc)),
-      .i_wmask('1)
-  );
+  always_ff @(posedge i_clk) begin
+    if (disp_st_fire) begin
+      store_index_r[i_disp_stq_idx] <= ssit_index(i_disp_st_pc);
+    end
+    if (train_accept) begin
+      store_index_read_r <= store_index_r[i_violation_stq_idx];
+    end
+  end
 
   // The two load lanes take consecutive slots, so even and odd slots are kept
   // in two banks and each bank sees at most one write per cycle
@@ -523,33 +521,23 @@ module gl_mdp
     end
   end
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < LOAD_BANKS; bank++) begin
-      load_bank_re[bank] = train_accept && (i_violation_ldq_idx[0] == 1'(bank));
+      if (load_bank_we[bank]) begin
+        load_index_r[bank][load_bank_waddr[bank]] <= load_bank_wdata[bank];
+      end
     end
-  end
-
-  for (genvar bank = 0; bank < LOAD_BANKS; bank++) begin : g_load_index
-    gl_ram_1r1w #(
-        .DEPTH(LOAD_BANK_DEPTH),
-        .WIDTH(SSIT_INDEX_WIDTH)
-    ) u_load_index (
-        .i_clk  (i_clk),
-        .i_re   (load_bank_re[bank]),
-        .i_raddr(i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1]),
-        .o_rdata(load_index_rdata[bank]),
-        .i_we   (load_bank_we[bank]),
-        .i_waddr(load_bank_waddr[bank]),
-        .i_wdata(load_bank_wdata[bank]),
-        .i_wmask('1)
-    );
+    if (train_accept) begin
+      load_index_read_r <=
+          load_index_r[i_violation_ldq_idx[0]][i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1]];
+    end
   end
 
   // Training: slot tables, store row, load row, then one or two row writes.
   // A violation that arrives while one is in progress is not trained.
   assign train_accept = i_violation_valid && (train_state_r == TRAIN_IDLE);
   assign train_store_index = (train_state_r == TRAIN_READ_STORE) ?
-      store_index_rdata : train_store_index_r;
+      store_index_read_r : train_store_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -582,12 +570,11 @@ module gl_mdp
 
   always_ff @(posedge i_clk) begin
     if (train_accept) begin
-      load_bank_r <= i_violation_ldq_idx[0];
       train_dispatch_set_r <= store_set_r[i_violation_stq_idx];
     end
     if (train_state_r == TRAIN_READ_STORE) begin
-      train_store_index_r <= store_index_rdata;
-      train_load_index_r  <= load_index_rdata[load_bank_r];
+      train_store_index_r <= store_index_read_r;
+      train_load_index_r  <= load_index_read_r;
       train_store_valid_r <= ssit_valid_r[valid_read_index];
     end
     if (train_state_r == TRAIN_READ_LOAD) begin
@@ -764,15 +751,6 @@ module gl_mdp
     row_we |-> (train_state_r == TRAIN_WRITE_STORE) || (train_state_r == TRAIN_WRITE_LOAD));
   a_train_read_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_re[TRAIN_COPY] |-> !row_we);
-  a_store_index_read_not_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    train_accept && disp_st_fire |-> i_violation_stq_idx != i_disp_stq_idx);
-  for (genvar bank = 0; bank < LOAD_BANKS; bank++) begin : g_load_index_checks
-    a_load_index_read_not_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_bank_re[bank] && load_bank_we[bank] |->
-      i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1] != load_bank_waddr[bank]);
-  end
 
   // Shadow of the id rows. A lookup of a valid entry must read the id that
   // stood at the start of its cycle, whether or not training wrote its row.

@@ -1048,8 +1048,9 @@ the value of every hit is checked in the next cycle against the memory that the 
        ``a_write_in_named_slot`` and ``a_lookup_reads_old_id``. The RAM wrapper's Verilator model
        returns a pattern unlike both rows for such a read, so a lookup that used it would lose its
        prediction or predict a wrong address. gl_at's report line counts the lookups that took the
-       written entry, 12,267 of 12,288 in ``vp_tight_loop`` (``make tb-tests``). No figure counts the
-       store-set lookups that met a training write.
+       written entry, 12,267 of 12,288 in ``vp_tight_loop`` (``make tb-tests``), and gl_mdp's report
+       line the store-set lookups that met a training write, 843 in 29 of the 186 runs of the default
+       build (``make tb-tests``) and 408 to 422 in each ``random`` test of ``make unit-mdp``.
    * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)
      - ``vp_record_four`` and ``vp_record_fields`` (coverage and accuracy targets), four and six loads of
        one record trained in turn, mostly two a cycle. With four loads the two pairs often leave the

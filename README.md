@@ -51,9 +51,9 @@ Built and running at the top level:
   between finds the surviving store itself), clears itself
   every 2^20 cycles and withholds value predictions from loads that depend on a store in flight.
 - The load value predictor: a 512-entry address table in register-file macros with two lookups per
-  cycle, counting of in-flight instances and training at commit through an update queue, a 64-entry
-  value table kept coherent with committed stores, atomics, snoops and evictions, and a prefetch engine
-  with 8 outstanding prefetches in idle load-pipe slots. The value table's data sits in two register-file
+  cycle, counting of in-flight instances and training at commit through an update queue that discards
+  and marks records when full, a 64-entry value table kept coherent with committed stores, atomics,
+  snoops and evictions, and a prefetch engine with 8 outstanding prefetches in idle load-pipe slots. The value table's data sits in two register-file
   macros, one per lookup lane. A prediction's valid flag leaves a flop three cycles after the decode
   lookup, with the value as a late output of the same cycle, and it is withheld while a store or atomic
   to its doubleword may still be in flight.
@@ -165,6 +165,9 @@ nothing lost or duplicated, credits, exclusive line states, forwarding from the 
 never from a younger one, flushes from the oldest store-load or exposed load, one MSHR per line, no merge
 after the first fill beat, and bounded progress), in 1,023 s on eight cores at a load average of about
 19 (`doc/test_plan.rst`). Each property is also a concurrent assertion that every simulation runs.
+Since the allocator registers the ownership request, its eight runs have been run again on their own
+with `make formal ONLY=gl_mshr_alloc` and all pass in 124 s at a load average of about 11. The other 15
+runs were not run again after that change.
 
 `make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
 own copy of the RTL. In `.ci/run` it killed 35, proved 3 equivalent with eqy and left m48, which is
@@ -225,6 +228,13 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   finds the surviving store itself (unit bench `rewind_dispatch`), but no top-level test reaches that
   case, because the core model dispatches three cycles after decode. No test runs the product's clear
   period of 2^20 cycles. The clear is tested at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
+- A full AT update queue discards the second record of a cycle and marks the queued records of its load,
+  so the load is held until its entry is written with confidence 0. A discarded record that finds no
+  other record of its load in the queue marks nothing. If that entry is confident with a nonzero stride,
+  a lookup before the load's next record is written can be predicted one or more strides short, and a
+  discarded STQ flag is lost, so the load can be predicted while a store is in flight
+  (`spec_predictor.rst`, "Queue overflow"). The check in LS3 catches the wrong value and flushes. The
+  `gl_at` report line counts these discards as unmarked.
 - Mutant row m48 survives its tests and is listed in `dv/tests/known_failures.txt`, so it does not fail
   `make ci`. Its fault shows only after a reset of a single cycle, as one stale prefetch candidate. The
   other 38 rows are killed or proved equivalent, and none is waived (`dv/mutants/README.md`).
@@ -235,8 +245,21 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   several atomics in flight run slower. Measured with `make test` on the same harness before and after
   this rule: `prog_atomics` 48,364 to 49,602 cycles, `prog_amo_ops` 16,115 to 17,908, `prog_lrsc` 8,226
   to 8,824 and `prog_lrsc_snoop` 19,355 to 26,175 (not analysed further). No target covers atomics.
+- `atomic_own_error_interrupt` fails (`dv/tests/known_failures.txt`). Its interrupts flush atomics whose
+  ReadUnique then comes back with an error. No access takes those errors, so the first one is logged as
+  `doc/registers.rst` asks, but the scoreboard takes each of them for the lost stores of a store-buffer
+  line and expects the line's initial contents, so the values that the atomics wrote when they ran again
+  are not checked. Such an error is also reported three cycles later than a store-buffer line's
+  (`doc/spec_store.rst`), so another imprecise error that arrives up to two cycles after it is logged
+  first, where the harness expects the earlier one. No test makes two errors meet this closely.
 - `make coverage` measures lines and branches only. The cover points of `doc/test_plan.rst` rest on the
   tests named there, because the RTL has no cover properties to count.
+- A store to a line that a load miss has just brought in asks the allocator for ownership once more
+  than it needs. The load's allocation puts the line's way into the victim history, and a request that
+  waits on the load's MSHR leaves the line's install in the line history, and only a stale request
+  clears either entry. So the first Upgrade after a fill in S, and the first request after a wait on the
+  fill, are taken as stale and cost one more lookup, about six cycles. No data is lost or duplicated
+  (`own_at_last_beat`, `make unit-dc`).
 - `make formal` covers nine units (`doc/test_plan.rst`). The arbiter's and write-back buffer's progress
   bounds count only cycles in which they advance, no proof shows that an ownership request is accepted
   in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,

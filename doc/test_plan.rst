@@ -1279,6 +1279,8 @@ loads of one bank, as described in ``spec_predictor.rst``.
        written entry, 12,267 of 12,288 in ``vp_tight_loop`` (``make tb-tests``), and gl_mdp's report
        line the store-set lookups that met a training write, 843 in 29 of the 186 runs of the default
        build (``make tb-tests``) and 408 to 422 in each ``random`` test of ``make unit-mdp``.
+
+       Properties ``c_lookup_takes_written_entry`` and ``c_lookup_meets_training_write``.
    * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)
      - ``vp_record_four`` and ``vp_record_fields`` (coverage and accuracy targets), four and six loads of
        one record trained in turn, mostly two a cycle. With four loads the two pairs often leave the

@@ -15,6 +15,9 @@ module gl_at_cover #(
     input logic [DEC_LOADS-1:0] i_mdp_block,
     input logic [DEC_LOADS-1:0] o_pred_valid,
     input logic [DEC_LOADS-1:0] o_pf_cand_valid,
+    input logic [DEC_LOADS-1:0] p1_valid_r,
+    input logic [DEC_LOADS-1:0] p1_granted_r,
+    input logic [DEC_LOADS-1:0] p1_bypass_r,
     input logic sweep_r,
     input logic training_written
 );
@@ -44,6 +47,7 @@ module gl_at_cover #(
   c_prediction_withheld_store_set: cover property (disable iff (!i_rst_n) (p2_vt_hit & i_mdp_block) != '0);
   c_prefetch_candidate: cover property (disable iff (!i_rst_n) o_pf_cand_valid != '0);
   c_training_in_sweep: cover property (disable iff (!i_rst_n) sweep_r && training_written);
+  c_lookup_takes_written_entry: cover property (disable iff (!i_rst_n) (p1_valid_r & p1_granted_r & p1_bypass_r) != '0);
 
 endmodule
 

@@ -32,7 +32,9 @@ module gl_mdp_cover #(
     input logic [STQ_DEPTH-1:0] relink_r,
     input logic relink_write,
     input logic [DEC_LOADS:0] disp_relink_hit,
-    input logic clear_now
+    input logic clear_now,
+    input logic [DEC_LOADS:0] read_valid_r,
+    input logic [DEC_LOADS:0] read_row_written_r
 );
 
   // Training states of gl_mdp_pkg
@@ -72,6 +74,7 @@ module gl_mdp_cover #(
   c_flush_during_training: cover property (disable iff (!i_rst_n) i_flush_valid && train_state_r != TRAIN_IDLE);
   c_train_after_clear: cover property (disable iff (!i_rst_n) train_accept && cleared_r);
   c_periodic_clear: cover property (disable iff (!i_rst_n) clear_now);
+  c_lookup_meets_training_write: cover property (disable iff (!i_rst_n) (read_valid_r & read_row_written_r) != '0);
 
   // Dispatch and chains
   c_load_waits_for_store: cover property (disable iff (!i_rst_n) o_disp_ld_wait != '0);

@@ -1277,7 +1277,7 @@ loads of one bank, as described in ``spec_predictor.rst``.
        returns a pattern unlike both rows for such a read, so a lookup that used it would lose its
        prediction or predict a wrong address. gl_at's report line counts the lookups that took the
        written entry, 12,267 of 12,288 in ``vp_tight_loop`` (``make tb-tests``), and gl_mdp's report
-       line the store-set lookups that met a training write, 843 in 29 of the 186 runs of the default
+       line the store-set lookups that met a training write, 843 in 29 of the 192 runs of the default
        build (``make tb-tests``) and 408 to 422 in each ``random`` test of ``make unit-mdp``.
 
        Properties ``c_lookup_takes_written_entry`` and ``c_lookup_meets_training_write``.

@@ -227,12 +227,14 @@ against 40%), so no row of the table survives and none is waived (`dv/mutants/RE
 - The regfile macros return undefined data for a row read at the edge that writes it, so an address-table
   lookup that meets the write of its entry now takes the written entry from the write-through buffer
   (`doc/spec_predictor.rst`). Such a lookup now sees a change of confidence or prefetch distance one
-  instance sooner, and the coverage of several strided kernels moved in both directions, for example
-  `vp_stride_sum_d8` from 57.94% to 74.13%, `vp_stride_sum_hu24` from 83.98% to 68.16% and
-  `vp_stride_sum_wu72` from 65.41% to 57.49% (`make tb-tests`, before and after). Why some kernels
-  lost coverage has not been analysed. Only the top-level tests of the default build, the predictor and
-  store-set tests of the other builds and the unit benches were run on the change, not all of
-  `make test`, so the Results above are from before it.
+  instance sooner, and the coverage of 35 of the 47 `vp_*` tests moved, in both directions, for example
+  `vp_stride_sum_d8` from 57.94% to 74.13%, `vp_stride_sum_hu24` from 83.98% to 68.16%,
+  `vp_stride_sum_wu72` from 65.41% to 57.49% and `vp_stride_sum_w16` from 69.28% to 63.99%
+  (`make tb-tests`, before and after). Every test that passed still passes, and the coverage and
+  accuracy quoted for the known failures are a little off now. Why some kernels lost coverage has not
+  been analysed. Only the top-level tests of the default build, the predictor and store-set tests of the
+  other builds and the unit benches were run on the change, not all of `make test`, so the Results above
+  are from before it.
 - Setup timing at 425 MHz is not met. The best figure is the third run above, -166.5 ps on 199
   endpoints, after the flush and ROB-head inputs were taken off the allocator and the value table and the
   counter events and drain refusal were registered (-769.0 ps on 9,793 endpoints in the second run).

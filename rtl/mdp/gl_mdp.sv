@@ -93,6 +93,10 @@ module gl_mdp
   ssit_column_t read_column_r[LOOKUP_LANES];
   logic [DEC_TAG_WIDTH-1:0] read_tag_r[LOOKUP_LANES];
   store_set_t read_set[LOOKUP_LANES];
+  logic [LOOKUP_LANES-1:0] read_row_written_r;
+  logic store_row_written_r;
+  ssit_row_t written_row_old;
+  ssit_row_t read_row[LOOKUP_LANES];
   logic [DEC_LOADS-1:0] gate_valid_r;
   ssid_t gate_ssid_r[DEC_LOADS];
 
@@ -144,9 +148,8 @@ module gl_mdp
   // Training
   train_state_e train_state_r;
   logic train_accept;
-  logic load_bank_r;
-  ssit_index_t store_index_rdata;
-  logic [SSIT_INDEX_WIDTH-1:0] load_index_rdata[LOAD_BANKS];
+  ssit_index_t store_index_read_r;
+  ssit_index_t load_index_read_r;
   ssit_index_t train_store_index_r;
   ssit_index_t train_load_index_r;
   ssit_index_t train_store_index;
@@ -155,6 +158,7 @@ module gl_mdp
   store_set_t train_dispatch_set_r;
   ssit_row_t train_store_row_r;
   ssit_row_t train_load_row_r;
+  ssid_t train_id_r;
   ssid_t train_store_id;
   ssid_t train_load_id;
   ssid_t train_id;
@@ -209,11 +213,15 @@ module gl_mdp
         .o_rdata(row_rdata[copy]),
         .i_we   (row_we),
         .i_waddr(row_waddr),
-        .i_wdata(row_wdata)
+        .i_wdata(row_wdata),
+        .i_wmask('1)
     );
   end
 
-  // Read stage: valid bits are sampled in the lookup cycle, ids come from the macro
+  // Read stage: valid bits are sampled in the lookup cycle, ids come from the
+  // macro. A lookup whose row training writes at the same edge gets undefined
+  // data from the macro, so it takes the row as training read it, which is the
+  // row as it stood before the write.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= '0;
@@ -231,16 +239,21 @@ module gl_mdp
       read_set_valid_r[lane] <= ssit_valid_r[lookup_index[lane]];
       read_column_r[lane] <= ssit_column(lookup_index[lane]);
       read_tag_r[lane] <= lookup_tag[lane];
+      read_row_written_r[lane] <= row_we && (row_waddr == row_raddr[lane]);
     end
+    store_row_written_r <= train_state_r == TRAIN_WRITE_STORE;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       gate_ssid_r[lane] <= read_set[lane].ssid;
     end
   end
 
+  assign written_row_old = store_row_written_r ? train_store_row_r : train_load_row_r;
+
   always_comb begin
     for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      read_row[lane] = read_row_written_r[lane] ? written_row_old : row_rdata[lane];
       read_set[lane].valid = read_set_valid_r[lane];
-      read_set[lane].ssid  = row_id(row_rdata[lane], read_column_r[lane]);
+      read_set[lane].ssid = row_id(read_row[lane], read_column_r[lane]);
     end
   end
 
@@ -472,23 +485,24 @@ module gl_mdp
     end
   end
 
-  // SSIT index of every queued instruction, by slot, for training
+  // SSIT index of every queued instruction, by slot, for training. These are
+  // flops rather than the RAM wrapper, because a report can arrive in the cycle
+  // that dispatches a new instruction into its slot after a flush, and training
+  // must read the index from before that write.
+  ssit_index_t store_index_r[STQ_DEPTH];
+  ssit_index_t load_index_r[LOAD_BANKS][LOAD_BANK_DEPTH];
   logic [LOAD_BANKS-1:0] load_bank_we;
   logic [LOAD_BANK_ADDR_WIDTH-1:0] load_bank_waddr[LOAD_BANKS];
   logic [SSIT_INDEX_WIDTH-1:0] load_bank_wdata[LOAD_BANKS];
 
-  gl_ram_1r1w #(
-      .DEPTH(STQ_DEPTH),
-      .WIDTH(SSIT_INDEX_WIDTH)
-  ) u_store_index (
-      .i_clk  (i_clk),
-      .i_re   (train_accept),
-      .i_raddr(i_violation_stq_idx),
-      .o_rdata(store_index_rdata),
-      .i_we   (disp_st_fire),
-      .i_waddr(i_disp_stq_idx),
-      .i_wdata(ssit_index(i_disp_st_pc))
-  );
+  always_ff @(posedge i_clk) begin
+    if (disp_st_fire) begin
+      store_index_r[i_disp_stq_idx] <= ssit_index(i_disp_st_pc);
+    end
+    if (train_accept) begin
+      store_index_read_r <= store_index_r[i_violation_stq_idx];
+    end
+  end
 
   // The two load lanes take consecutive slots, so even and odd slots are kept
   // in two banks and each bank sees at most one write per cycle
@@ -507,26 +521,23 @@ module gl_mdp
     end
   end
 
-  for (genvar bank = 0; bank < LOAD_BANKS; bank++) begin : g_load_index
-    gl_ram_1r1w #(
-        .DEPTH(LOAD_BANK_DEPTH),
-        .WIDTH(SSIT_INDEX_WIDTH)
-    ) u_load_index (
-        .i_clk  (i_clk),
-        .i_re   (train_accept),
-        .i_raddr(i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1]),
-        .o_rdata(load_index_rdata[bank]),
-        .i_we   (load_bank_we[bank]),
-        .i_waddr(load_bank_waddr[bank]),
-        .i_wdata(load_bank_wdata[bank])
-    );
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < LOAD_BANKS; bank++) begin
+      if (load_bank_we[bank]) begin
+        load_index_r[bank][load_bank_waddr[bank]] <= load_bank_wdata[bank];
+      end
+    end
+    if (train_accept) begin
+      load_index_read_r <=
+          load_index_r[i_violation_ldq_idx[0]][i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1]];
+    end
   end
 
   // Training: slot tables, store row, load row, then one or two row writes.
   // A violation that arrives while one is in progress is not trained.
   assign train_accept = i_violation_valid && (train_state_r == TRAIN_IDLE);
   assign train_store_index = (train_state_r == TRAIN_READ_STORE) ?
-      store_index_rdata : train_store_index_r;
+      store_index_read_r : train_store_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -559,12 +570,11 @@ module gl_mdp
 
   always_ff @(posedge i_clk) begin
     if (train_accept) begin
-      load_bank_r <= i_violation_ldq_idx[0];
       train_dispatch_set_r <= store_set_r[i_violation_stq_idx];
     end
     if (train_state_r == TRAIN_READ_STORE) begin
-      train_store_index_r <= store_index_rdata;
-      train_load_index_r  <= load_index_rdata[load_bank_r];
+      train_store_index_r <= store_index_read_r;
+      train_load_index_r  <= load_index_read_r;
       train_store_valid_r <= ssit_valid_r[valid_read_index];
     end
     if (train_state_r == TRAIN_READ_LOAD) begin
@@ -572,8 +582,8 @@ module gl_mdp
       train_load_valid_r <= ssit_valid_r[valid_read_index];
     end
     if (train_state_r == TRAIN_WRITE_STORE) begin
-      train_load_row_r <=
-          row_with_id(row_rdata[TRAIN_COPY], ssit_column(train_load_index_r), train_id);
+      train_load_row_r <= row_rdata[TRAIN_COPY];
+      train_id_r <= train_id;
     end
   end
 
@@ -601,7 +611,7 @@ module gl_mdp
   always_comb begin
     row_we = 1'b0;
     row_waddr = ssit_row(train_store_index_r);
-    row_wdata = train_load_row_r;
+    row_wdata = row_with_id(train_load_row_r, ssit_column(train_load_index_r), train_id_r);
     set_store_valid = 1'b0;
     set_load_valid = 1'b0;
     if (train_state_r == TRAIN_WRITE_STORE) begin
@@ -654,6 +664,25 @@ module gl_mdp
 `ifndef SYNTHESIS
   if (CLEAR_PERIOD < 2) begin : g_bad_period
     $error("gl_mdp: CLEAR_PERIOD must be at least 2");
+  end
+
+  // Simulation report of lookups that met a training write of their row
+  longint stat_lookups;
+  longint stat_written_rows;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_lookups <= 0;
+      stat_written_rows <= 0;
+    end else begin
+      stat_lookups <= stat_lookups + longint'($countones(read_valid_r));
+      stat_written_rows <= stat_written_rows + longint'($countones(
+          read_valid_r & read_row_written_r
+      ));
+    end
+  end
+
+  final begin
+    $display("gl_mdp: lookups %0d that met a training write %0d", stat_lookups, stat_written_rows);
   end
 
   // Live LFST entries name distinct STQ slots, because a slot is reused only
@@ -720,6 +749,31 @@ module gl_mdp
   a_one_write_per_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_we |-> (train_state_r == TRAIN_WRITE_STORE) || (train_state_r == TRAIN_WRITE_LOAD));
+  a_train_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_re[TRAIN_COPY] |-> !row_we);
+
+  // Shadow of the id rows. A lookup of a valid entry must read the id that
+  // stood at the start of its cycle, whether or not training wrote its row.
+  ssit_row_t shadow_rows_r[SSIT_ROWS];
+  ssit_row_t shadow_read_r[LOOKUP_LANES];
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
+      shadow_read_r[lane] <= shadow_rows_r[row_raddr[lane]];
+    end
+    if (row_we) begin
+      shadow_rows_r[row_waddr] <= row_wdata;
+    end
+  end
+
+  for (genvar lane = 0; lane < LOOKUP_LANES; lane++) begin : g_lookup_checks
+    a_lookup_reads_old_id :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r[lane] && read_set_valid_r[lane] |->
+      read_set[lane].ssid == row_id(
+        shadow_read_r[lane], read_column_r[lane]
+    ));
+  end
+
   a_training_runs_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     train_accept |=> (train_state_r == TRAIN_READ_STORE) ##1 (train_state_r == TRAIN_READ_LOAD)

@@ -741,7 +741,7 @@ module gl_vp_unit_tb;
   end
 
   // Address-table update queue on four banks in flops, with no lookups
-  localparam int UPDATE_SOURCES = UPDATE_QUEUE_DEPTH + UPDATE_LANES;
+  localparam int UPDATE_SOURCES = UPDATE_QUEUE_DEPTH;
 
   at_train_t at_train[TRAIN_LANES];
   logic [AT_BANKS-1:0] at_read_en;
@@ -751,6 +751,8 @@ module gl_vp_unit_tb;
   logic [AT_BANKS-1:0] at_write_en;
   at_row_t at_write_row[AT_BANKS];
   at_entry_t at_write_data[AT_BANKS];
+  wtb_slot_t at_write_slot[AT_BANKS];
+  at_entry_t at_wtb_entry[WTB_DEPTH];
   logic [UPDATE_SOURCES-1:0] at_key_valid;
   pc_key_t at_key[UPDATE_SOURCES];
   logic [UPDATE_SOURCES-1:0] at_key_hold;
@@ -769,6 +771,8 @@ module gl_vp_unit_tb;
       .o_write_en(at_write_en),
       .o_write_row(at_write_row),
       .o_write_data(at_write_data),
+      .o_write_slot(at_write_slot),
+      .o_wtb_entry(at_wtb_entry),
       .o_key_valid(at_key_valid),
       .o_key(at_key),
       .o_key_hold(at_key_hold)
@@ -960,10 +964,6 @@ module gl_vp_unit_tb;
       foreach (model_queue[i]) begin
         want_keys.push_back(
             {model_queue[i].key, model_queue[i].rec.used_wrong || model_queue[i].rec.from_stq});
-      end
-      foreach (model_u1[i]) begin
-        want_keys.push_back({model_u1[i].key, model_u1[i].rec.used_wrong || model_u1[i].rec.from_stq
-                            });
       end
       for (int i = 0; i < UPDATE_SOURCES; i++) begin
         if (at_key_valid[i]) seen_keys.push_back({at_key[i], at_key_hold[i]});

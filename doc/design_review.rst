@@ -449,3 +449,109 @@ built for each finding and the tests that cover it.
        against the committed image. The three runs use 8,106, 0 and 261 right predictions in D+3 and
        0, 12,218 and 9,693 later, all above 99.5% accuracy (``make tb-tests``). ``make synth`` was not
        run with these tests.
+
+Sixth round: address-table cuts, macro collisions and the registered ownership request
+---------------------------------------------------------------------------------------
+
+To bring the predictor under 10%, the address table's datapath was cut: a narrower in-flight key, a
+two-entry write-through buffer, valid bits in the macros' spare columns with a sweep after reset, and an
+8-bit check of the predicted address. For timing, the MSHR allocator takes the store buffer's ownership
+request from a register, and for the exception value the STQ keeps the head atomic's effective address.
+Reviewers with only the requirements and the plan worked cases through these changes in two passes, the
+second after the fixes of the first. A gate-level run with a random model of the regfile macro found
+DR-24 at the same time. The table gives what was built and the tests that cover each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-23
+     - A draft cut the in-flight key to the 9-bit AT index. Two loads of one index and different tags
+       (PCs 0x12000 and 0x12410) in flight together then count each other, so the first predicts the
+       next doubleword, which the prefetch has already brought into the value table.
+     - medium
+     - The key keeps the index and three tag bits, 12 bits in all.
+     - ``vp_index_pair`` and ``vp_index_pair_flush`` check 867 and 1,036 predictions made beside the
+       other load, all right (``make tb-tests``). On a copy of the RTL with the key cut back to the
+       index, both fail at 95.72% and 98.83% accuracy.
+   * - DR-24
+     - The regfile macros define no read data for a row read at the edge that writes it. The value
+       table was built for that, but an AT lookup, an AT update read and the SSIT's training relied on
+       the old row. With a macro model that returns random bits there, ``vp_stride_sum_d8`` fell from
+       57.94% to 0.01% coverage, because nearly every lookup of a loop load meets the write of its own
+       entry.
+     - medium
+     - One rule for every macro in ``interface.rst``: such a read is undefined and never used. An AT
+       lookup that meets the write of its entry takes the written entry from the write-through buffer
+       slot that U1 names, and U1's records leave the in-flight count (DR-27). U0 never reads an entry
+       that U1 writes. An SSIT lookup that meets a training write takes the row as training read it. The
+       SSIT's index-by-slot tables, which a dispatch and a violation report can write and read in one
+       cycle (unit bench ``train_flush``), moved into flops. The RAM wrapper's Verilator model returns
+       a pattern unlike both rows.
+     - In ``vp_tight_loop`` 12,267 of 12,288 lookups take the written entry, and every ``vp_`` test keeps
+       its accuracy target (``make tb-tests``). Assertions ``a_collided_lookup_unused``,
+       ``a_bypass_takes_written_entry``, ``a_update_read_not_written`` and ``a_lookup_reads_old_id``,
+       and ``train_flush`` (``make unit-mdp``).
+   * - DR-25
+     - The documents said that PCs share an AT entry only when they are at least 128 KiB apart and that
+       loads less than 16 bytes apart never share a bank. PCs 1,040 bytes apart share an entry, PCs
+       8,064 bytes apart share the in-flight key, and compressed loads 2 bytes apart share a bank.
+     - low
+     - ``spec_predictor.rst`` and ``test_plan.rst`` give the real distances. The predictor model skips
+       only PCs that share a key, and checks PCs that share only an entry.
+     - ``vp_index_pair`` (PCs 1,040 bytes apart, ``make tb-tests``).
+   * - DR-26
+     - The allocator compares the registered ownership request with the MSHRs a cycle before it decides.
+       A request for line X compared in the cycle f in which X's MSHR takes its last fill beat could be
+       told to wait on that MSHR after its ``fill_done`` had gone, and a committed store would never
+       drain.
+     - high
+     - None needed in the RTL. The MSHR counts as completing from f, so such a request is decided stale
+       in f+1 and looks the line up again, and one compared earlier sees ``fill_done`` after its
+       decision. ``spec_cache.rst`` states the rule.
+     - ``own_at_last_beat`` (``make unit-dc``) registers the request from f-2 to f+2, for X in E, in S and
+       for another line of the set, alone on the port and shown a cycle ahead, and
+       ``random_mixed_next`` runs random traffic through the next-line path. ``make formal``
+       (``gl_mshr_alloc:lines`` and ``:own``) proves one MSHR per line and the named outcome.
+   * - DR-27
+     - A bypass that hands a lookup the entry being written while the count still includes that record
+       predicts one stride ahead, in every loop that commits once a cycle.
+     - high
+     - The records in U1 leave the in-flight count in the cycle their entry is forwarded, so the
+       predicted addresses are the same as with read-old data.
+     - The predictor model checks every predicted address in every trace run. ``vp_tight_loop`` keeps
+       100% accuracy (``make tb-tests``).
+   * - DR-28
+     - Two loads of one AT bank, a taken branch apart, commit eight records every five cycles after a
+       miss at the ROB head. A bank writes one record a cycle, so the 8-record update queue overflows
+       after about 14 cycles, whatever the write-through depth, and the plan gave no rule for it.
+     - medium
+     - A full queue takes the first record of a cycle and discards the second, which leaves the
+       in-flight count and marks the queued records of its load, so the load is held until its entry is
+       written with confidence 0. A discard that finds no record of its load marks nothing (known issue).
+     - ``update_queue_full`` (``make unit-vp``) against the bench's reference queue, and
+       ``vp_queue_overflow``, which discards 1,062 of 8,704 records at 100% accuracy (``make tb-tests``).
+   * - DR-29
+     - A load dispatched in D+3 hands the late predicted value back on ``i_disp_ld_pred_value`` in the
+       same cycle, but the SDC gave that input the common 471 ps, so timing credited the path with at
+       least 229 ps that it does not have.
+     - medium
+     - The returned value and its used flag get a maximum input delay of 700 + 471 = 1,171 ps in the
+       SDC and ``interface.rst``.
+     - ``make synth``.
+   * - DR-30
+     - The reset section of ``specification.rst`` still said that the AT needs no sweep, which contradicts
+       the predictor chapter, and the plan did not say what a reset of the core alone does.
+     - medium
+     - The reset section gives the sweep, and the core must be reset with the LSU.
+     - ``vp_reset_sweep`` and ``vp_reset_sweep_one_cycle`` (``make tb-tests``), where no lookup made in the
+       128 cycles of the sweep may be predicted.
+
+The 8-bit address check held. For power-of-two strides up to 256 it passes no wrong count, and a false
+pass only raises the prefetch distance by one step. The two-entry write-through buffer holds every write
+of the cycle of a U0 read, so U1 never trains on stale data.

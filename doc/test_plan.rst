@@ -1298,6 +1298,17 @@ loads of one bank, as described in ``spec_predictor.rst``.
      - ``vp_tight_loop`` (coverage and accuracy targets). Lookups lost to update reads are not counted.
 
        Property ``c_update_chain``.
+   * - A lookup whose address-table row an update writes at its read edge, and a store-set lookup in
+       the cycle of a training write to its row
+     - Every run, under the assertions ``a_collided_lookup_unused``, ``a_bypass_takes_written_entry``,
+       ``a_write_in_named_slot`` and ``a_lookup_reads_old_id``. The RAM wrapper's Verilator model
+       returns a pattern unlike both rows for such a read, so a lookup that used it would lose its
+       prediction or predict a wrong address. gl_at's report line counts the lookups that took the
+       written entry, 12,267 of 12,288 in ``vp_tight_loop`` (``make tb-tests``), and gl_mdp's report
+       line the store-set lookups that met a training write, 843 in 29 of the 192 runs of the default
+       build (``make tb-tests``) and 408 to 422 in each ``random`` test of ``make unit-mdp``.
+
+       Properties ``c_lookup_takes_written_entry`` and ``c_lookup_meets_training_write``.
    * - Updates whose entries leave the write-through buffer in the cycle they are needed (DR-11)
      - ``vp_record_four`` and ``vp_record_fields`` (coverage and accuracy targets), four and six loads of
        one record trained in turn, mostly two a cycle. With four loads the two pairs often leave the

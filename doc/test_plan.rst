@@ -2164,8 +2164,8 @@ Verilator reports circular combinational logic (``UNOPTFLAT``) between the unit 
 because it cannot see inside a library and so takes every output of a unit to depend on every input.
 The loops settle within the evaluation of a cycle, and the warnings are expected.
 
-Before the netlist was at hand, the build was tried with ``GLS_NETLIST`` set to the design as Yosys
-elaborates it (``read_slang``, ``proc``, ``bwmuxmap`` and ``write_verilog``, macros as black boxes),
+Before the netlist was at hand, the build was tried with ``GLS_NETLIST`` set to the design of 8d82586 as
+Yosys elaborates it (``read_slang``, ``proc``, ``bwmuxmap`` and ``write_verilog``, macros as black boxes),
 which has the ports and macro instances of the netlist but no cells. It gave the same results as the
 netlist:
 
@@ -2187,7 +2187,14 @@ netlist:
      - fail, coverage 0.01% against 40% (known failure)
 
 In ``gls_vp_stride_sum_d8``, on the netlist and on the elaborated design alike, the address table read a
-row in the cycle in which its update stage wrote that row 16,361 times, in bank 1. The RTL wrapper returns the old data there, and the predictor reaches 57.94%
-coverage on the RTL (``make tb-tests``). The macro model returns random bits, so the lookups see corrupt
-entries and their predictions fail verification. Committed values stay correct. The address table has
-to bypass the entry being written, or hold a lookup off that row, before the test can pass on a netlist.
+row in the cycle in which its update stage wrote that row 16,361 times, in bank 1. The RTL wrapper
+returned the old data there, and the predictor reached 57.94% coverage on the RTL (``make tb-tests``).
+The macro model returns random bits, so the lookups saw corrupt entries and their predictions failed
+verification. Committed values stayed correct.
+
+The address table now takes an entry that is written in the cycle of its lookup from the write-through
+buffer. On the design of a7c8f29 as Yosys elaborates it, ``make gls-test`` passes both tests, and
+``gls_vp_stride_sum_d8`` reaches 74.13% coverage and 99.98% accuracy over 23,608 cycles. The macro model
+still counts 16,361 reads of a row written at the same edge, whose data the address table no longer
+uses. No netlist of this RTL has been simulated, so ``gls_vp_stride_sum_d8`` stays a known failure of
+the netlist run.

@@ -184,7 +184,7 @@ jobs on a 24 GB machine (`doc/test_plan.rst`).
 | Reset from X in Icarus, 8 and 1 reset cycles | every control output known from the first reset edge on | pass, 4 min 53 s, 7.5 GB peak | `make gls-reset` |
 | One top-level test on the netlist in Verilator | passes | `dir_smoke` passes (147 cycles) | `make gls-test GLS_TESTS=dir_smoke` |
 | Harness build on the netlist | none | 30 min at `GLS_JOBS=1`, 4.1 GB peak | `make gls-test GLS_TESTS=dir_smoke` |
-| Predictor trace run on the netlist | at least 40% of loads with a used prediction | 0.01%, known failure | `make gls-test` (`gls_vp_stride_sum_d8`) |
+| Predictor trace run on the netlist | at least 40% of loads with a used prediction | 0.01%, known failure (see Known issues) | `make gls-test` (`gls_vp_stride_sum_d8`) |
 
 `make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
 longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
@@ -316,11 +316,12 @@ against 40%), so no row of the table survives and none is waived (`dv/mutants/RE
 - The half hour that the requirements set for `make ci` is not shown yet. `.ci/run` has not been run on
   this tree, and the coverage and mutant stages, measured on three jobs, took 45 and 26 minutes.
 - `make pnr` has not been run. At this size the layout will have to go unit by unit.
-- The address table reads a row in the cycle in which its update stage writes that row, and uses the
-  old data. `gl_ram_1r1w` promises old data, but the fakeregfile_128x64 macro defines no value there, so
-  our macro model returns random bits in the written bits. `gls_vp_stride_sum_d8` (`make gls-test` on
-  the netlist of 8d82586) hit this 16,361 times, and the predictor's coverage fell to 0.01% against
-  57.94% on the RTL. Committed values stayed correct. The RTL has to bypass the entry being written or
-  hold the lookup off that row.
+- `gls_vp_stride_sum_d8` fails on the netlist of 8d82586 (`make gls-test`), at 0.01% coverage against
+  57.94% on its RTL. There the address table read a row in the cycle in which its update stage wrote it
+  (16,361 times) and relied on the old data, which the regfile macro does not define, so our macro model
+  returned random bits and the predictions failed verification. Committed values stayed correct. The RTL
+  has since taken such an entry from the write-through buffer, and on the design as Yosys elaborates it
+  the test now passes at 74.13% (`make gls-test` with `GLS_NETLIST` set to it, on a7c8f29), but no
+  netlist of that RTL has been simulated, so the failure stays listed.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

@@ -8,7 +8,7 @@ JOBS ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test formal coverage model synth pnr clean
+.PHONY: all ci lint elab test formal coverage model synth budgets pnr clean
 all: lint elab test
 
 # Verilator -Wall and slang on every build; waivers sit beside the code they cover
@@ -70,8 +70,13 @@ model:
 synth:
 	syn/run_synth.sh $(BUILD_DIR)/synth
 
+# Unit port budgets for make pnr, measured on the netlist that make synth left
+budgets:
+	syn/unit_budgets.sh $(BUILD_DIR)/synth
+
+# Unit layouts, all units or a list (make pnr UNITS="gl_regs gl_l2if")
 pnr:
-	syn/run_pnr.sh $(BUILD_DIR)/pnr
+	UNITS="$(UNITS)" syn/run_pnr.sh $(BUILD_DIR)/pnr
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,9 +1,14 @@
-# OpenROAD flow configuration for the full-size default build on ASAP7
+# OpenROAD flow configuration for the default build on ASAP7, whole or one unit
 GL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# GL_UNIT names the unit module that make pnr lays out. Left empty, the flow
+# synthesizes the whole LSU for make synth.
+GL_UNIT ?=
+GL_TOP := $(if $(GL_UNIT),$(GL_UNIT),gl_lsu)
+
 export PLATFORM = asap7
-export DESIGN_NAME = gl_lsu
-export DESIGN_NICKNAME = gl_lsu
+export DESIGN_NAME = $(GL_TOP)
+export DESIGN_NICKNAME = $(GL_TOP)
 
 # File list
 # The RTL lists are read here rather than copied. A "-f" line is followed into
@@ -26,19 +31,27 @@ endif
 
 export VERILOG_FILES = $(addprefix $(GL_ROOT)/,$(GL_SOURCES))
 export VERILOG_DEFINES = -D SYNTHESIS -D GL_ASAP7_MACROS $(foreach define,$(GL_DEFINES),-D $(define))
-export SDC_FILE = $(GL_ROOT)/syn/constraint.sdc
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
 
 # Units keep their own hierarchy so that the area report can split them. A
 # unit not in this build (a predictor left out) is dropped from the list.
 GL_UNITS = gl_agu gl_ldq gl_stq gl_sbuf gl_dc gl_mshr gl_l2if gl_regs gl_mdp gl_at gl_vt gl_vpf
 export GL_UNITS_PRESENT = $(foreach unit,$(GL_UNITS),$(if $(filter %/$(unit).sv,$(GL_SOURCES)),$(unit)))
-export SYNTH_CANONICALIZE_TCL = $(GL_ROOT)/syn/keep_units.tcl
 export ADDER_MAP_FILE :=
+export SDC_FILE = $(GL_ROOT)/syn/constraint.sdc
+ifeq ($(GL_UNIT),)
+  export SYNTH_HIERARCHICAL = 1
+  export SYNTH_CANONICALIZE_TCL = $(GL_ROOT)/syn/keep_units.tcl
+else
+  ifeq ($(filter $(GL_UNIT),$(GL_UNITS_PRESENT)),)
+    $(error GL_UNIT $(GL_UNIT) is not a unit of this build: $(GL_UNITS_PRESENT))
+  endif
+  export GL_UNIT
+  export GL_BUDGETS ?= $(GL_ROOT)/syn/unit_budgets.txt
+endif
 
 # The load queue keeps 64 entries of 87 bits in flops (5,568 bits), and Yosys
 # lists that array as a memory because it is indexed. It has about a hundred
@@ -61,3 +74,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
+
+# Unit layouts
+ifneq ($(GL_UNIT),)
+  export CORE_UTILIZATION = 40
+  export PLACE_DENSITY = 0.60
+  # Hold is repaired to 10 ps past zero because the repair sees estimated
+  # wires, and the final check at BC sees extracted ones.
+  export HOLD_SLACK_MARGIN = 10
+  export POST_FINAL_REPORT_TCL = $(GL_ROOT)/syn/corner_report.tcl
+
+  # Reduced sizes
+  # A unit too large to lay out beside other work would be given smaller top
+  # parameters here, as GL_PARAMS_<unit> = NAME=VALUE. No unit has a size
+  # parameter of its own yet, so every unit is laid out whole.
+  export VERILOG_TOP_PARAMS = $(GL_PARAMS_$(GL_UNIT))
+endif

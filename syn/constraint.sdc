@@ -1,5 +1,4 @@
 # One clock at 425 MHz, in picoseconds like the ASAP7 libraries
-current_design gl_lsu
 
 # The flow reads "clk_period" from this file for its mapping target
 set clk_period 2353
@@ -23,6 +22,38 @@ set_input_delay -max $input_max -clock core_clock $data_inputs
 set_input_delay -min $input_min -clock core_clock $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
+
+# Unit budgets
+# A unit laid out alone (make pnr) takes the delays at its own ports from
+# unit_budgets.txt, which syn/unit_budgets.tcl measures on the full-size
+# netlist. A unit missing from that table keeps the LSU's budgets above.
+if {[info exists ::env(GL_UNIT)] && $::env(GL_UNIT) ne ""} {
+  set budget_file [open $::env(GL_BUDGETS)]
+  set budget_rows 0
+  while {[gets $budget_file line] >= 0} {
+    if {[regexp {^\s*(#|$)} $line]} {
+      continue
+    }
+    lassign $line unit port direction max_delay min_delay
+    if {$unit ne $::env(GL_UNIT)} {
+      continue
+    }
+    set bits [get_ports -quiet [list $port "$port\[*\]"]]
+    if {[llength $bits] == 0} {
+      error "unit_budgets.txt names $unit port $port, which the netlist does not have"
+    }
+    if {$direction eq "in"} {
+      set_input_delay -max $max_delay -clock core_clock $bits
+      set_input_delay -min $min_delay -clock core_clock $bits
+    } else {
+      set_output_delay -max $max_delay -clock core_clock $bits
+      set_output_delay -min $min_delay -clock core_clock $bits
+    }
+    incr budget_rows
+  }
+  close $budget_file
+  puts "unit budgets: $budget_rows port groups of $::env(GL_UNIT) from $::env(GL_BUDGETS)"
+}
 
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

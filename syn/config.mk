@@ -77,7 +77,10 @@ export MACRO_PLACE_HALO = 2 2
 
 # Unit layouts
 ifneq ($(GL_UNIT),)
-  export CORE_UTILIZATION = 40
+  # gl_l2if has about 1,500 port bits on 480 um2 of logic, so its die is
+  # sized for the pins rather than the cells.
+  GL_UTILIZATION_gl_l2if = 10
+  export CORE_UTILIZATION = $(or $(GL_UTILIZATION_$(GL_UNIT)),40)
   export PLACE_DENSITY = 0.60
   # Hold is repaired to 10 ps past zero because the repair sees estimated
   # wires, and the final check at BC sees extracted ones.

@@ -4,6 +4,23 @@
 set clk_period 2353
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 
+# A unit laid out alone (make pnr) has its neighbours' flops on the far side
+# of its ports, and they hang on the same clock tree as its own. Its port
+# delays are therefore taken from the clock at one of its own flops, which
+# keeps the relation that the budgets were measured with on ideal clocks.
+set unit ""
+if {[info exists ::env(GL_UNIT)]} {
+  set unit $::env(GL_UNIT)
+}
+set port_reference {}
+if {$unit ne ""} {
+  set flop_clocks {}
+  foreach pin [all_registers -clock_pins] {
+    lappend flop_clocks [get_full_name $pin]
+  }
+  set port_reference [list -reference_pin [get_pins [lindex [lsort $flop_clocks] 0]]]
+}
+
 # Port budgets
 # Inputs come from the core's issue and dispatch flops and from the L2 link,
 # so 20% of the cycle covers their clock-to-output time and wire. Outputs feed
@@ -18,24 +35,24 @@ set input_min 20
 set output_min -10
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
-set_output_delay -max $output_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock {*}$port_reference $data_inputs
+set_input_delay -min $input_min -clock core_clock {*}$port_reference $data_inputs
+set_output_delay -max $output_max -clock core_clock {*}$port_reference [all_outputs]
+set_output_delay -min $output_min -clock core_clock {*}$port_reference [all_outputs]
 
 # Unit budgets
 # A unit laid out alone (make pnr) takes the delays at its own ports from
 # unit_budgets.txt, which syn/unit_budgets.tcl measures on the full-size
 # netlist. A unit missing from that table keeps the LSU's budgets above.
-if {[info exists ::env(GL_UNIT)] && $::env(GL_UNIT) ne ""} {
+if {$unit ne ""} {
   set budget_file [open $::env(GL_BUDGETS)]
   set budget_rows 0
   while {[gets $budget_file line] >= 0} {
     if {[regexp {^\s*(#|$)} $line]} {
       continue
     }
-    lassign $line unit port direction max_delay min_delay
-    if {$unit ne $::env(GL_UNIT)} {
+    lassign $line row_unit port direction max_delay min_delay
+    if {$row_unit ne $unit} {
       continue
     }
     set bits [get_ports -quiet [list $port "$port\[*\]"]]
@@ -43,16 +60,16 @@ if {[info exists ::env(GL_UNIT)] && $::env(GL_UNIT) ne ""} {
       error "unit_budgets.txt names $unit port $port, which the netlist does not have"
     }
     if {$direction eq "in"} {
-      set_input_delay -max $max_delay -clock core_clock $bits
-      set_input_delay -min $min_delay -clock core_clock $bits
+      set_input_delay -max $max_delay -clock core_clock {*}$port_reference $bits
+      set_input_delay -min $min_delay -clock core_clock {*}$port_reference $bits
     } else {
-      set_output_delay -max $max_delay -clock core_clock $bits
-      set_output_delay -min $min_delay -clock core_clock $bits
+      set_output_delay -max $max_delay -clock core_clock {*}$port_reference $bits
+      set_output_delay -min $min_delay -clock core_clock {*}$port_reference $bits
     }
     incr budget_rows
   }
   close $budget_file
-  puts "unit budgets: $budget_rows port groups of $::env(GL_UNIT) from $::env(GL_BUDGETS)"
+  puts "unit budgets: $budget_rows port groups of $unit from $::env(GL_BUDGETS)"
 }
 
 # Port environment

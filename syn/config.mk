@@ -88,8 +88,10 @@ ifneq ($(GL_UNIT),)
   export POST_FINAL_REPORT_TCL = $(GL_ROOT)/syn/corner_report.tcl
 
   # Reduced sizes
-  # A unit too large to lay out beside other work would be given smaller top
+  # A unit too large to lay out beside other work is given smaller top
   # parameters here, as GL_PARAMS_<unit> = NAME=VALUE. No unit has a size
-  # parameter of its own yet, so every unit is laid out whole.
+  # parameter of its own yet, so the units that make synth puts over 40,000
+  # cells are listed instead, and make pnr reports them as not laid out.
   export VERILOG_TOP_PARAMS = $(GL_PARAMS_$(GL_UNIT))
 endif
+export GL_UNITS_TOO_LARGE = gl_mdp gl_mshr gl_vt gl_stq gl_dc gl_sbuf gl_ldq

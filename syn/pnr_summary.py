@@ -31,6 +31,10 @@ def unit_figures(build, unit):
     reports = work / "reports" / "asap7" / unit / "base"
     figures = {}
 
+    reason = work / "not_laid_out.txt"
+    if reason.is_file():
+        raise Missing(f"not laid out, {reason.read_text().strip()}")
+
     size = read_text(work / "size.txt").strip()
     if not size:
         raise Missing(f"{work / 'size.txt'} is empty")

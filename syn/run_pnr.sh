@@ -22,12 +22,19 @@ for unit in $units; do
   fi
 done
 
+too_large=$("${flow[@]}" print-GL_UNITS_TOO_LARGE 2>/dev/null | sed -n 's/^GL_UNITS_TOO_LARGE: //p')
+
 # Layouts, always from scratch
 mkdir -p "$build"
 for unit in $units; do
   work=$build/$unit
   rm -rf "$work"
   mkdir -p "$work"
+  if grep -qw "$unit" <<<"$too_large"; then
+    echo "over 40,000 cells at full size, with no size parameter to reduce" >"$work/not_laid_out.txt"
+    echo "pnr: $unit not laid out, $(cat "$work/not_laid_out.txt")" >&2
+    continue
+  fi
   params=$("${flow[@]}" GL_UNIT="$unit" print-VERILOG_TOP_PARAMS 2>/dev/null |
     sed -n 's/^VERILOG_TOP_PARAMS: *//p')
   echo "${params:-whole}" >"$work/size.txt"

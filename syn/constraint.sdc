@@ -55,7 +55,7 @@ if {$unit ne ""} {
     if {$row_unit ne $unit} {
       continue
     }
-    set bits [get_ports -quiet [list $port "$port\[*\]"]]
+    set bits [get_ports -quiet $port]
     if {[llength $bits] == 0} {
       error "unit_budgets.txt names $unit port $port, which the netlist does not have"
     }

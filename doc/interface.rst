@@ -19,10 +19,12 @@ offered in that time is not taken. An access offered in the first cycle in which
 taken normally.
 
 Reset invalidates every cache line (dirty data is lost), empties every queue and the store buffer, cancels
-walks and prefetches, and clears the predictor tables. The credits that the LSU holds on the L2 link are
-zero during reset. After reset the LSU returns 4 response credits and 2 snoop credits to the L2, one pulse
-per cycle on each from the first cycle after reset, and the L2 returns its request and data credits once it
-leaves its own reset. The LSU and its L2 link are one reset domain, so the L2 must be reset with the LSU.
+walks and prefetches, and clears the predictor tables. The address table is cleared by a sweep in the
+128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits
+that the LSU holds on the L2 link are zero during reset. After reset the LSU returns 4 response credits
+and 2 snoop credits to the L2, one pulse per cycle on each from the first cycle after reset, and the L2
+returns its request and data credits once it leaves its own reset. The LSU and its L2 link are one reset
+domain, so the L2 must be reset with the LSU.
 
 Decode lookup and prediction
 ----------------------------
@@ -67,13 +69,20 @@ Decode lookup and prediction
    * - ``o_pred_value``
      - out
      - 64 x 2
-     - The predicted value, already sized and sign- or zero-extended.
+     - The predicted value, already sized and sign- or zero-extended. Late output, valid 0.7 ns into the
+       cycle at WC.
 
-A lookup in cycle D is answered in cycle D+3 from a flop, on the same lane and with the lookup's decode
-tag. ``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
+A lookup in cycle D is answered in cycle D+3, on the same lane and with the lookup's decode tag.
+``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
 in one doubleword, for which the store-set predictor names no store in flight, and which no store or
 atomic in the STQ withholds (the use rule in ``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
 is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
+
+``o_pred_valid`` and ``o_pred_tag`` come from flops. ``o_pred_value`` comes from the value table's data
+macro through the byte select and sign extension, so it is a late output, valid no later than 0.7 ns
+after the edge that starts D+3 at the WC corner, and the core must not sample it earlier. The SDC gives
+it a maximum output delay of 2,353 - 700 = 1,653 ps, against 706 ps for the other outputs. The value
+holds until the end of D+3, so a load dispatched in D+3 still takes it.
 
 The decode tag of a load must not be reused while that load is looked up but not dispatched. The LSU
 counts such loads as older instances, so the core must dispatch, or flush, every load it looked up, in
@@ -94,6 +103,9 @@ predicted.
        no prediction.
    * - A lookup and an older instance of the same load still in flight
      - The predicted address moves on by one stride per older instance (``spec_predictor.rst``).
+   * - A lookup and a value-table write (a store entering the store buffer, an atomic's write or a
+       fill) to the value-table entry it hits, in its P2 cycle (D+2)
+     - The lookup makes no prediction. A lookup one cycle later sees the written value.
 
 The store-set answer of a lookup is kept under its decode tag until dispatch (``spec_ordering.rst``). A
 load or store must be looked up with its decode tag at least one cycle before it is dispatched, and the tag
@@ -318,6 +330,17 @@ well. An exception found when the atomic's address is translated is reported on 
 atomic that is not aligned to its size raises address-misaligned, and an atomic to an I/O region raises an
 access fault. An error on the ownership request of an atomic and an error on the NcData of an I/O load
 complete the access on the head port with an access fault.
+
+The exception value rule below holds on the head port as on the other two completion ports. An atomic
+whose ownership request fails reports its own 64-bit effective address, never the physical address.
+Under Sv39 or Sv48 that is the virtual address, whose bits 63:48 equal bit 47 for any address that
+translated. Without translation (Bare mode, or M-mode) it is the physical address zero-extended, which is
+the same value. For example, an ``amoadd.d`` to virtual address 0xffff_ffc0_0000_1008, mapped under Sv39
+to physical address 0x8004_3008, whose ReadUnique comes back with an error completes with cause 7 and
+tval 0xffff_ffc0_0000_1008. The same access in M-mode to 0x8004_3008 completes with cause 7 and tval
+0x0000_0000_8004_3008. An ``lr.d`` in the same case reports cause 5 with the same tval, and an SC that
+holds its reservation but must ask for ownership reports cause 7 with its own address. The head port
+never reports a page fault.
 
 Cause codes are 4 (load address misaligned), 5 (load access fault), 13 (load page fault), and 6, 7 and 15
 for stores and AMOs. An atomic reports the store and AMO causes, except LR, which reports the load causes.

@@ -22,10 +22,17 @@ Address table
 -------------
 
 The AT has 512 entries in four banks of 128 rows. Each bank is one read and one write port wide and is
-built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 87
-of the 128 bits of a row. Valid bits are in flops, cleared by reset only. Each bank's valid bits are read
-in the cycle of its macro read, at the same row, and the bit is registered beside the macro output, so a
-lookup and an update see the valid bit and the entry of the same moment.
+built from two 128 x 64 regfile macros behind the 1R1W RAM wrapper, eight macros in all. An entry takes 88
+of the 128 bits of a row, its valid bit included, so a lookup and an update see the valid bit and the
+entry of the same moment.
+
+The macros cannot be cleared at reset, so the AT sweeps them afterwards. In the 128 cycles after reset
+every bank writes an invalid entry into one row a cycle, rows 0 to 127, and a read made before the sweep
+ends counts as invalid whatever the row holds, so lookups in that time make no prediction. The sweep owns
+the write ports, and an update that reaches U1 in that time is not written, so the training of loads that
+commit during the sweep is lost. Letting updates go first would let a loop that commits every cycle hold
+the sweep off for good. The cost is a few predictions after each reset, and it saves the 512 valid flops
+and their four 128-to-1 read selects.
 
 .. list-table::
    :header-rows: 1
@@ -34,6 +41,9 @@ lookup and an update see the valid bit and the entry of the same moment.
    * - Field
      - Bits
      - Contents
+   * - Valid
+     - 1
+     - Set by every update write, cleared by the reset sweep.
    * - Tag
      - 16
      - PC[25:10] xor PC[41:26] xor PC[47:42].
@@ -66,8 +76,12 @@ makes no prediction. A lookup whose bank read port is taken by an update makes n
 Prediction stages
 ~~~~~~~~~~~~~~~~~
 
-P0 is the decode cycle D. The prediction leaves a flop at the start of D+3, where the core can use it for
-a load it dispatches in D+3 or later.
+P0 is the decode cycle D. The prediction's valid flag and decode tag leave a flop at the start of D+3,
+where the core can use the prediction for a load it dispatches in D+3 or later. The value comes out of
+the VT's data macro in D+3 (about 220 ps after the edge at WC) and passes the byte select and sign
+extension on its way to the port, so it is a late output, valid about 0.7 ns into D+3 at WC. A load
+dispatched in D+3 still gets its prediction, because the core takes the value with the dispatch at the
+end of the cycle.
 
 .. list-table::
    :header-rows: 1
@@ -88,9 +102,14 @@ a load it dispatches in D+3 or later.
        distance is formed alongside.
    * - P2
      - D+2
-     - VT lookup with the predicted address, byte select, size and sign extension, match against the
-       STQ, use rule, registered for the core. Prefetch address = predicted address + stride x distance,
-       off the path to the core. What the AT learned is written into the window.
+     - VT tag lookup in flops with the predicted address, and the set and hit way presented to the
+       lane's VT data macro, which samples them at the edge that ends P2. Match against the STQ and the
+       use rule, registered for the core with the byte offset, size and sign. Prefetch address =
+       predicted address + stride x distance, off the path to the core. What the AT learned is written
+       into the window.
+   * - D+3
+     - D+3
+     - VT data out of the macro, byte select, size and sign extension, to ``o_pred_value``.
 
 Strides are sign-extended and addresses wrap at 48 bits.
 
@@ -214,12 +233,13 @@ What the AT knew at lookup
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 P2 writes four facts into the lookup's window slot: whether the entry was confident, whether its stride
-was zero, whether the VT hit, and bits 15:0 of the predicted address. At dispatch the LDQ copies them from
-the slot of the load's decode tag, and computes the AT index and tag from the dispatched PC. A load
-dispatched before D+3 copies an empty slot and trains as if it had not been predicted. At commit the LDQ
-compares the kept address bits with the committed address, and calls the address right when they match.
-Comparing 16 bits rather than 48 can only call a wrong address right when the two differ by a multiple of
-64 KiB, and the effect is one step of prefetch distance.
+was zero, whether the VT hit, and an 8-bit check of the predicted address, which is bits 7:0 xor bits
+15:8. At dispatch the LDQ copies them from the slot of the load's decode tag, and computes the AT index
+and tag from the dispatched PC. A load dispatched before D+3 copies an empty slot and trains as if it had
+not been predicted. At commit the LDQ forms the same check of the committed address, and calls the address
+right when the two match. A wrong address passes only if bits 15:0 of the two addresses xor to two equal
+bytes (for example 0x2000 and 0x2101, or any two addresses 64 KiB apart), so a count that is a few
+strides off is still seen. The effect of a false match is one step of prefetch distance.
 
 The LDQ also keeps, per entry, whether the load completed with ``o_ld_cmpl_flush_younger`` (a used
 prediction that was wrong) and whether any byte of its last data came from the STQ. A predicted load
@@ -271,10 +291,12 @@ can, and each passes through two stages:
   stage writes it in this cycle, or if the other record of the pair has the same index.
 * U1 applies the training rules and writes the entry to its bank and to the write-through buffer.
 
-The write-through buffer holds the last four entries written, newest first, and U1 takes an entry from it
-in preference to the bank read. Because the buffer always holds the writes of the two previous cycles, U1
-never trains on a stale bank read. A loop load that commits every cycle therefore reads its bank once, not
-once per instance, and leaves the read port to lookups (DR-11).
+The write-through buffer holds the last two entries written, newest first, and U1 takes an entry from it
+in preference to the bank read. A bank read in U0 sees every write up to the cycle before, and the buffer
+holds the writes of the cycle of the read, so U1 never trains on a stale bank read. A loop load that
+commits every cycle finds its entry in U1 or in the buffer, so it reads its bank once, not once per
+instance, and leaves the read port to lookups (DR-11). An update skips its read only if its entry will
+still be in the buffer in U1, that is if the writes of the cycle do not push it out.
 
 Two records of one entry leave together and are chained in U1. The second trains on the first one's
 result, whose last address is the first record's address, so the second difference is formed in U0 and
@@ -284,18 +306,24 @@ bank has one write port.
 
 Lookups have the read port of a bank first, and updates use it in the other cycles. When the queue holds 4
 or more records at the start of a cycle, updates take the read ports they need before lookups, which then
-make no prediction. Updates are never dropped, because the LSU cannot refuse a load commit. The queue drains
-two records per cycle as long as its oldest two are in different banks or share an entry. Two loads that
+make no prediction. Updates are never dropped from the queue, because the LSU cannot refuse a load
+commit, and only the reset sweep above discards their writes. The queue drains two records per cycle as
+long as its oldest two are in different banks or share an entry. Two loads that
 commit in one cycle and are less than 16 bytes apart are always in different banks, so a sustained stream
 of one-bank pairs needs a taken branch between the two loads of every commit group and more than four
 distinct loads in the loop. The assertion ``a_no_update_dropped`` checks in simulation that the queue never
 overflows. It has not failed in the tests run so far, but no proof bounds the queue for every program.
+In the 40 predictor tests of the default build (``vp_*`` and ``reg_reset_one_cycle``, ``make tb-tests``)
+the queue never held more than 4 records. A queue of 4 with a watermark of 2 was tried and cost
+``vp_record_four`` a quarter of its predictions (72.84% against its 90% floor), because updates then take
+the read ports from lookups twice as early.
 
 At the end of a simulation ``gl_at`` prints two report lines: its lookups, those lost to lane 0 and to
 update reads, the confident lookups, VT hits and predictions, the usable predictions withheld by the
 store match, by an atomic and by the store-dependent condition (each counted once, in that order), and
 then the training records, how many were
-confident and how many of those had the right address, and the chained pairs.
+confident and how many of those had the right address, the chained pairs and the largest number of
+records the queue held.
 
 Address prediction measured
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -354,9 +382,12 @@ lose their bank.
 Value table
 -----------
 
-The VT holds 64 entries in 16 sets of 4 ways, all in flops. The set index is address bits [6:3], which lie
-inside the page offset, so a lookup by virtual address and an update by physical address find the same
-set.
+The VT holds 64 entries in 16 sets of 4 ways. The set index is address bits [6:3], which lie inside the
+page offset, so a lookup by virtual address and an update by physical address find the same set. The valid
+bits, hashed tags, physical addresses and cache locations are in flops, because every coherence event
+compares them. The data is in two fakeregfile_64x64 macros, one per lookup lane, behind the masked 1R1W
+RAM wrapper. Each has one row per entry, row = {set, way}, and both take the same write in the same
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -379,14 +410,24 @@ set.
      - Where the L1D holds the line: VA[13:12] and the cache way the read hit.
    * - Data
      - 64
-     - The doubleword.
+     - The doubleword, in the same row of both data macros.
 
-A lookup compares the hashed tag of the predicted address with the four ways of its set and returns the
-whole doubleword. If several ways hit, the lowest wins. A false hit on the hash is a wrong prediction,
-which the check in LS3 catches. Every coherence match uses the exact physical address or the cache
-location. The hashed tag is what keeps the predictor inside its area budget. Lookups answer
-combinationally in P2, and gl_at registers the result. The prefetch engine has two more read ports of the
-same kind, without data, to test whether a candidate is already covered.
+A lookup compares the hashed tag of the predicted address with the four ways of its set in P2. If several
+ways hit, the lowest wins. The hit is answered in P2, and the set and hit way go to the lane's data
+macro as its read row, so the whole doubleword comes out in D+3, where gl_at selects the bytes. A false
+hit on the hash is a wrong prediction, which the check in LS3 catches. Every coherence match uses the
+exact physical address or the cache location. The hashed tag is what keeps the predictor inside its area
+budget. The prefetch engine has two more tag ports of the same kind, without data, to test whether a
+candidate is already covered.
+
+The macro samples its read row at the edge that ends P2, so a lookup sees the writes of every cycle
+before P2, as a table in flops read in P2 would. Its read data is undefined when the same row is written
+at that edge, and the RAM wrapper's simulation model returns X there (a garbage pattern in Verilator).
+We therefore compare each lane's read row with the write bus's row in P2, and a lookup whose row is
+written in its P2 cycle, by an update or an allocation, misses and makes no prediction. For example, if
+a prefetch fill replaces set 5, way 2 (row 22) in the P2 cycle of a lookup whose tag matches the old
+entry in that way, the row is written at the edge that ends P2 and the lookup reports a miss. A lookup of
+the same address one cycle later compares against the new entry's tag and, on a hit, reads the new data.
 
 Allocation
 ~~~~~~~~~~
@@ -406,12 +447,12 @@ by the set's round-robin pointer, which then moves on. For example, a loop-invar
 VT on every instance keeps rewriting one way, and a store to its doubleword updates that one copy.
 
 An allocation shares one data write bus with the update record described below, and the allocation has
-priority. Every entry therefore takes at most one data write per cycle, and each data bit needs only a
-two-way choice between its own value and the bus. In a cycle with both, the update record invalidates the
-entry it matches instead of writing its bytes. The update's doubleword is never the allocation's own,
-because the fill guard drops an allocation whose doubleword is updated in its LS3 cycle. An allocation
-also takes its way over every invalidation of that way in the same cycle, since it replaces the way's
-contents.
+priority. The bus writes one row of both data macros per cycle, and the update's byte mask becomes the
+macros' bit write mask. In a cycle with both, the update record invalidates the entry it matches instead
+of writing its bytes, so no committed store is left out of the table. The update's doubleword is never
+the allocation's own, because the fill guard drops an allocation whose doubleword is updated in its LS3
+cycle. An allocation also takes its way over every invalidation of that way in the same cycle, since it
+replaces the way's contents.
 
 Coherence
 ~~~~~~~~~
@@ -597,7 +638,9 @@ allocator, and with small models of the cache, store buffer and MSHRs. The cache
 allocator's victim requests as gl_dc does: it proposes a way for the LS3 set, registers it, and in LS4
 withdraws it if a tag write lands in that way, and its fills reach the allocator as installs. After every
 cycle the bench checks that each valid VT entry lies on a line the cache model holds at the entry's
-location, or on the location evicted in the cycle before, and carries the committed value, and that no eviction takes a way that another MSHR will fill.
+location, or on the location evicted in the cycle before, and carries the committed value in the rows of
+both data macros, and that no eviction takes a way that another MSHR will fill. The value of every lookup
+that hits is checked in the next cycle against the memory that the lookup saw.
 Its directed tests are:
 
 .. list-table::
@@ -636,6 +679,16 @@ Its directed tests are:
        otherwise. With a prefetch of the stored doubleword one cycle behind the fill, it must not write
        the old bytes. A lookup of the stored doubleword in every cycle may miss, but a hit must return
        the committed value.
+   * - ``update_beside_fill_rows``
+     - A prefetch fill of a new doubleword goes into a full set while a store updates one of the set's
+       entries in the same cycle, 16 times. The fill must replace the stored entry's way in some rounds
+       and another way in the others, and the stored entry must be gone afterwards. Lookups of both
+       doublewords run in the fill cycle and the next. The stored one must miss in the fill cycle when
+       its way was replaced, and the new one must miss in the fill cycle and hit in the next.
+   * - ``same_row_read_write``
+     - A lookup in the cycle its row is written, by a store's update (three byte masks), by a fill over
+       a valid way and by a demand fill that rewrites its own way, must miss, and the row must read
+       back the new value in the next cycle.
    * - ``random`` (seeds 1 to 3)
      - 6,000 cycles of random candidates on both lanes, stores and drains, snoops, core loads, bank
        denials, fill errors, context changes and engine switches over twelve lines in four cache sets.

@@ -72,6 +72,14 @@ if {$unit ne ""} {
   puts "unit budgets: $budget_rows port groups of $unit from $::env(GL_BUDGETS)"
 }
 
+# The predicted value is a late output. It comes from the value table's data macro
+# (about 220 ps clock to output) through the byte select and sign extension in
+# D+3, and the core takes it no earlier than 700 ps after the edge. Valid and tag
+# leave flops and keep the common budget.
+set pred_value_ready 700
+set_output_delay -max [expr {$clk_period - $pred_value_ready}] -clock core_clock \
+    [get_ports o_pred_value]
+
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

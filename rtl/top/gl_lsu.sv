@@ -332,8 +332,12 @@ module gl_lsu
   dc_way_t own_way;
   logic own_ready;
   mshr_id_t own_mshr_id;
+  logic own_held;
   logic own_next_valid;
-  dc_set_t own_next_set;
+  line_addr_t own_next_line;
+  colour_t own_next_colour;
+  logic own_next_upgrade;
+  dc_way_t own_next_way;
 
   // Victims, reservations, fills and snoops between the cache and the MSHRs
   dc_set_t victim_set[VICTIM_REQS];
@@ -408,6 +412,7 @@ module gl_lsu
   // Accesses at the ROB head: atomics, LR/SC and I/O, with their uncached port
   gl_sbuf_pkg::head_ld_t head_ld;
   gl_sbuf_pkg::head_st_t head_st;
+  logic head_taken;
   logic head_done_valid;
   logic head_done_atomic;
   logic [LDQ_IDX_WIDTH-1:0] head_done_ldq_idx;
@@ -704,6 +709,7 @@ module gl_lsu
       .o_vp_addr_pending(stq_vp_addr_pending),
       .o_vp_dw(stq_vp_dw),
       .o_vp_atomic(stq_vp_atomic),
+      .i_head_taken(head_taken),
       .i_head_done(head_done_atomic),
       .i_commit_valid(i_commit_st_valid),
       .o_commit_ready(o_commit_st_ready),
@@ -807,10 +813,14 @@ module gl_lsu
       .o_own_colour(own_colour),
       .o_own_upgrade(own_upgrade),
       .o_own_way(own_way),
+      .o_own_held(own_held),
       .i_own_ready(own_ready),
       .i_own_mshr_id(own_mshr_id),
       .o_own_next_valid(own_next_valid),
-      .o_own_next_set(own_next_set),
+      .o_own_next_line(own_next_line),
+      .o_own_next_colour(own_next_colour),
+      .o_own_next_upgrade(own_next_upgrade),
+      .o_own_next_way(own_next_way),
       .i_fill_done(fill_done),
       .i_line_left(line_left),
       .i_tag_write_valid(fill.valid && fill.last && !fill_no_data),
@@ -824,6 +834,7 @@ module gl_lsu
       .i_flush_rob_id(i_flush_rob_id),
       .i_flush_inclusive(i_flush_inclusive),
       .i_translate(translate),
+      .o_head_taken(head_taken),
       .o_head_started(o_head_started),
       .o_head_started_rob_id(o_head_started_rob_id),
       .o_head_cmpl_valid(o_head_cmpl_valid),
@@ -935,10 +946,14 @@ module gl_lsu
       .i_own_colour(own_colour),
       .i_own_upgrade(own_upgrade),
       .i_own_way(own_way),
+      .i_own_held(own_held),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
       .i_own_next_valid(own_next_valid),
-      .i_own_next_set(own_next_set),
+      .i_own_next_line(own_next_line),
+      .i_own_next_colour(own_next_colour),
+      .i_own_next_upgrade(own_next_upgrade),
+      .i_own_next_way(own_next_way),
       .i_nc_valid(nc_valid),
       .i_nc_write(nc_write),
       .i_nc_addr(nc_addr),

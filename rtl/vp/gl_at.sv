@@ -4,6 +4,7 @@
 // banks with the update queue and counts the older instances; P1 takes the
 // entry and forms the predicted address; P2 looks up the value table and
 // registers the prediction for the core, which sees it at the start of D+3.
+// The value itself comes from the value table's macro in D+3 and is sized there.
 module gl_at
   import gl_pkg::*;
   import gl_at_pkg::*;
@@ -126,13 +127,14 @@ module gl_at
   logic p2_atomic_in_flight;
   logic p2_store_unaddressed;
   logic [DEC_LOADS-1:0] p2_use;
-  xlen_t p2_value[DEC_LOADS];
   low_sum_t pf_low_sum[DEC_LOADS];
 
   // Prediction flops
   logic [DEC_LOADS-1:0] pred_valid_r;
   dec_tag_t pred_tag_r[DEC_LOADS];
-  xlen_t pred_value_r[DEC_LOADS];
+  logic [DW_OFFSET_WIDTH-1:0] pred_offset_r[DEC_LOADS];
+  mem_size_e pred_size_r[DEC_LOADS];
+  logic [DEC_LOADS-1:0] pred_signed_r;
 
   // Stores looked up but not dispatched, by decode tag
   logic [WINDOW_DEPTH-1:0] store_window_r;
@@ -149,11 +151,18 @@ module gl_at
   at_entry_t bank_rdata[AT_BANKS];
   logic [AT_BANKS-1:0] update_re;
   at_row_t update_raddr[AT_BANKS];
+  logic [AT_BANKS-1:0] update_we;
+  at_row_t update_waddr[AT_BANKS];
+  at_entry_t update_wdata[AT_BANKS];
   logic [AT_BANKS-1:0] bank_we;
   at_row_t bank_waddr[AT_BANKS];
   at_entry_t bank_wdata[AT_BANKS];
-  logic [AT_BANKS-1:0][AT_ROWS-1:0] entry_valid_r;
-  logic [AT_BANKS-1:0] bank_rvalid_r;
+  logic [AT_BANKS-1:0] bank_swept_r;
+  logic [AT_BANKS-1:0] bank_rvalid;
+
+  // Reset sweep
+  logic sweep_r;
+  at_row_t sweep_row_r;
 
   // Update keys for the count
   logic [UPDATE_QUEUE_DEPTH+UPDATE_LANES-1:0] update_key_valid;
@@ -286,24 +295,41 @@ module gl_at
     );
   end
 
-  // Valid bits, read beside the macros so that each bank needs one read mux
+  // Valid bits sit in the rows, so after reset every bank clears one row a
+  // cycle for 128 cycles, and no read finds a valid entry until that is done.
+  // The sweep owns the write ports meanwhile and update writes are dropped,
+  // because a loop that commits every cycle would otherwise hold it off.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      entry_valid_r <= '0;
-    end else begin
-      for (int bank = 0; bank < AT_BANKS; bank++) begin
-        if (bank_we[bank]) begin
-          entry_valid_r[bank][bank_waddr[bank]] <= 1'b1;
-        end
+      sweep_r <= 1'b1;
+      sweep_row_r <= '0;
+    end else if (sweep_r) begin
+      sweep_row_r <= sweep_row_r + 1'b1;
+      if (sweep_row_r == at_row_t'(AT_ROWS - 1)) begin
+        sweep_r <= 1'b0;
       end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      bank_we[bank] = update_we[bank] || sweep_r;
+      bank_waddr[bank] = sweep_r ? sweep_row_r : update_waddr[bank];
+      bank_wdata[bank] = sweep_r ? '0 : update_wdata[bank];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < AT_BANKS; bank++) begin
       if (bank_re[bank]) begin
-        bank_rvalid_r[bank] <= entry_valid_r[bank][bank_raddr[bank]];
+        bank_swept_r[bank] <= !sweep_r;
       end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < AT_BANKS; bank++) begin
+      bank_rvalid[bank] = bank_swept_r[bank] && bank_rdata[bank].valid;
     end
   end
 
@@ -332,10 +358,10 @@ module gl_at
       .o_read_en(update_re),
       .o_read_row(update_raddr),
       .i_read_data(bank_rdata),
-      .i_read_valid(bank_rvalid_r),
-      .o_write_en(bank_we),
-      .o_write_row(bank_waddr),
-      .o_write_data(bank_wdata),
+      .i_read_valid(bank_rvalid),
+      .o_write_en(update_we),
+      .o_write_row(update_waddr),
+      .o_write_data(update_wdata),
       .o_key_valid(update_key_valid),
       .o_key(update_key),
       .o_key_hold(update_key_hold)
@@ -368,7 +394,7 @@ module gl_at
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p1_entry[lane] = bank_rdata[index_bank(p1_index_r[lane])];
       p1_confident[lane] = p1_valid_r[lane] && p1_granted_r[lane] &&
-          bank_rvalid_r[index_bank(p1_index_r[lane])] && (p1_entry[lane].tag == p1_tag_r[lane]) &&
+          bank_rvalid[index_bank(p1_index_r[lane])] && (p1_entry[lane].tag == p1_tag_r[lane]) &&
           (p1_entry[lane].conf == CONF_MAX);
       p1_pred_va[lane] = predict(p1_entry[lane].last, p1_entry[lane].stride, p1_count_r[lane]);
       p1_pf_offset[lane] = pf_offset_t'(signed'(PF_OFFSET_WIDTH'(signed'(p1_entry[lane].stride))) *
@@ -427,11 +453,9 @@ module gl_at
   assign p2_atomic_in_flight  = |i_stq_atomic;
   assign p2_store_unaddressed = (store_window_r != '0) || (i_stq_addr_pending != '0);
 
-  // P2: value table, use rule, value sizing
+  // P2: value table, use rule
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      xlen_t aligned;
-      logic  sign_fill;
       o_vt_lookup_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
       o_vt_lookup_va[lane] = p2_pred_va_r[lane];
       p2_vt_hit[lane] = o_vt_lookup_valid[lane] && i_vt_lookup_hit[lane];
@@ -439,26 +463,6 @@ module gl_at
           !p2_hold_r[lane] && !crosses_dw(p2_size_r[lane], p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]);
       p2_use[lane] = p2_usable[lane] && !p2_store_match[lane] && !p2_atomic_in_flight &&
           !(p2_store_dep_r[lane] && p2_store_unaddressed);
-
-      aligned = i_vt_lookup_data[lane] >>
-          (BIT_OFFSET_WIDTH'(p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0]) << BYTE_SHIFT);
-      p2_value[lane] = aligned;
-      sign_fill = 1'b0;
-      case (p2_size_r[lane])
-        SIZE_B: begin
-          sign_fill = p2_signed_r[lane] && aligned[BYTE_BITS-1];
-          p2_value[lane][XLEN-1:BYTE_BITS] = {(XLEN - BYTE_BITS) {sign_fill}};
-        end
-        SIZE_H: begin
-          sign_fill = p2_signed_r[lane] && aligned[HALF_BITS-1];
-          p2_value[lane][XLEN-1:HALF_BITS] = {(XLEN - HALF_BITS) {sign_fill}};
-        end
-        SIZE_W: begin
-          sign_fill = p2_signed_r[lane] && aligned[WORD_BITS-1];
-          p2_value[lane][XLEN-1:WORD_BITS] = {(XLEN - WORD_BITS) {sign_fill}};
-        end
-        default: ;
-      endcase
 
       // Off the path to the core: gl_vpf registers the candidate
       pf_low_sum[lane] = LOW_SUM_WIDTH'(p2_pred_va_r[lane][LOW_WIDTH-1:0]) +
@@ -478,14 +482,42 @@ module gl_at
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      pred_tag_r[lane]   <= p2_dec_tag_r[lane];
-      pred_value_r[lane] <= p2_value[lane];
+      pred_tag_r[lane] <= p2_dec_tag_r[lane];
+      pred_offset_r[lane] <= p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0];
+      pred_size_r[lane] <= p2_size_r[lane];
     end
+    pred_signed_r <= p2_signed_r;
   end
 
   assign o_pred_valid = pred_valid_r;
   assign o_pred_tag   = pred_tag_r;
-  assign o_pred_value = pred_value_r;
+
+  // D+3: byte select, size and sign behind the macro. This is a late output, valid about
+  // 0.7 ns into the cycle at WC, and the SDC gives it its own output delay.
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      xlen_t aligned;
+      logic  sign_fill;
+      aligned = i_vt_lookup_data[lane] >> (BIT_OFFSET_WIDTH'(pred_offset_r[lane]) << BYTE_SHIFT);
+      o_pred_value[lane] = aligned;
+      sign_fill = 1'b0;
+      case (pred_size_r[lane])
+        SIZE_B: begin
+          sign_fill = pred_signed_r[lane] && aligned[BYTE_BITS-1];
+          o_pred_value[lane][XLEN-1:BYTE_BITS] = {(XLEN - BYTE_BITS) {sign_fill}};
+        end
+        SIZE_H: begin
+          sign_fill = pred_signed_r[lane] && aligned[HALF_BITS-1];
+          o_pred_value[lane][XLEN-1:HALF_BITS] = {(XLEN - HALF_BITS) {sign_fill}};
+        end
+        SIZE_W: begin
+          sign_fill = pred_signed_r[lane] && aligned[WORD_BITS-1];
+          o_pred_value[lane][XLEN-1:WORD_BITS] = {(XLEN - WORD_BITS) {sign_fill}};
+        end
+        default: ;
+      endcase
+    end
+  end
 
   // Window. A lookup in the cycle of a flush is not entered, because the
   // flush empties the window and the lookup is on the flushed path.
@@ -550,7 +582,7 @@ module gl_at
             confident: p2_confident_r[lane],
             stride_zero: p2_stride_zero_r[lane],
             vt_hit: p2_vt_hit[lane],
-            pred_check: p2_pred_va_r[lane][PRED_CHECK_WIDTH-1:0]
+            pred_check: addr_check(p2_pred_va_r[lane])
         };
       end
       if (i_dec_valid[lane]) begin
@@ -652,6 +684,23 @@ module gl_at
       dec_tags[lane] = i_dec_tag[lane];
     end
   end
+
+  // Lookups of the two cycles before, since reset
+  logic [DEC_LOADS-1:0] lookup_d1_r;
+  logic [DEC_LOADS-1:0] lookup_d2_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_d1_r <= '0;
+      lookup_d2_r <= '0;
+    end else begin
+      lookup_d1_r <= i_dec_valid;
+      lookup_d2_r <= lookup_d1_r;
+    end
+  end
+
+  a_p2_outputs_from_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_pf_cand_valid | o_vt_lookup_valid) & ~lookup_d2_r) == '0);
 
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane_checks
     a_pred_three_after_lookup :

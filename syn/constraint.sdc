@@ -40,6 +40,15 @@ set_input_delay -min $input_min -clock core_clock {*}$port_reference $data_input
 set_output_delay -max $output_max -clock core_clock {*}$port_reference [all_outputs]
 set_output_delay -min $output_min -clock core_clock {*}$port_reference [all_outputs]
 
+# The predicted value is a late output. It comes from the value table's data macro
+# (about 220 ps clock to output) through the byte select and sign extension in
+# D+3, and the core takes it no earlier than 700 ps after the edge. Valid and tag
+# leave flops and keep the common budget. gl_at drives the port directly and
+# takes the same budget when it is laid out alone.
+set pred_value_ready 700
+set_output_delay -max [expr {$clk_period - $pred_value_ready}] -clock core_clock \
+    {*}$port_reference [get_ports -quiet o_pred_value]
+
 # Unit budgets
 # A unit laid out alone (make pnr) takes the delays at its own ports from
 # unit_budgets.txt, which syn/unit_budgets.tcl measures on the full-size
@@ -71,14 +80,6 @@ if {$unit ne ""} {
   close $budget_file
   puts "unit budgets: $budget_rows port groups of $unit from $::env(GL_BUDGETS)"
 }
-
-# The predicted value is a late output. It comes from the value table's data macro
-# (about 220 ps clock to output) through the byte select and sign extension in
-# D+3, and the core takes it no earlier than 700 ps after the edge. Valid and tag
-# leave flops and keep the common budget.
-set pred_value_ready 700
-set_output_delay -max [expr {$clk_period - $pred_value_ready}] -clock core_clock \
-    [get_ports o_pred_value]
 
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -71,8 +71,9 @@ synth:
 	syn/run_synth.sh $(BUILD_DIR)/synth
 
 # Unit port budgets for make pnr, measured on the netlist that make synth left
+SYNTH_DIR ?= $(BUILD_DIR)/synth
 budgets:
-	syn/unit_budgets.sh $(BUILD_DIR)/synth
+	syn/unit_budgets.sh $(SYNTH_DIR) $(BUILD_DIR)/unit_budgets.log
 
 # Unit layouts, all units or a list (make pnr UNITS="gl_regs gl_l2if")
 pnr:

@@ -94,4 +94,4 @@ ifneq ($(GL_UNIT),)
   # cells are listed instead, and make pnr reports them as not laid out.
   export VERILOG_TOP_PARAMS = $(GL_PARAMS_$(GL_UNIT))
 endif
-export GL_UNITS_TOO_LARGE = gl_mdp gl_mshr gl_vt gl_stq gl_dc gl_sbuf gl_ldq
+export GL_UNITS_TOO_LARGE = gl_mdp gl_mshr gl_stq gl_dc gl_sbuf gl_ldq

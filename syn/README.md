@@ -76,24 +76,42 @@ A unit on its own sees only its ports, so each port gets the share of the cycle 
 | input | latest arrival at its drivers | earliest arrival at its drivers |
 | output | cycle minus the earliest required time at its loads | minus the latest hold requirement at its loads |
 
-The bits of one port are taken together, and every value is rounded to 10 ps against the unit (maximum delays up, minimum delays down). A top-level port on the far side brings the LSU's own budget with it, so gl_l2if's `i_l2_rsp` keeps the 480 ps and 20 ps of the link. Every unit's reset input, and the five ports that no timed path crosses in the whole LSU (such as gl_ldq's `o_empty`), are listed as comments and keep the LSU's budgets. A delay can exceed the cycle. For example gl_regs' `i_event` gets 2,490 ps because the counter event from the prefetch engine arrives that late in `make synth`, so a unit that passes alone does not hide a failing path between units.
+The bits of one port are taken together, and every value is rounded to 10 ps against the unit (maximum delays up, minimum delays down). A top-level port on the far side brings the LSU's own budget with it, so gl_l2if's `i_l2_rsp` keeps the 480 ps and 20 ps of the link. Every unit's reset input, and the five ports that no timed path crosses in the whole LSU (such as gl_ldq's `o_empty`), are listed as comments and keep the LSU's budgets. A delay can exceed the cycle. For example gl_regs' `i_event` gets 2,210 ps because some of the event counts that the top level adds up arrive that late in `make synth`, so a unit that passes alone does not hide a failing path between units.
 
 The budgets were measured with ideal clocks, where both ends of a path between units are clocked at the same time. To keep that relation after clock tree synthesis, a unit's port delays are given relative to the clock pin of one of its own flops (`-reference_pin`, the first flop by name), so the neighbours count as clocked through the same tree. The table must be regenerated with `make budgets` whenever `make synth` runs on changed RTL.
 
 ### Results
 
-No unit has been laid out on the current RTL yet.
+The table gives the figures of `make pnr UNITS=<unit>`, run for one unit at a time with `NUM_CORES=3` on the merged RTL, beside other work on the machine. The port budgets are those of the committed `unit_budgets.txt`, which `make budgets` measured on the netlist of a `make synth` run of the same RTL (127,417 um2, 758,186 cells, worst setup slack 56.6 ps at WC). Slack is in ps, and area in um2.
+
+| unit | size | cells | macros | area | setup WC | setup BC | hold WC | hold BC | DRC | routed | measured by, or reason |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gl_agu | not run | | | | | | | | | | not yet run on this RTL |
+| gl_ldq | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
+| gl_stq | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
+| gl_sbuf | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
+| gl_mdp | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
+| gl_dc | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
+| gl_mshr | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
+| gl_l2if | whole | 5,084 | 0 | 629.6 | 840.6 | 1,206.5 | 61.0 | 34.0 | 0 | yes | `make pnr UNITS=gl_l2if` |
+| gl_at | not run | | | | | | | | | | not yet run on this RTL |
+| gl_vt | not run | | | | | | | | | | not yet run on this RTL |
+| gl_vpf | whole | 5,388 | 0 | 705.1 | 10.6 | 159.6 | 43.1 | 34.6 | 0 | yes | `make pnr UNITS=gl_vpf` |
+| gl_regs | whole | 8,788 | 0 | 1,200.1 | 64.7 | 105.5 | 26.8 | 21.1 | 0 | yes | `make pnr UNITS=gl_regs` |
+
+A row that reads "not run" has no layout on this RTL, for the reason given. `make pnr` without `UNITS` lays out every unit under 40,000 cells and reports the others as not laid out, so it fails.
+
+The layouts run in 10 to 15 minutes for the small units at a machine load of 5 to 8, most of it in the detailed router. gl_regs and gl_l2if were first laid out with the budgets of an earlier `make synth`, gl_l2if met timing there as well (857.0 ps of setup slack at WC). In that netlist gl_regs' `i_event` arrived at 2,490 ps, and gl_regs was routed without DRC violations but missed setup by 212.6 ps at WC, on the event inputs alone (the worst path between two of its own flops had 1,608 ps of slack). With the current budgets it meets timing, as listed above.
 
 ### Units not laid out
 
-Seven units are over 40,000 cells at full size in `make synth`, and none of them has a parameter that would make it smaller. Their sizes come from package constants (`gl_pkg`, for example `LDQ_DEPTH` and `SSIT_ENTRIES`) that also set the width of ports between units, so a reduced size cannot be chosen from the config without a change to the RTL. They are listed as `GL_UNITS_TOO_LARGE` in `config.mk`, and `make pnr` reports each as not laid out and fails:
+Six units are over 40,000 cells at full size in `make synth`, and none of them has a module parameter that would make it smaller. The sizes of gl_ldq, gl_stq, gl_sbuf and gl_mshr come from package constants in `gl_pkg` (`LDQ_DEPTH`, `STQ_DEPTH`, `SBUF_LINES`, `MSHR_NUM`) that also set the width of ports between units, for example gl_ldq's `o_at_key` and gl_mshr's `o_mshr_way_set`. gl_dc takes its set count from the same package and the per-line and per-MSHR vectors of gl_sbuf and gl_mshr at its ports. gl_mdp's table sizes (`SSIT_ENTRIES`, `LFST_ENTRIES`) reach none of its ports, but they are package constants too, so the config cannot set them. The six units are listed as `GL_UNITS_TOO_LARGE` in `config.mk`, and `make pnr` reports each as not laid out and fails:
 
-| unit | cells in `make synth` | area in `make synth` (um2) |
-| --- | --- | --- |
-| gl_ldq | 195,716 | 23,801 |
-| gl_sbuf | 121,096 | 14,523 |
-| gl_dc | 112,684 | 42,413 |
-| gl_stq | 85,056 | 11,092 |
-| gl_vt | 71,985 | 9,471 |
-| gl_mshr | 64,070 | 8,630 |
-| gl_mdp | 59,770 | 8,328 |
+| unit | cells in `make synth` | area in `make synth` | of which macros |
+| --- | --- | --- | --- |
+| gl_ldq | 194,885 | 23,374 | none |
+| gl_sbuf | 121,646 | 14,592 | none |
+| gl_dc | 112,197 | 42,394 | 30,271 (44 fakeram_256x64) |
+| gl_stq | 85,481 | 11,217 | none |
+| gl_mshr | 67,958 | 9,075 | none |
+| gl_mdp | 59,951 | 8,350 | 1,101 (4 fakeregfile_128x64) |

@@ -232,6 +232,9 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   bounds count only cycles in which they advance, no proof shows that an ownership request is accepted
   in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
   which the exposed-load rule needs, is not proved.
-- `make pnr` has not been run. At this size the layout will have to go unit by unit.
+- `make pnr` fails. It lays out the LSU unit by unit, and gl_agu, gl_l2if, gl_vpf and gl_regs are routed
+  without DRC violations and meet setup and hold at WC and BC (`syn/README.md`). gl_at and gl_vt have not
+  been laid out on the current RTL. gl_ldq, gl_stq, gl_sbuf, gl_dc, gl_mshr and gl_mdp are each over
+  40,000 cells and have no size parameter, so they are not laid out at all.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

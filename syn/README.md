@@ -86,7 +86,7 @@ The table gives the figures of `make pnr UNITS=<unit>`, run for one unit at a ti
 
 | unit | size | cells | macros | area | setup WC | setup BC | hold WC | hold BC | DRC | routed | measured by, or reason |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gl_agu | not run | | | | | | | | | | not yet run on this RTL |
+| gl_agu | whole | 34,524 | 0 | 5,003.1 | 117.9 | 443.6 | 36.8 | 23.6 | 0 | yes | `make pnr UNITS=gl_agu` |
 | gl_ldq | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
 | gl_stq | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
 | gl_sbuf | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
@@ -94,14 +94,18 @@ The table gives the figures of `make pnr UNITS=<unit>`, run for one unit at a ti
 | gl_dc | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
 | gl_mshr | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
 | gl_l2if | whole | 5,084 | 0 | 629.6 | 840.6 | 1,206.5 | 61.0 | 34.0 | 0 | yes | `make pnr UNITS=gl_l2if` |
-| gl_at | not run | | | | | | | | | | not yet run on this RTL |
-| gl_vt | not run | | | | | | | | | | not yet run on this RTL |
+| gl_at | not run | | | | | | | | | | the machine time went to the units before it |
+| gl_vt | not run | | | | | | | | | | the machine time went to the units before it |
 | gl_vpf | whole | 5,388 | 0 | 705.1 | 10.6 | 159.6 | 43.1 | 34.6 | 0 | yes | `make pnr UNITS=gl_vpf` |
 | gl_regs | whole | 8,788 | 0 | 1,200.1 | 64.7 | 105.5 | 26.8 | 21.1 | 0 | yes | `make pnr UNITS=gl_regs` |
 
 A row that reads "not run" has no layout on this RTL, for the reason given. `make pnr` without `UNITS` lays out every unit under 40,000 cells and reports the others as not laid out, so it fails.
 
-The layouts run in 10 to 15 minutes for the small units at a machine load of 5 to 8, most of it in the detailed router. gl_regs and gl_l2if were first laid out with the budgets of an earlier `make synth`, gl_l2if met timing there as well (857.0 ps of setup slack at WC). In that netlist gl_regs' `i_event` arrived at 2,490 ps, and gl_regs was routed without DRC violations but missed setup by 212.6 ps at WC, on the event inputs alone (the worst path between two of its own flops had 1,608 ps of slack). With the current budgets it meets timing, as listed above.
+The small units take 10 to 15 minutes each at a machine load of 5 to 8, and gl_agu (34,524 cells) took 80 minutes and 12.6 GB, most of it in the detailed router. gl_agu's router started from 14,720 violations and needed six passes to clear them. End-of-line keep-out on M2 was the largest group, so a larger unit may need a lower placement density.
+
+gl_regs and gl_l2if were first laid out with the budgets of an earlier `make synth`. gl_l2if met timing with them as well (857.0 ps of setup slack at WC). In that netlist gl_regs' `i_event` arrived at 2,490 ps, and gl_regs was routed without DRC violations but missed setup by 212.6 ps at WC, on the event inputs alone (the worst path between two of its own flops had 1,608 ps of slack). With the current budgets it meets timing, as listed above.
+
+gl_vpf has the least margin, 10.6 ps at WC. Its worst path runs from `i_vt_fill_taken`, which arrives at 1,720 ps, through the drop count to `o_evt_dropped`, so it is a path from the value table through the prefetch engine to the event registers of gl_regs. In the whole LSU it had no more than the 56.6 ps of the `make synth` run, and the unit's share of that path leaves little room for wires.
 
 ### Units not laid out
 

@@ -78,7 +78,7 @@ A unit on its own sees only its ports, so each port gets the share of the cycle 
 
 The bits of one port are taken together, and every value is rounded to 10 ps against the unit (maximum delays up, minimum delays down). A top-level port on the far side brings the LSU's own budget with it, so gl_l2if's `i_l2_rsp` keeps the 480 ps and 20 ps of the link. Every unit's reset input, and the five ports that no timed path crosses in the whole LSU (such as gl_ldq's `o_empty`), are listed as comments and keep the LSU's budgets. A delay can exceed the cycle. For example gl_regs' `i_event` gets 2,210 ps because some of the event counts that the top level adds up arrive that late in `make synth`, so a unit that passes alone does not hide a failing path between units.
 
-The budgets were measured with ideal clocks, where both ends of a path between units are clocked at the same time. To keep that relation after clock tree synthesis, a unit's port delays are given relative to the clock pin of one of its own flops (`-reference_pin`, the first flop by name), so the neighbours count as clocked through the same tree. The table must be regenerated with `make budgets` whenever `make synth` runs on changed RTL.
+The budgets were measured with ideal clocks, where both ends of a path between units are clocked at the same time. To keep that relation after clock tree synthesis, a unit's port delays are given relative to the clock pin of one of its own flops (`-reference_pin`, the first flop by name), so the neighbours count as clocked through the same tree. The table must be regenerated with `make budgets` whenever `make synth` runs on changed RTL. It reads `build/synth` unless `SYNTH_DIR` names another synthesis build, for example `make budgets SYNTH_DIR=/scratch/synth`.
 
 ### Results
 

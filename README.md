@@ -233,8 +233,10 @@ rows of the address table, m48 among them, so no row of the table survives (`dv/
   in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
   which the exposed-load rule needs, is not proved.
 - `make pnr` fails. It lays out the LSU unit by unit, and gl_agu, gl_l2if, gl_vpf and gl_regs are routed
-  without DRC violations and meet setup and hold at WC and BC (`syn/README.md`). gl_at and gl_vt have not
-  been laid out on the current RTL. gl_ldq, gl_stq, gl_sbuf, gl_dc, gl_mshr and gl_mdp are each over
-  40,000 cells and have no size parameter, so they are not laid out at all.
+  without DRC violations and meet setup and hold at WC and BC (`syn/README.md`). gl_vt has not been laid
+  out on the current RTL, and gl_at had not finished routing, but after global routing it missed setup by
+  88.8 ps at WC on the predicted value (`i_vt_lookup_data` to `o_pred_value`). gl_ldq, gl_stq, gl_sbuf,
+  gl_dc, gl_mshr and gl_mdp are each over 40,000 cells and have no size parameter, so they are not laid
+  out at all.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

@@ -94,7 +94,7 @@ The table gives the figures of `make pnr UNITS=<unit>`, run for one unit at a ti
 | gl_dc | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
 | gl_mshr | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
 | gl_l2if | whole | 5,084 | 0 | 629.6 | 840.6 | 1,206.5 | 61.0 | 34.0 | 0 | yes | `make pnr UNITS=gl_l2if` |
-| gl_at | not run | | | | | | | | | | the machine time went to the units before it |
+| gl_at | not finished | | 8 | | | | | | | | routing had not finished when this table was written (below) |
 | gl_vt | not run | | | | | | | | | | the machine time went to the units before it |
 | gl_vpf | whole | 5,388 | 0 | 705.1 | 10.6 | 159.6 | 43.1 | 34.6 | 0 | yes | `make pnr UNITS=gl_vpf` |
 | gl_regs | whole | 8,788 | 0 | 1,200.1 | 64.7 | 105.5 | 26.8 | 21.1 | 0 | yes | `make pnr UNITS=gl_regs` |
@@ -106,6 +106,8 @@ The small units take 10 to 15 minutes each at a machine load of 5 to 8, and gl_a
 gl_regs and gl_l2if were first laid out with the budgets of an earlier `make synth`. gl_l2if met timing with them as well (857.0 ps of setup slack at WC). In that netlist gl_regs' `i_event` arrived at 2,490 ps, and gl_regs was routed without DRC violations but missed setup by 212.6 ps at WC, on the event inputs alone (the worst path between two of its own flops had 1,608 ps of slack). With the current budgets it meets timing, as listed above.
 
 gl_vpf has the least margin, 10.6 ps at WC. Its worst path runs from `i_vt_fill_taken`, which arrives at 1,720 ps, through the drop count to `o_evt_dropped`, so it is a path from the value table through the prefetch engine to the event registers of gl_regs. In the whole LSU it had no more than the 56.6 ps of the `make synth` run, and the unit's share of that path leaves little room for wires.
+
+gl_at was started last and was still in the detailed router when this table was written, so it has no routed figures. After global routing, with estimated wires, the flow's own report gave -88.8 ps of setup slack at WC on 67 endpoints (-3,541 ps in total) and 10.6 ps of hold slack. Every failing endpoint is a bit of `o_pred_value`, on the path from `i_vt_lookup_data` through the byte select and sign extension. The data arrives from gl_vt's macro at 220 ps and must leave by 693 ps (the table's 1,660 ps, which rounds the LSU's 1,653 ps against the unit), and the eleven cells of that path (three of them buffers) and the wire from the input pin took 562 ps. The path has to be shortened in the RTL, or the value table's data has to reach gl_at earlier, before gl_at can close.
 
 ### Units not laid out
 

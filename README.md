@@ -323,5 +323,11 @@ against 40%), so no row of the table survives and none is waived (`dv/mutants/RE
   has since taken such an entry from the write-through buffer, and on the design as Yosys elaborates it
   the test now passes at 74.13% (`make gls-test` with `GLS_NETLIST` set to it, on a7c8f29), but no
   netlist of that RTL has been simulated, so the failure stays listed.
+- `make pnr` fails. It lays out the LSU unit by unit, and gl_agu, gl_l2if, gl_vpf and gl_regs are routed
+  without DRC violations and meet setup and hold at WC and BC (`syn/README.md`). gl_vt has not been laid
+  out on the current RTL, and gl_at had not finished routing, but after global routing it missed setup by
+  88.8 ps at WC on the predicted value (`i_vt_lookup_data` to `o_pred_value`). gl_ldq, gl_stq, gl_sbuf,
+  gl_dc, gl_mshr and gl_mdp are each over 40,000 cells and have no size parameter, so they are not laid
+  out at all.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

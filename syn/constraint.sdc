@@ -49,6 +49,12 @@ set pred_value_ready 700
 set_output_delay -max [expr {$clk_period - $pred_value_ready}] -clock core_clock \
     {*}$port_reference [get_ports -quiet o_pred_value]
 
+# A load dispatched in D+3 hands that late value back in the same cycle, so the
+# returned value and its used flag arrive the common input budget after it.
+set pred_return_max [expr {$pred_value_ready + $input_max}]
+set_input_delay -max $pred_return_max -clock core_clock {*}$port_reference \
+    [get_ports -quiet {i_disp_ld_pred_used* i_disp_ld_pred_value*}]
+
 # Unit budgets
 # A unit laid out alone (make pnr) takes the delays at its own ports from
 # unit_budgets.txt, which syn/unit_budgets.tcl measures on the full-size
@@ -80,12 +86,6 @@ if {$unit ne ""} {
   close $budget_file
   puts "unit budgets: $budget_rows port groups of $unit from $::env(GL_BUDGETS)"
 }
-
-# A load dispatched in D+3 hands that late value back in the same cycle, so the
-# returned value and its used flag arrive the common input budget after it.
-set pred_return_max [expr {$pred_value_ready + $input_max}]
-set_input_delay -max $pred_return_max -clock core_clock \
-    [get_ports {i_disp_ld_pred_used* i_disp_ld_pred_value*}]
 
 # Port environment
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

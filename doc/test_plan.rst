@@ -2196,5 +2196,9 @@ The address table now takes an entry that is written in the cycle of its lookup 
 buffer. On the design of a7c8f29 as Yosys elaborates it, ``make gls-test`` passes both tests, and
 ``gls_vp_stride_sum_d8`` reaches 74.13% coverage and 99.98% accuracy over 23,608 cycles. The macro model
 still counts 16,361 reads of a row written at the same edge, whose data the address table no longer
-uses. No netlist of this RTL has been simulated, so ``gls_vp_stride_sum_d8`` stays a known failure of
-the netlist run.
+uses.
+
+The table above is from the netlist of 8d82586. On the netlist of the ``make synth`` run of 59f3b9b
+(757,703 cells), ``make gls`` passed in 2,374 s: ``make gls-reset`` with resets of 8 and 1 cycles, and
+``make gls-test`` with ``gls_dir_smoke`` (147 cycles) and ``gls_vp_stride_sum_d8`` (23,608 cycles,
+74.13% coverage, 99.984% accuracy, as on the RTL), so the latter left the known failures.

@@ -104,7 +104,8 @@ its changed line reaches, and a top-level row builds only the harness that its t
 
 `.ci/run` passed in 31 minutes (1,867 s) on the 8-core machine, from an empty build folder and with
 an empty HOME, while a synthesis on four cores and a layout on three ran beside it. The RTL was that of
-59f3b9b, which every figure below was measured on.
+59f3b9b, which every figure below was measured on. A second `.ci/run`, on 925e8f9 with the same RTL and
+nothing else on the machine, passed in 28 minutes (1,678 s), 10 of them in the mutant stage.
 
 | Stage | Wall time in `.ci/run` |
 | --- | --- |

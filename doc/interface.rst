@@ -23,8 +23,8 @@ walks and prefetches, and clears the predictor tables. The address table is clea
 128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits
 that the LSU holds on the L2 link are zero during reset. After reset the LSU returns 4 response credits
 and 2 snoop credits to the L2, one pulse per cycle on each from the first cycle after reset, and the L2
-returns its request and data credits once it leaves its own reset. The LSU and its L2 link are one reset
-domain, so the L2 must be reset with the LSU.
+returns its request and data credits once it leaves its own reset. The core, the L2 and the L2 TLB must be
+reset together with the LSU (``specification.rst``, Reset).
 
 Decode lookup and prediction
 ----------------------------
@@ -69,14 +69,13 @@ Decode lookup and prediction
    * - ``o_pred_value``
      - out
      - 64 x 2
-     - The predicted value, already sized and sign- or zero-extended. Late output, valid 0.7 ns into the
-       cycle at WC.
+     - The predicted value, already sized and sign- or zero-extended. Late output (below).
 
 A lookup in cycle D is answered in cycle D+3, on the same lane and with the lookup's decode tag.
 ``o_pred_valid`` is high only for a confident prediction whose value-table entry hit, whose access fits
 in one doubleword, for which the store-set predictor names no store in flight, and which no store or
-atomic in the STQ withholds (the use rule in ``spec_predictor.rst``). A load dispatched before its prediction arrives gets no prediction, and dispatch
-is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
+atomic in the STQ withholds (the use rule in ``spec_predictor.rst``). A load dispatched before its
+prediction arrives gets no prediction, and dispatch is never held for one. Without a value table in the build, ``o_pred_valid`` is always low.
 
 ``o_pred_valid`` and ``o_pred_tag`` come from flops. ``o_pred_value`` comes from the value table's data
 macro through the byte select and sign extension, so it is a late output, valid no later than 0.7 ns
@@ -112,6 +111,12 @@ predicted.
    * - A lookup and a value-table write (a store entering the store buffer, an atomic's write or a
        fill) to the value-table entry it hits, in its P2 cycle (D+2)
      - The lookup makes no prediction. A lookup one cycle later sees the written value.
+   * - A lookup and a clear of the value table (``i_sfence_valid``, or a change of ``i_satp`` or
+       ``i_priv``) in its P2 cycle
+     - The lookup makes no prediction. A later lookup finds none of the entries from before the clear.
+   * - Two lookups that both find a confident entry
+     - Both are prefetch candidates. The prefetch engine takes up to two candidates a cycle and issues at
+       most one prefetch a cycle (``spec_predictor.rst``).
 
 The store-set answer of a lookup is kept under its decode tag until dispatch (``spec_ordering.rst``). A
 load or store must be looked up with its decode tag at least one cycle before it is dispatched, and the tag
@@ -246,6 +251,10 @@ own ports in either order. After the cycle of a flush the core must not issue th
 store that the flush squashed, and the LSU ignores an address or data for an STQ slot that holds no store. A
 load is issued once. If it cannot finish it parks in the LDQ and the LSU replays it by itself. An atomic is
 issued only on the store-address port and, for SC and AMO, the store-data port.
+
+``o_st_issue_ready`` is low in a cycle in which the STQ replays a store through the store-address pipe
+(after a DTLB miss, or an atomic parked behind an older atomic). ``o_st_data_ready`` is high whenever the
+LSU is out of reset.
 
 Writeback
 ---------
@@ -500,7 +509,10 @@ L2 TLB port
      - Leaf PPN, leaf level (0 4 KiB, 1 2 MiB, 2 1 GiB, 3 512 GiB in Sv48) and the leaf PTE bits
        [7:0] (V R W X U G A D).
 
-The walker uses the current ``i_satp``. The LSU does its own permission checks: read needs R (or X with
+The walker uses the current ``i_satp``. A DTLB miss to a page that is already being walked joins that walk
+and sends no request, and a miss that finds both slots busy waits for the next response
+(``spec_translation.rst``). A response presented while ``i_rst_n`` is low is ignored. The LSU does its own
+permission checks: read needs R (or X with
 MXR), write needs W and D, every access needs A, U-mode needs U, and S-mode reaches U pages only with SUM.
 A clear A or D bit is a page fault, because the LSU never sets them. A superpage's low PPN bits are ignored.
 
@@ -528,7 +540,9 @@ Register access
      - 1, 64
      - Read data, in the cycle after the read.
 
-The registers are listed in ``doc/registers.rst`` and in ``sw/gl_lsu_regs.h``.
+The registers are listed in ``doc/registers.rst`` and in ``sw/gl_lsu_regs.h``. That document also gives
+what a read or a write includes when it meets the events of a counter or an error in the same cycle
+(Access, Error log and Event counters).
 
 L2 link
 -------
@@ -632,7 +646,15 @@ receiver returns each credit as a one-cycle pulse.
 
 Every response is taken in the cycle it arrives. A WriteBack request is followed by its two data beats
 on the data channel. A GrantAck follows the last beat of every GrantData and every Grant, also when it
-carries an error. Clean lines are evicted silently.
+carries an error. Clean lines are evicted silently. The L2 may answer any Upgrade with GrantData, and must
+answer it so when its directory no longer shows the L1 holding the line in S under the Upgrade's colour
+(``spec_link.rst``).
+
+When several messages are ready for one channel in a cycle, the request channel sends a GrantAck first,
+then a WriteBack, then a ReadNC or WriteNC, then new reads round-robin over the MSHRs, so the GrantAck of
+an MSHR id always goes out before any later request on that id. On the data channel a snoop response goes
+ahead of write-back beats, and the beats of a WriteBack and of a snoop response may interleave. Snoops are
+answered one at a time, in the order they arrive.
 
 Where requests meet
 -------------------
@@ -662,7 +684,13 @@ Where requests meet
      - Both wait on one MSHR, whether in the same cycle on both pipes or in neighbouring cycles.
    * - Misses and the store buffer's ownership request in one cycle
      - At most one MSHR is allocated per cycle, for the store buffer first, then pipe 0, then pipe 1,
-       then a value prefetch. A load miss that loses replays.
+       then a value prefetch. A load miss to the winner's line shares its MSHR, and a load miss to
+       another line replays.
+   * - Value prefetch and a demand load to one line
+     - A demand miss merges into an MSHR that a prefetch allocated, as into any MSHR of its line and
+       colour that has not taken its first fill beat. A prefetch miss never merges. It allocates only
+       while fewer than four MSHRs are busy and only if it wins the allocation slot, and is dropped
+       otherwise, so a prefetch to a line that a demand miss holds sends no request.
    * - Fill beat and loads
      - A fill beat writes four banks of one way. Loads to the other four banks go ahead in that cycle,
        except in the cycle of a last beat with data, in which no load is granted. A load to the beat's
@@ -693,6 +721,13 @@ Where requests meet
    * - Drain and snoop
      - A drain write re-checks the line state in its own cycle and is performed only under E or M.
        Bytes not written stay in the store buffer, which asks for ownership again.
+   * - Snoop to a store-buffer line that has just got ownership
+     - From the line's ownership fill, or from a drain lookup that finds it in E or M, a snoop to the
+       line waits until the line's bytes are written, for 32 cycles at most, and so do the snoops behind
+       it (``spec_store.rst``, Drain hold).
+   * - Ownership error on a store-buffer line and a store joining that line
+     - The bytes of a store that joins the line in the cycle of the failed fill stay in the store
+       buffer. Every other byte of the line is discarded.
    * - Snoop or eviction and executed loads
      - When a line leaves the cache, the LSU requests a flush from the oldest load that completed with
        data from that line and is younger than the oldest load not yet performed. A load that reaches
@@ -712,19 +747,20 @@ Where requests meet
        training write finds the old entry.
    * - Periodic clear of the store sets and a training write in one cycle
      - The training write stands.
+   * - Periodic clear of the store sets and a lookup in one cycle
+     - The lookup sees the entries as they were before the clear. A lookup in the next cycle finds none.
    * - Two load commits in one cycle and a full address-table update queue
      - Both commits are taken. The training record of the second is discarded, and the queued records
        of its load are marked as wrong, so lookups of that load get no prediction until it has
        retrained. A discarded record with no other record of its load in the queue marks nothing
        (``spec_predictor.rst``, "Queue overflow").
    * - A read and a write of one row of a regfile macro at one edge
-     - The read data is undefined (X in the RAM wrapper's simulation model), and no user takes it. A
-       value-table lookup whose row is written in its P2 cycle makes no prediction. An address-table
-       lookup whose row an update writes in its P0 cycle takes the written entry from the write-through
-       buffer. An address-table update never reads its bank in the cycle in which the update before it
-       writes the same entry, so it never trains on such data. A store-set lookup whose row training
-       writes in its cycle takes the row as training read it, and training's own reads of the id rows
-       never meet a write of their row (``spec_predictor.rst``, ``spec_ordering.rst``).
+     - The read data is undefined (X in the RAM wrapper's simulation model), and no user takes it. The
+       lookups that meet a write of their row are given under Decode lookup and prediction and, for the
+       store sets, in the row on store-set training above. An address-table update never reads its bank
+       in the cycle in which the update before it writes the same entry, and training's own reads of the
+       store-set id rows never meet a write of their row, so neither trains on such data
+       (``spec_predictor.rst``, ``spec_ordering.rst``).
    * - Prefetch fill and store or snoop
      - A value-table fill is dropped if a snoop invalidation or eviction of its cache set, a committed
        store, AMO or SC to its doubleword, or a context change came in the prefetch's LS2 or LS3 cycle or
@@ -733,6 +769,8 @@ Where requests meet
        prediction.
    * - Load and value prefetch on one bank
      - The load goes first, on either pipe. A prefetch also gives way to a waiting drain on its bank.
+       A prefetch enters a load pipe only in a slot that neither a replay nor a core issue wants, so it
+       never lowers ``o_ld_issue_ready``.
    * - Two misses to one line under different colours
      - They do not merge. The second waits for the first fill and then misses again, and the L2 snoops
        out the first copy before it grants the second.

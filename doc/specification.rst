@@ -196,8 +196,8 @@ Every error the LSU can see and its outcome:
    * - GrantData with error for an MSHR with waiting loads
      - The line is not installed. Every load waiting on that MSHR id completes with a load access fault.
    * - Grant or GrantData with error for the store buffer's ownership request
-     - Imprecise. The line's bytes are discarded, matching value-table entries are invalidated, and the
-       error is logged (ERR_INFO 1). A failed Upgrade leaves the line in S.
+     - Imprecise. The line's bytes are discarded, the value table is cleared, and the error is logged
+       (ERR_INFO 1). A failed Upgrade leaves the line in S.
    * - WriteBackAck with error
      - Imprecise. The write-back entry is freed and the error is logged (ERR_INFO 2).
    * - NcAck with error for a WriteNC

@@ -113,7 +113,8 @@ test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the r
      - A four-entry write-through buffer of recent updates serves update reads.
      - Built in ``gl_at_update`` with two entries, which hold the writes of the cycle of a bank read.
        ``vp_tight_loop`` runs a one-load loop against the coverage and accuracy targets. It passes
-       (``make test``). Lookups lost to update reads are not counted. ``vp_record_four`` and
+       (``make test``). The report line of ``gl_at`` counts the lookups lost to update reads, but no
+       test sets a bound on that count. ``vp_record_four`` and
        ``vp_record_fields`` train four and six entries in turn, so updates meet their entries in the
        buffer slots that the next writes push out. They pass (``make tb-tests``).
    * - DR-12
@@ -125,9 +126,9 @@ test``, and a test listed in ``dv/tests/known_failures.txt`` is named with the r
        rule and the store chains, ``gl_at`` took 6,771 um2 (2,202 of it in eight macros), ``gl_vt``
        11,163 um2 and ``gl_vpf`` 665 um2, 14.3% of a 130,471 um2 LSU, and with the store chains 14.1% of
        134,074 um2. After the value table got one write bus (fourth round) the share is 12.68% of
-       132,185 um2 (``gl_at`` 6,625, ``gl_vt`` 9,471, ``gl_vpf`` 662). The fix did not keep the share
-       under the 10% limit. The value table is still near three times the plan's estimate, most of it
-       in its 8,600 flops and the read ports around them.
+       132,185 um2 (``gl_at`` 6,625, ``gl_vt`` 9,471, ``gl_vpf`` 662). The fix alone did not keep the
+       share under the 10% limit. With the changes of the fifth and sixth rounds, ``make synth`` gives
+       9.31% (``gl_at`` 5,809.5, ``gl_vt`` 5,397.4, ``gl_vpf`` 662.3 um2, in the README).
    * - DR-13
      - The prediction leaves no slack before dispatch if it is combinational in the dispatch cycle.
      - medium
@@ -407,7 +408,7 @@ built for each finding and the tests that cover it.
        below the coverage target for that reason.
      - The area per submodule of ``make synth``, which was not run with these tests, and the coverage
        of ``vp_stride_sum2_bu64``, ``vp_stride_sum2_d16``, ``vp_stride_sum2_h24`` and
-       ``vp_stride_sum2_wu8``. The first three are known failures at 20.07%, 36.62% and 34.45%, and
+       ``vp_stride_sum2_wu8``. The first three are known failures at 21.06%, 36.71% and 34.53%, and
        ``vp_stride_sum2_wu8`` reaches 73.47% (``make tb-tests``).
    * - DR-20
      - The draft read "an allocation, else one update record" as if the update waited. A store's update

@@ -1948,16 +1948,20 @@ The environments assume the following:
      - None beyond reset.
 
 Each property was also run against a broken copy of its unit, made by hand in a scratch folder and not
-kept, and each failed there: the FIFO writing at the read pointer, reading at the write pointer, not
-wrapping its pointer, counting pops as pushes or accepting a push when full; the arbiter keeping the
-winner in its mask, never advancing past requester 0, or granting two; the bank arbiter letting pipe 1
-read a clashing bank, granting loads during a tag write, granting the drain on a busy bank, holding
-pipe 0 off a clash or letting a prefetch ignore a drain; the link swapping its data pools, returning
-snoop credits on arrival, returning one response credit too many or an extra one on errors; the
-write-back buffer sending requests before the data or twice, acknowledging after beat 0, or sending the
-low half twice; the line state keeping dirty through a snoop downgrade, or proposing a victim when
-every way is blocked; and the forwarding ignoring the wrapped part of the age range or misplacing the
-boundary.
+kept, and each failed there. The broken copies were:
+
+* the FIFO writing at the read pointer, reading at the write pointer, not wrapping its pointer, counting
+  pops as pushes or accepting a push when full,
+* the arbiter keeping the winner in its mask, never advancing past requester 0, or granting two,
+* the bank arbiter letting pipe 1 read a clashing bank, granting loads during a tag write, granting the
+  drain on a busy bank, holding pipe 0 off a clash or letting a prefetch ignore a drain,
+* the link swapping its data pools, returning snoop credits on arrival, returning one response credit
+  too many or an extra one on errors,
+* the write-back buffer sending requests before the data or twice, acknowledging after beat 0, or
+  sending the low half twice,
+* the line state keeping dirty through a snoop downgrade, or proposing a victim when every way is
+  blocked,
+* the forwarding ignoring the wrapped part of the age range or misplacing the boundary.
 
 The new properties were checked the same way, with SymbiYosys in ``bmc`` mode on copies in a scratch
 folder that were not kept, and each broken copy failed: the flush request moving to a younger load

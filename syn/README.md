@@ -82,7 +82,7 @@ The budgets were measured with ideal clocks, where both ends of a path between u
 
 ### Results
 
-The table gives the figures of `make pnr UNITS=<unit>`, run for one unit at a time with `NUM_CORES=3` on the merged RTL, beside other work on the machine. The port budgets are those of the committed `unit_budgets.txt`, which `make budgets` measured on the netlist of a `make synth` run of the same RTL (127,417 um2, 758,186 cells, worst setup slack 56.6 ps at WC). Slack is in ps, and area in um2.
+The table gives the figures of `make pnr UNITS=<unit>`, run for one unit at a time with `NUM_CORES=3` on the RTL of 8d82586, beside other work on the machine. The port budgets are those of the committed `unit_budgets.txt`, which `make budgets` measured on the netlist of a `make synth` run of the same RTL (127,417 um2, 758,186 cells, worst setup slack 56.6 ps at WC). Slack is in ps, and area in um2.
 
 | unit | size | cells | macros | area | setup WC | setup BC | hold WC | hold BC | DRC | routed | measured by, or reason |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |

@@ -8,7 +8,7 @@ We check the tests by planting one-line faults in the RTL of the units and runni
 
 The first draw covered agu, ldq, stq, sbuf, dc, mshr and l2if, which hold 30 rows between them, 15 control and 15 data. Their control and their data lines are each shuffled once by `shuf` with `seed.bin` as its random source, and the first lines of each list that take a fault become rows. seed.bin is 4,096 bytes from /dev/urandom, taken once, and is the random source of every draw.
 
-The units that landed later get a share of their own, in proportion to their logic lines against those of the first units and at least one row each. Each is shuffled on its own, so adding a unit never moves the rows of another. A share of odd size gives its extra row to the class that has fewer rows among the later units so far. The shares are worked out from the line counts of the tree being drawn, so a unit whose logic grows can gain a row and a share can change class. The table gives the counts of `draw.py` on the tree of 16f3640, where the first units hold 2,850 logic lines. At the first draw they held 2,662, at had 280 lines and three rows (two control, one data) and vt had 108 lines and one data row. On 03224b6 the first units held 2,753.
+The units added later get a share of their own, in proportion to their logic lines against those of the first units and at least one row each. Each is shuffled on its own, so adding a unit never moves the rows of another. A share of odd size gives its extra row to the class that has fewer rows among the later units so far. The shares are worked out from the line counts of the tree being drawn, so a unit whose logic grows can gain a row and a share can change class. The table gives the counts of `draw.py` on the tree of 16f3640, where the first units hold 2,850 logic lines. At the first draw they held 2,662, at had 280 lines and three rows (two control, one data) and vt had 108 lines and one data row. On 03224b6 the first units held 2,753.
 
 | unit | files | logic lines | rows | control | data |
 | --- | --- | --- | --- | --- | --- |
@@ -129,7 +129,6 @@ The latest run of every row was the mutant stage of `.ci/run` on the tree of a7c
 | m48 | at | gl_at.sv | `reg_reset_one_cycle` | killed |
 | m49 | at | gl_at_update.sv | `vp_tight_loop` | killed |
 | m50 | at | gl_at_update.sv | `vp_stride_sum2_wu8` | killed |
-| m51 | vt | gl_vt.sv | `vp_snoop_prefetch` | survived, waived (line since gone) |
 | m52 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed |
 | m53 | vpf | gl_vpf.sv | `vp_stride_sum_d8` | killed |
 | m54 | mdp | gl_mdp.sv | `unit-mdp:random:1` | killed |
@@ -143,7 +142,7 @@ m48 resets `p2_valid_r` of gl_at to ones. P2's other flops have no reset, so aft
 
 ### Earlier runs
 
-The runs before the predictor and store-set units landed were on 2524d17 and found 18 rows killed, m19 equivalent and ten survivors (m07, m09, m20, m34, m35, m37, m39, m41, m43, m44). The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d before any of them ran, and every row was started on that commit with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on the loaded machine, together with `run.sh dc mshr l2if mdp` from a copy. That run was stopped at the end of the working time with eight top-level rows not run.
+The runs before the predictor and store-set units were added were on 2524d17 and found 18 rows killed, m19 equivalent and ten survivors (m07, m09, m20, m34, m35, m37, m39, m41, m43, m44). The rows of at, vt, vpf and mdp (m48 to m55) were drawn and committed on 098323d before any of them ran, and every row was started on that commit with `make mutants MUT_JOBS=3 MUT_BUILD_JOBS=1` on the loaded machine, together with `run.sh dc mshr l2if mdp` from a copy. That run was stopped with eight top-level rows not run.
 
 Later the early decode of L2 responses moved m34's line (`assign o_fill_next_mshr_id = rsp_id;`) out of gl_mshr.sv into gl_mshr_rsp.sv under another name, so m34 left the table as line-gone after it had been killed, and `draw.py` drew m57 in its place. The run marked m37 line-gone, because its text (`behind_unperformed_r <= behind_unperformed;`) has left gl_ldq_order.sv, so `draw.py` dropped it and drew m56 in its place. It also marked m03 and m41 line-gone, wrongly: a line with their text differing only in spacing sits elsewhere in their files, and the runner of that commit compared spacing-free text only, so it found two lines and gave up. The runner now takes an exact match first and ignores spacing only when there is none, finds both, and the two rows are not-run. m07's line is found only because spacing is ignored. No other row was line-gone, no-build, base-fails or timeout.
 

@@ -108,8 +108,7 @@ can write it first. The value predictor (gl_at, gl_vt, gl_vpf in ``rtl/vp``) and
 (gl_mdp) are built as well, and the build options below can leave them out.
 
 The tests known to fail are listed with their reasons in ``dv/tests/known_failures.txt``. The list
-holds store-set runs that see more violations than their test allows and strided kernels whose
-prediction coverage is below the 40% target. The store buffer also has two known weaknesses on ownership
+holds the strided kernels whose prediction coverage is below the 40% target. The store buffer also has two known weaknesses on ownership
 errors, described in ``spec_store.rst``.
 
 Addresses and geometry
@@ -136,19 +135,19 @@ Performance targets
      - Measured by
    * - L1-hit loads and stores sustained on a bank-conflict-free stream
      - 2 loads and 1 store per cycle
-     - ``make test`` (``bank_stream_2l1s``)
+     - ``make test`` (``perf_bank_stream``)
    * - Load-to-use latency
      - 4 cycles
-     - ``make test``
+     - ``make test`` (``perf_load_to_use``, ``dir_chain``)
    * - Fill bandwidth on streaming misses, L2 model at 30 cycles
      - at least 80% of 32 bytes per cycle
-     - ``make test`` (``stream_line_rotate_1m``)
+     - ``make test`` (``perf_fill_bw_rotate``)
    * - Committed loads carrying a used prediction, strided-array kernels
      - at least 40%
-     - ``make test`` (``stride_*`` kernels)
+     - ``make test`` (``vp_stride_*`` kernels and ``vp_tight_loop``)
    * - Used predictions that are correct, all kernels
      - at least 99.5%
-     - ``make test``
+     - ``make test`` (every trace run)
    * - Area of gl_at, gl_vt and gl_vpf
      - at most 10% of the LSU
      - ``make synth``
@@ -168,7 +167,7 @@ is capped at 16 bytes per cycle by the two 8-byte load pipes and is reported wit
 
 The cache-cluster bench (``make unit-dc``, ``bw_stream_miss``) drives the cache with a C++ stand-in for the
 load queue that neither uses the fill notice nor completes loads from the fill, so its figure does not
-measure the design's load queue, and that test is in the known-issues list. The top-level stream
+measure the design's load queue. The top-level stream
 (``make test``, ``perf_fill_bw_rotate``) runs the real load queue.
 
 Errors

@@ -9,9 +9,9 @@ write the cache state. ``make model`` runs both through ``model/run.sh``, outsid
 Rumur generate C, compiles it with ``cc -O2 -mcx16``, runs every configuration on two threads and fails on
 any error, any unhit cover point that the configuration does not list, or a run over five minutes.
 
-The rules listed near the end are the decisions the models needed, and the RTL and the L2 testbench
-model must follow them. The counterexamples after them are the reason for many of the rules, and each
-one is a directed test.
+Writing the models forced a number of decisions, which the RTL and the L2 testbench model must follow.
+They are given as rules under Rules for the specification, and many of them came from a counterexample of
+a model.
 
 Message model
 -------------
@@ -399,7 +399,10 @@ Load pipes and drain:
 Counterexamples and directed tests
 ----------------------------------
 
-Each row is a counterexample and the directed test that covers it. "Writing" marks a counterexample the
+Each row is a counterexample and the directed test that it calls for. Only two of these tests are in the
+test lists under the names given, ``dr15_lookup_victim`` and ``dr16_merge_at_last_beat`` of the
+cache-cluster bench (``make unit-dc``). The other names are not in ``dv/tests/tests.list`` or a unit
+bench's list, and which listed tests reach their cases has not been checked. "Writing" marks a counterexample the
 model reported while we wrote it, before its rule was in. The others are what the model reports when the
 rule is taken out. ``model/run.sh --counterexamples`` takes each rule out of a copy of its model (the run
 name given with each test), drops the copy's cover points so that nothing hides the failure, and checks that
@@ -506,7 +509,7 @@ pipe_snoop, because pipe_drain has no snoops.
    :header-rows: 1
    :widths: 19 17 29 25 10
 
-   * - Test
+   * - Directed test
      - Run name (found)
      - Stimulus
      - Expected outcome

@@ -3,9 +3,8 @@ L2 link protocol
 
 The LSU talks to its private L2 over four channels. Requests and data (write-back beats and snoop
 responses) go from the L1 to the L2, and responses and snoops come back. Every channel is credited, so no
-message is ever refused at the receiver. The signals and encodings are listed in ``interface.rst``. This
-document gives the messages, the credit rules and the rules that settle every race between them. The L2 is
-a testbench model, so the rules marked as the L2's are a contract that the model must keep.
+message is ever refused at the receiver. The signals and encodings are listed in ``interface.rst``. The L2
+is a testbench model, so the rules marked as the L2's are a contract that the model must keep.
 
 Messages
 --------

@@ -2099,7 +2099,7 @@ Results
 ~~~~~~~
 
 The runs below are on the netlist of ``make synth`` on the RTL of 8d82586, with the harness of f208d95.
-The RTL has changed since, and the runs have not been repeated. The netlist has 758,186 cells, of which
+The run on the netlist of a later RTL is given at the end of this section. The netlist has 758,186 cells, of which
 74,073 are flops (all ``DFFHQx4``), with 44 ``fakeram_256x64``, 12 ``fakeregfile_128x64`` and 2
 ``fakeregfile_64x64``. The largest units are ``gl_ldq`` (194,885 cells), ``gl_sbuf`` (121,646) and
 ``gl_dc`` (112,197). Other builds and tests ran on the eight cores beside these runs. Peak memory is the largest resident size of one process of
@@ -2153,10 +2153,10 @@ the target (``/usr/bin/time``).
      - 23,594
      - 184 s
      -
-     - fail, coverage 0.01% against 40% (known failure)
+     - fail, coverage 0.01% against 40% (a known failure at the time)
 
-The unit libraries took from 19 s (``gl_l2if``) to 406 s (``gl_ldq``) each, and the top run with the
-harness 54 s. Sampled every 5 s while the harness was built, the available memory of the machine did not
+In ``make gls-test`` the unit libraries took from 19 s (``gl_l2if``) to 406 s (``gl_ldq``) each, and the
+top run with the harness 54 s. Sampled every 5 s while the harness was built, the available memory of the machine did not
 fall below 12 GB.
 
 To show that the test on the netlist can fail, we tied one flop of the ``gl_l2if`` netlist (bit 5 of
@@ -2168,9 +2168,9 @@ Verilator reports circular combinational logic (``UNOPTFLAT``) between the unit 
 because it cannot see inside a library and so takes every output of a unit to depend on every input.
 The loops settle within the evaluation of a cycle, and the warnings are expected.
 
-Before the netlist was at hand, the build was tried with ``GLS_NETLIST`` set to the design of 8d82586 as
-Yosys elaborates it (``read_slang``, ``proc``, ``bwmuxmap`` and ``write_verilog``, macros as black boxes),
-which has the ports and macro instances of the netlist but no cells. It gave the same results as the
+Before the netlist was at hand, ``make gls-test`` was run with ``GLS_NETLIST`` set to the design of
+8d82586 as Yosys elaborates it (``read_slang``, ``proc``, ``bwmuxmap`` and ``write_verilog``, macros as
+black boxes), which has the ports and macro instances of the netlist but no cells. It gave the same results as the
 netlist:
 
 .. list-table::
@@ -2188,7 +2188,7 @@ netlist:
    * - ``gls_vp_stride_sum_d8``
      - 23,594
      - 54 s
-     - fail, coverage 0.01% against 40% (known failure)
+     - fail, coverage 0.01% against 40% (a known failure at the time)
 
 In ``gls_vp_stride_sum_d8``, on the netlist and on the elaborated design alike, the address table read a
 row in the cycle in which its update stage wrote that row 16,361 times, in bank 1. The RTL wrapper

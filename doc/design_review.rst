@@ -1,10 +1,13 @@
 Design review
 =============
 
+First and second rounds: the architecture plan and miss allocation in LS4
+--------------------------------------------------------------------------
+
 The architecture plan was reviewed before design work. Each reviewer worked concrete cases through the
 plan (operations meeting on one state, full queues, errors and resets in mid-operation) and recomputed its
 budgets, and reported only faults that could be shown with a failing case. A second reading of the plan
-added the cases marked R2. A second round, after the first synthesis missed setup at 425 MHz by 730 ps
+added the cases marked R2. A second round, after the first ``make synth`` run missed setup at 425 MHz by 730 ps
 on the LS3 miss allocation, reviewed the move of allocation into LS4 and the value-table fill without the
 prefetch engine, and added DR-14 to DR-18. The plan was fixed for every finding below. The last column
 names the test or run that covers the case. Where it gives a result, that is from the last full ``make
@@ -305,9 +308,9 @@ address table's use rule and is handled in the predictor.
 Fourth round: value-table write bus and registered flush routes
 ---------------------------------------------------------------
 
-The second synthesis left the predictor at 14.1% of the LSU and setup 769 ps short, so the value table was
-given one update record and one data write bus, its eviction was registered, and the head atomic's
-ownership request, the drain refusal and the counter events were taken from registers. A reviewer with
+The second ``make synth`` run left the predictor at 14.1% of the LSU and setup 769 ps short, so the value
+table was given one update record and one data write bus, its eviction was registered, and the head
+atomic's ownership request, the drain refusal and the counter events were taken from registers. A reviewer with
 only the requirements, the plan, the specification and the two change proposals worked cases through
 them by hand. The table gives what was built for each finding.
 

@@ -94,7 +94,7 @@ The cache helps only some rows. m15 and m45 compiled one or two of the 66 files 
 
 ## Status
 
-The latest run of every row was the mutant stage of `.ci/run` on the tree of a7c8f29, with all eight cores shared with a synthesis and a layout. It took 703 s. Every test of the table passed on the unmodified tree. Of the 39 rows, 36 were killed and m19, m20 and m41 were proved equivalent by eqy. No row survived, none is waived, and no row was line-gone, no-build, base-fails or timeout. In the run before it, on c35b8eb, m60 survived `vp_snoop_prefetch`, which has no coverage floor, and it was then given `vp_stride_sum_d8` (see Rows drawn on 16f3640).
+The latest run of every row was the mutant stage (`make mutants`) of `.ci/run` on the tree of a7c8f29, with all eight cores shared with a synthesis and a layout. It took 703 s. Every test of the table passed on the unmodified tree. Of the 39 rows, 36 were killed and m19, m20 and m41 were proved equivalent by eqy. No row survived, none is waived, and no row was line-gone, no-build, base-fails or timeout. In the run before it, on c35b8eb, m60 survived `vp_snoop_prefetch`, which has no coverage floor, and it was then given `vp_stride_sum_d8` (see Rows drawn on 16f3640).
 
 | id | unit | file | test | status |
 | --- | --- | --- | --- | --- |

@@ -646,9 +646,9 @@ receiver returns each credit as a one-cycle pulse.
 
 Every response is taken in the cycle it arrives. A WriteBack request is followed by its two data beats
 on the data channel. A GrantAck follows the last beat of every GrantData and every Grant, also when it
-carries an error. Clean lines are evicted silently. The L2 may answer any Upgrade with GrantData, and must
-answer it so when its directory no longer shows the L1 holding the line in S under the Upgrade's colour
-(``spec_link.rst``).
+carries an error. Clean lines are evicted silently. The L2 answers an Upgrade with a Grant only while its
+directory shows the L1 holding the line in S under the Upgrade's colour, and with GrantData otherwise
+(``spec_link.rst``). The LSU takes GrantData as the answer to any Upgrade.
 
 When several messages are ready for one channel in a cycle, the request channel sends a GrantAck first,
 then a WriteBack, then a ReadNC or WriteNC, then new reads round-robin over the MSHRs, so the GrantAck of

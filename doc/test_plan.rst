@@ -761,8 +761,11 @@ ran once on benches built with the points: the whole list on the nine harnesses 
 reached 212 of the 221 cover points, and the other nine are listed in
 ``dv/coverage/known_uncovered.txt``. Three points of the store-set checker were added afterwards, and
 ``make unit-mdp cov-report`` then reached 215 of 224 over the new store-set data and the data of the
-other benches from that run. The places that no test reaches are listed below, so that tests can
-be written for them.
+other benches from that run. The ``make coverage`` stage of ``.ci/run`` on the RTL of 59f3b9b reached
+98.6% of the line points (1,032 of 1,047), 99.5% of the branch points (1,106 of 1,112) and 217 of the
+226 cover properties, with the other nine in ``dv/coverage/known_uncovered.txt``. Its figures per unit
+are not recorded here, so the table above and the list below are those of c242ff7. The places that no test reaches are listed below, so
+that tests can be written for them.
 
 .. list-table::
    :header-rows: 1
@@ -1948,16 +1951,20 @@ The environments assume the following:
      - None beyond reset.
 
 Each property was also run against a broken copy of its unit, made by hand in a scratch folder and not
-kept, and each failed there: the FIFO writing at the read pointer, reading at the write pointer, not
-wrapping its pointer, counting pops as pushes or accepting a push when full; the arbiter keeping the
-winner in its mask, never advancing past requester 0, or granting two; the bank arbiter letting pipe 1
-read a clashing bank, granting loads during a tag write, granting the drain on a busy bank, holding
-pipe 0 off a clash or letting a prefetch ignore a drain; the link swapping its data pools, returning
-snoop credits on arrival, returning one response credit too many or an extra one on errors; the
-write-back buffer sending requests before the data or twice, acknowledging after beat 0, or sending the
-low half twice; the line state keeping dirty through a snoop downgrade, or proposing a victim when
-every way is blocked; and the forwarding ignoring the wrapped part of the age range or misplacing the
-boundary.
+kept, and each failed there. The broken copies were:
+
+* the FIFO writing at the read pointer, reading at the write pointer, not wrapping its pointer, counting
+  pops as pushes or accepting a push when full,
+* the arbiter keeping the winner in its mask, never advancing past requester 0, or granting two,
+* the bank arbiter letting pipe 1 read a clashing bank, granting loads during a tag write, granting the
+  drain on a busy bank, holding pipe 0 off a clash or letting a prefetch ignore a drain,
+* the link swapping its data pools, returning snoop credits on arrival, returning one response credit
+  too many or an extra one on errors,
+* the write-back buffer sending requests before the data or twice, acknowledging after beat 0, or
+  sending the low half twice,
+* the line state keeping dirty through a snoop downgrade, or proposing a victim when every way is
+  blocked,
+* the forwarding ignoring the wrapped part of the age range or misplacing the boundary.
 
 The new properties were checked the same way, with SymbiYosys in ``bmc`` mode on copies in a scratch
 folder that were not kept, and each broken copy failed: the flush request moving to a younger load
@@ -2095,7 +2102,7 @@ Results
 ~~~~~~~
 
 The runs below are on the netlist of ``make synth`` on the RTL of 8d82586, with the harness of f208d95.
-The RTL has changed since, and the runs have not been repeated. The netlist has 758,186 cells, of which
+The run on the netlist of a later RTL is given at the end of this section. The netlist has 758,186 cells, of which
 74,073 are flops (all ``DFFHQx4``), with 44 ``fakeram_256x64``, 12 ``fakeregfile_128x64`` and 2
 ``fakeregfile_64x64``. The largest units are ``gl_ldq`` (194,885 cells), ``gl_sbuf`` (121,646) and
 ``gl_dc`` (112,197). Other builds and tests ran on the eight cores beside these runs. Peak memory is the largest resident size of one process of
@@ -2149,10 +2156,10 @@ the target (``/usr/bin/time``).
      - 23,594
      - 184 s
      -
-     - fail, coverage 0.01% against 40% (known failure)
+     - fail, coverage 0.01% against 40% (a known failure at the time)
 
-The unit libraries took from 19 s (``gl_l2if``) to 406 s (``gl_ldq``) each, and the top run with the
-harness 54 s. Sampled every 5 s while the harness was built, the available memory of the machine did not
+In ``make gls-test`` the unit libraries took from 19 s (``gl_l2if``) to 406 s (``gl_ldq``) each, and the
+top run with the harness 54 s. Sampled every 5 s while the harness was built, the available memory of the machine did not
 fall below 12 GB.
 
 To show that the test on the netlist can fail, we tied one flop of the ``gl_l2if`` netlist (bit 5 of
@@ -2164,9 +2171,9 @@ Verilator reports circular combinational logic (``UNOPTFLAT``) between the unit 
 because it cannot see inside a library and so takes every output of a unit to depend on every input.
 The loops settle within the evaluation of a cycle, and the warnings are expected.
 
-Before the netlist was at hand, the build was tried with ``GLS_NETLIST`` set to the design of 8d82586 as
-Yosys elaborates it (``read_slang``, ``proc``, ``bwmuxmap`` and ``write_verilog``, macros as black boxes),
-which has the ports and macro instances of the netlist but no cells. It gave the same results as the
+Before the netlist was at hand, ``make gls-test`` was run with ``GLS_NETLIST`` set to the design of
+8d82586 as Yosys elaborates it (``read_slang``, ``proc``, ``bwmuxmap`` and ``write_verilog``, macros as
+black boxes), which has the ports and macro instances of the netlist but no cells. It gave the same results as the
 netlist:
 
 .. list-table::
@@ -2184,7 +2191,7 @@ netlist:
    * - ``gls_vp_stride_sum_d8``
      - 23,594
      - 54 s
-     - fail, coverage 0.01% against 40% (known failure)
+     - fail, coverage 0.01% against 40% (a known failure at the time)
 
 In ``gls_vp_stride_sum_d8``, on the netlist and on the elaborated design alike, the address table read a
 row in the cycle in which its update stage wrote that row 16,361 times, in bank 1. The RTL wrapper

@@ -474,7 +474,10 @@ Translation and control
 The core holds FENCE and SFENCE.VMA until ``o_store_path_empty`` is high and dispatches nothing younger
 until they commit. It changes ``i_satp`` and ``i_priv`` only when the LSU holds no uncommitted access, as
 after such a fence. SFENCE.VMA and a change of ``i_satp`` make every walk in flight stale, so its result
-is not installed.
+is not installed. This includes a walk response in the cycle of ``i_sfence_valid`` or of the new ``i_satp``
+value, and a response in the cycle before, whose install would fall in that cycle. Such a response is neither
+installed nor recorded as a fault, whatever the fence's address and ASID, and the accesses waiting for it
+miss again and start a new walk (``spec_translation.rst``).
 
 L2 TLB port
 -----------

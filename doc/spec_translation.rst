@@ -95,10 +95,12 @@ SFENCE.VMA invalidates entries as follows, and marks every walk in flight stale.
      - Every non-global entry of the ASID whose page covers the address.
 
 A change of satp invalidates every entry and marks every walk in flight stale. Both SFENCE.VMA and a satp
-change also clear every fault record, and a walk allocated in the same cycle counts as in flight. A stale
-response is neither installed nor recorded as a fault, but it still wakes its waiters, which miss again and
-start a new walk under the current state. Without this, a wrong-path walk that was in flight across an
-SFENCE.VMA could install a translation that the fence had removed.
+change also clear every fault record, and a walk allocated in the same cycle counts as in flight. A response
+that arrives in the cycle of the SFENCE.VMA or satp change, or whose install cycle is that cycle, is stale as
+well, whatever the fence's address and ASID. A stale response is neither installed nor recorded as a fault,
+but it still wakes its waiters, which miss again and start a new walk under the current state. Without this,
+a wrong-path walk that was in flight across an SFENCE.VMA could install a translation that the fence had
+removed.
 
 Reset
 -----

@@ -111,9 +111,12 @@ predicted.
    * - A lookup and a value-table write (a store entering the store buffer, an atomic's write or a
        fill) to the value-table entry it hits, in its P2 cycle (D+2)
      - The lookup makes no prediction. A lookup one cycle later sees the written value.
-   * - A lookup and a clear of the value table (``i_sfence_valid``, or a change of ``i_satp`` or
-       ``i_priv``) in its P2 cycle
-     - The lookup makes no prediction. A later lookup finds none of the entries from before the clear.
+   * - A lookup and a clear of the value table in its P2 cycle. The clear comes in the cycle in which
+       ``i_sfence_valid`` is high or ``i_satp`` or ``i_priv`` first differs from its value in the cycle
+       before.
+     - The lookup makes no prediction, and a lookup with a later P2 cycle finds none of the entries from
+       before the clear. A lookup with an earlier P2 cycle is answered from the old entries, in the clear
+       cycle at the latest, and a load that uses that value has it checked like any other prediction.
    * - Two lookups that both find a confident entry
      - Both are prefetch candidates. The prefetch engine takes up to two candidates a cycle and issues at
        most one prefetch a cycle (``spec_predictor.rst``).

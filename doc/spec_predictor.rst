@@ -602,7 +602,8 @@ holds data older than the last committed store, atomic or snoop to its doublewor
    * - SnpShared
      - None.
    * - satp write, SFENCE.VMA, privilege change
-     - Every entry is cleared, and a lookup in that cycle misses.
+     - Every entry is cleared at the end of the cycle in which ``i_sfence_valid`` is high or ``i_satp``
+       or ``i_priv`` first differs from its value in the cycle before, and a lookup in that cycle misses.
    * - Ownership error in the store buffer
      - Every entry is cleared.
 

@@ -663,7 +663,8 @@ Value prefetch engine
 The prefetch engine takes the prefetch address of every prediction made at confidence 7, whether or not
 the VT hit, and registers it. In the next cycle it drops the address if the VT or one of its 8 entries
 already holds that doubleword, or if all 8 entries are busy. Otherwise an entry takes it. Up to two
-candidates are taken per cycle.
+candidates are taken per cycle, lane 0 first, so a lane 1 candidate for the doubleword of lane 0 is dropped
+as covered, and with one entry free lane 0 takes it and lane 1 is dropped.
 
 An entry is idle, ready to issue, in the pipe, or waiting for a fill. The lowest ready entry issues the
 aligned doubleword on gl_agu's prefetch port, which places it in a load-pipe slot that neither a replay

@@ -251,9 +251,13 @@ takes an access fault. A load pipe drops ``o_ld_issue_ready`` in a cycle in whic
 load through it. Both load pipes drop it in a cycle in which the last beat of a fill with data is written
 into the cache, because no load can get a tag port in that cycle. A store's address and data arrive on their
 own ports in either order. After the cycle of a flush the core must not issue the address or the data of a
-store that the flush squashed, and the LSU ignores an address or data for an STQ slot that holds no store. A
-load is issued once. If it cannot finish it parks in the LDQ and the LSU replays it by itself. An atomic is
-issued only on the store-address port and, for SC and AMO, the store-data port.
+store that the flush squashed, and the LSU ignores an address or data for an STQ slot that holds no store.
+Loads differ. A load issued in the cycle of the flush that squashes it is dropped, but from the next cycle on
+the core must not issue a squashed load, also while its LDQ slot is still free. Such an issue is a protocol
+error, caught by an assertion, because the slot can be dispatched again from that cycle on and the issue
+would then run as the new load. A load is issued once. If it cannot finish it parks in the LDQ and the LSU
+replays it by itself. An atomic is issued only on the store-address port and, for SC and AMO, the
+store-data port.
 
 ``o_st_issue_ready`` is low in a cycle in which the STQ replays a store through the store-address pipe
 (after a DTLB miss, or an atomic parked behind an older atomic). ``o_st_data_ready`` is high whenever the

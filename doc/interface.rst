@@ -18,6 +18,11 @@ link credit is returned. ``o_disp_ld_ready`` stays low in the first cycle after 
 offered in that time is not taken. An access offered in the first cycle in which a ready output is high is
 taken normally.
 
+Inputs without a ready are ignored while ``i_rst_n`` is low. These are the load commits, ``i_flush_valid``,
+the decode lookups, ``i_sfence_valid``, L2 responses, snoops and credits, and walk responses. The core, the
+L2 and the L2 TLB need not hold them low. A message that the L2 or the L2 TLB sends in that time is lost,
+which is one reason why both must be reset with the LSU.
+
 Reset invalidates every cache line (dirty data is lost), empties every queue and the store buffer, cancels
 walks and prefetches, and clears the predictor tables. The address table is cleared by a sweep in the
 128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits

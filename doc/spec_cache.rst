@@ -265,7 +265,8 @@ a state that shows the reservation of X.
      - A new MSHR was allocated for the miss.
      - The fill of that MSHR id (WAIT_FILL).
    * - MISS_LINE_BUSY
-     - The line is held by an MSHR under another colour, or by one with 8 merged loads.
+     - The line is held by an MSHR under another colour, or by one with 8 merged loads. When both pipes
+       would merge into an MSHR with 7, pipe 0 merges and pipe 1 gets this result.
      - The fill of that MSHR id (WAIT_LINE_BUSY).
    * - MISS_FULL
      - The line is in the write-back buffer, no MSHR is free, there is no victim, or the victim is dirty

@@ -18,6 +18,11 @@ link credit is returned. ``o_disp_ld_ready`` stays low in the first cycle after 
 offered in that time is not taken. An access offered in the first cycle in which a ready output is high is
 taken normally.
 
+Inputs without a ready are ignored while ``i_rst_n`` is low. These are the load commits, ``i_flush_valid``,
+the decode lookups, ``i_sfence_valid``, L2 responses, snoops and credits, and walk responses. The core, the
+L2 and the L2 TLB need not hold them low. A message that the L2 or the L2 TLB sends in that time is lost,
+which is one reason why both must be reset with the LSU.
+
 Reset invalidates every cache line (dirty data is lost), empties every queue and the store buffer, cancels
 walks and prefetches, and clears the predictor tables. The address table is cleared by a sweep in the
 128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits
@@ -111,9 +116,12 @@ predicted.
    * - A lookup and a value-table write (a store entering the store buffer, an atomic's write or a
        fill) to the value-table entry it hits, in its P2 cycle (D+2)
      - The lookup makes no prediction. A lookup one cycle later sees the written value.
-   * - A lookup and a clear of the value table (``i_sfence_valid``, or a change of ``i_satp`` or
-       ``i_priv``) in its P2 cycle
-     - The lookup makes no prediction. A later lookup finds none of the entries from before the clear.
+   * - A lookup and a clear of the value table in its P2 cycle. The clear comes in the cycle in which
+       ``i_sfence_valid`` is high or ``i_satp`` or ``i_priv`` first differs from its value in the cycle
+       before.
+     - The lookup makes no prediction, and a lookup with a later P2 cycle finds none of the entries from
+       before the clear. A lookup with an earlier P2 cycle is answered from the old entries, in the clear
+       cycle at the latest, and a load that uses that value has it checked like any other prediction.
    * - Two lookups that both find a confident entry
      - Both are prefetch candidates. The prefetch engine takes up to two candidates a cycle and issues at
        most one prefetch a cycle (``spec_predictor.rst``).
@@ -248,9 +256,13 @@ takes an access fault. A load pipe drops ``o_ld_issue_ready`` in a cycle in whic
 load through it. Both load pipes drop it in a cycle in which the last beat of a fill with data is written
 into the cache, because no load can get a tag port in that cycle. A store's address and data arrive on their
 own ports in either order. After the cycle of a flush the core must not issue the address or the data of a
-store that the flush squashed, and the LSU ignores an address or data for an STQ slot that holds no store. A
-load is issued once. If it cannot finish it parks in the LDQ and the LSU replays it by itself. An atomic is
-issued only on the store-address port and, for SC and AMO, the store-data port.
+store that the flush squashed, and the LSU ignores an address or data for an STQ slot that holds no store.
+Loads differ. A load issued in the cycle of the flush that squashes it is dropped, but from the next cycle on
+the core must not issue a squashed load, also while its LDQ slot is still free. Such an issue is a protocol
+error, caught by an assertion, because the slot can be dispatched again from that cycle on and the issue
+would then run as the new load. A load is issued once. If it cannot finish it parks in the LDQ and the LSU
+replays it by itself. An atomic is issued only on the store-address port and, for SC and AMO, the
+store-data port.
 
 ``o_st_issue_ready`` is low in a cycle in which the STQ replays a store through the store-address pipe
 (after a DTLB miss, or an atomic parked behind an older atomic). ``o_st_data_ready`` is high whenever the
@@ -474,7 +486,10 @@ Translation and control
 The core holds FENCE and SFENCE.VMA until ``o_store_path_empty`` is high and dispatches nothing younger
 until they commit. It changes ``i_satp`` and ``i_priv`` only when the LSU holds no uncommitted access, as
 after such a fence. SFENCE.VMA and a change of ``i_satp`` make every walk in flight stale, so its result
-is not installed.
+is not installed. This includes a walk response in the cycle of ``i_sfence_valid`` or of the new ``i_satp``
+value, and a response in the cycle before, whose install would fall in that cycle. Such a response is neither
+installed nor recorded as a fault, whatever the fence's address and ASID, and the accesses waiting for it
+miss again and start a new walk (``spec_translation.rst``).
 
 L2 TLB port
 -----------

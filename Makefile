@@ -14,8 +14,18 @@ all: lint elab test
 # Verilator -Wall and slang on every build, one job each. Waivers sit beside the code they cover
 LINT_TARGETS := $(patsubst rtl/builds/gl_lsu_%.f,lint-%,$(BUILDS))
 .PHONY: $(LINT_TARGETS)
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) lint-format
 	@echo "lint: $(words $(BUILDS)) builds clean"
+
+# Verible's formatting (column limit 100) on every RTL file
+VERIBLE_FORMAT ?= verible-verilog-format
+RTL_SOURCES := $(sort $(shell find rtl -name '*.sv'))
+.PHONY: lint-format
+lint-format:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@bad=0; for file in $(RTL_SOURCES); do \
+	  $(VERIBLE_FORMAT) --verify $$file >/dev/null 2>&1 || { echo "not in Verible format: $$file"; bad=1; }; \
+	done; [ $$bad = 0 ] && echo "lint: $(words $(RTL_SOURCES)) RTL files in Verible format"
 
 $(LINT_TARGETS): lint-%:
 	@echo "lint rtl/builds/gl_lsu_$*.f"

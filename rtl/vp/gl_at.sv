@@ -70,10 +70,6 @@ module gl_at
 );
 
   localparam int BYTE_BITS = 8;
-  localparam int HALF_BITS = 16;
-  localparam int WORD_BITS = 32;
-  localparam int BYTE_SHIFT = $clog2(BYTE_BITS);
-  localparam int BIT_OFFSET_WIDTH = DW_OFFSET_WIDTH + BYTE_SHIFT;
   localparam int PF_OFFSET_WIDTH = STRIDE_WIDTH + PF_DIST_WIDTH;
   localparam int SUM_ROWS = COUNT_WIDTH + 2;
   localparam int LOW_WIDTH = STRIDE_WIDTH + COUNT_WIDTH;
@@ -137,9 +133,12 @@ module gl_at
   // Prediction flops
   logic [DEC_LOADS-1:0] pred_valid_r;
   dec_tag_t pred_tag_r[DEC_LOADS];
-  logic [DW_OFFSET_WIDTH-1:0] pred_offset_r[DEC_LOADS];
-  mem_size_e pred_size_r[DEC_LOADS];
-  logic [DEC_LOADS-1:0] pred_signed_r;
+  byte_mask_t pred_byte_select_r[DEC_LOADS][DW_BYTES];
+  byte_mask_t pred_sign_select_r[DEC_LOADS];
+  byte_mask_t pred_fill_r[DEC_LOADS];
+  byte_mask_t byte_select_nxt[DEC_LOADS][DW_BYTES];
+  byte_mask_t sign_select_nxt[DEC_LOADS];
+  byte_mask_t fill_nxt[DEC_LOADS];
 
   // Stores looked up but not dispatched, by decode tag
   logic [WINDOW_DEPTH-1:0] store_window_r;
@@ -511,42 +510,60 @@ module gl_at
     end
   end
 
+  // Byte selects for D+3
+  // The offset, size and sign are decoded here into one-hot selects, so that in D+3
+  // every result byte is one AND-OR over the macro's bytes and the sign bit is
+  // picked beside them rather than from the aligned value.
+  always_comb begin
+    for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      logic [DW_OFFSET_WIDTH-1:0] offset;
+      byte_mask_t kept;
+      logic extend;
+      offset = p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0];
+      kept   = size_mask(p2_size_r[lane], '0);
+      extend = p2_signed_r[lane] && (p2_size_r[lane] != SIZE_D);
+      for (int result = 0; result < DW_BYTES; result++) begin
+        for (int source = 0; source < DW_BYTES; source++) begin
+          byte_select_nxt[lane][result][source] = kept[result] && (source == result + int'(offset));
+        end
+      end
+      sign_select_nxt[lane] = extend ?
+          size_mask(p2_size_r[lane], offset) & ~(size_mask(p2_size_r[lane], offset) >> 1) : '0;
+      fill_nxt[lane] = extend ? ~kept : '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       pred_tag_r[lane] <= p2_dec_tag_r[lane];
-      pred_offset_r[lane] <= p2_pred_va_r[lane][DW_OFFSET_WIDTH-1:0];
-      pred_size_r[lane] <= p2_size_r[lane];
+      pred_byte_select_r[lane] <= byte_select_nxt[lane];
+      pred_sign_select_r[lane] <= sign_select_nxt[lane];
+      pred_fill_r[lane] <= fill_nxt[lane];
     end
-    pred_signed_r <= p2_signed_r;
   end
 
   assign o_pred_valid = pred_valid_r;
   assign o_pred_tag   = pred_tag_r;
 
-  // D+3: byte select, size and sign behind the macro. This is a late output, valid about
+  // D+3: byte select and sign behind the macro. This is a late output, valid about
   // 0.7 ns into the cycle at WC, and the SDC gives it its own output delay.
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      xlen_t aligned;
-      logic  sign_fill;
-      aligned = i_vt_lookup_data[lane] >> (BIT_OFFSET_WIDTH'(pred_offset_r[lane]) << BYTE_SHIFT);
-      o_pred_value[lane] = aligned;
-      sign_fill = 1'b0;
-      case (pred_size_r[lane])
-        SIZE_B: begin
-          sign_fill = pred_signed_r[lane] && aligned[BYTE_BITS-1];
-          o_pred_value[lane][XLEN-1:BYTE_BITS] = {(XLEN - BYTE_BITS) {sign_fill}};
+      logic sign;
+      sign = 1'b0;
+      for (int source = 0; source < DW_BYTES; source++) begin
+        sign |= pred_sign_select_r[lane][source] &&
+            i_vt_lookup_data[lane][source*BYTE_BITS+BYTE_BITS-1];
+      end
+      for (int result = 0; result < DW_BYTES; result++) begin
+        logic [BYTE_BITS-1:0] value_byte;
+        value_byte = {BYTE_BITS{pred_fill_r[lane][result] && sign}};
+        for (int source = 0; source < DW_BYTES; source++) begin
+          value_byte |= {BYTE_BITS{pred_byte_select_r[lane][result][source]}} &
+              i_vt_lookup_data[lane][source*BYTE_BITS+:BYTE_BITS];
         end
-        SIZE_H: begin
-          sign_fill = pred_signed_r[lane] && aligned[HALF_BITS-1];
-          o_pred_value[lane][XLEN-1:HALF_BITS] = {(XLEN - HALF_BITS) {sign_fill}};
-        end
-        SIZE_W: begin
-          sign_fill = pred_signed_r[lane] && aligned[WORD_BITS-1];
-          o_pred_value[lane][XLEN-1:WORD_BITS] = {(XLEN - WORD_BITS) {sign_fill}};
-        end
-        default: ;
-      endcase
+        o_pred_value[lane][result*BYTE_BITS+:BYTE_BITS] = value_byte;
+      end
     end
   end
 

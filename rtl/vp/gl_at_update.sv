@@ -385,21 +385,15 @@ module gl_at_update
   end
 
   // Write-through buffer
+  // Both slots are written when both lanes write, and a single write pushes the
+  // newer slot down to the older one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wtb_valid_r <= '0;
-    end else begin
-      if (write[0] && write[1]) begin
-        wtb_valid_r[1:0] <= 2'b11;
-        for (int i = 2; i < WTB_DEPTH; i++) begin
-          wtb_valid_r[i] <= wtb_valid_r[i-2];
-        end
-      end else if (write[0] || write[1]) begin
-        wtb_valid_r[0] <= 1'b1;
-        for (int i = 1; i < WTB_DEPTH; i++) begin
-          wtb_valid_r[i] <= wtb_valid_r[i-1];
-        end
-      end
+    end else if (write[0] && write[1]) begin
+      wtb_valid_r <= '1;
+    end else if (write[0] || write[1]) begin
+      wtb_valid_r <= {wtb_valid_r[0], 1'b1};
     end
   end
 
@@ -409,17 +403,11 @@ module gl_at_update
       wtb_entry_r[0] <= result[1];
       wtb_index_r[1] <= u1_rec_r[0].index;
       wtb_entry_r[1] <= result[0];
-      for (int i = 2; i < WTB_DEPTH; i++) begin
-        wtb_index_r[i] <= wtb_index_r[i-2];
-        wtb_entry_r[i] <= wtb_entry_r[i-2];
-      end
     end else if (write[0] || write[1]) begin
       wtb_index_r[0] <= write[1] ? u1_rec_r[1].index : u1_rec_r[0].index;
       wtb_entry_r[0] <= write[1] ? result[1] : result[0];
-      for (int i = 1; i < WTB_DEPTH; i++) begin
-        wtb_index_r[i] <= wtb_index_r[i-1];
-        wtb_entry_r[i] <= wtb_entry_r[i-1];
-      end
+      wtb_index_r[1] <= wtb_index_r[0];
+      wtb_entry_r[1] <= wtb_entry_r[0];
     end
   end
 
@@ -618,6 +606,10 @@ module gl_at_update
 
   a_urgent_updates_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) urgent |-> pop[0]);
+
+  if (WTB_DEPTH != UPDATE_LANES) begin : g_buffer_depth_check
+    $error("gl_at_update: the write-through buffer holds one slot per update lane");
+  end
 `endif
 
 endmodule

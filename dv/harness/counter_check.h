@@ -276,6 +276,8 @@ inline std::string check_counters(const uint64_t (&value)[COUNTERS], uint64_t bu
   } else {
     for (unsigned counter : {CNT_PRED_MADE, CNT_PRED_USED, CNT_PRED_WRONG, CNT_VT_HITS})
       exactly(counter, 0, "no value predictor in the build");
+    if (ports.predictions)
+      failures.fail(cycle, "counters", "o_pred_valid high " + text(ports.predictions) + " times in a build without a value table");
   }
 
   // Prefetch engine

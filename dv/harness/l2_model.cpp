@@ -228,6 +228,12 @@ void L2Model::owe_credit(Credit &credit, unsigned count) {
 bool L2Model::pick_error(uint8_t rsp_op, uint8_t req_op, uint64_t line_addr) {
   uint64_t nth = rsp_count_[rsp_op]++;
   if (req_op == REQ_READ_UNIQUE || req_op == REQ_UPGRADE) {
+    const std::vector<uint64_t> &lines = config_.ownership_error_lines;
+    if (std::find(lines.begin(), lines.end(), line_addr) != lines.end() &&
+        ownership_error_lines_done_.insert(line_addr).second) {
+      ownership_count_++;
+      return true;
+    }
     uint64_t grant = ownership_count_++;
     if (std::find(config_.ownership_errors.begin(), config_.ownership_errors.end(), grant) !=
         config_.ownership_errors.end())
@@ -414,6 +420,7 @@ void L2Model::take_request(const LsuToL2 &in) {
       job.req_op = op;
       job.line = line_addr;
       job.nc = true;
+      job.addr = addr;
       RspMessage message;
       message.id = id;
       message.error = pick_error(op == REQ_WRITE_NC ? RSP_NC_ACK : RSP_NC_DATA, op, line_addr);
@@ -542,6 +549,7 @@ void L2Model::finish_writeback(uint8_t id) {
   message.error = pick_error(RSP_WB_ACK, REQ_WRITEBACK, writeback.line);
   job.messages.push_back(message);
   job.ready = cycle_ + std::max(1u, config_.latency / 3);
+  if (config_.wback_error_behind_own) job.held_until = job.ready + 100;
   schedule(job, 0);
 }
 
@@ -760,12 +768,28 @@ void L2Model::schedule(RspJob job, unsigned latency) {
 
 void L2Model::send_response() {
   if (rsp_credits_ <= int(LSU_RSP_CREDITS - config_.rsp_credit_use)) return;
+
+  // Unexpected NcAck
+  if (cycle_ >= config_.protocol_error_at && protocol_error_sent_ == UINT64_MAX && current_job_ < 0 && !nc_busy_) {
+    protocol_error_sent_ = cycle_;
+    rsp_credits_--;
+    out_.rsp_valid = true;
+    out_.rsp_op = RSP_NC_ACK;
+    out_.rsp_id = NC_ID;
+    out_.rsp_state = 0;
+    out_.rsp_error = false;
+    out_.rsp_beat = false;
+    out_.rsp_data = Beat{};
+    return;
+  }
+
   int pick = -1;
   if (current_job_ >= 0 && !config_.beat_gap) {
     pick = current_job_;
   } else {
     for (size_t i = 0; i < jobs_.size(); i++) {
       if (jobs_[i].ready > cycle_) continue;
+      if (jobs_[i].held_until > cycle_) continue;
       if (pick < 0 || jobs_[i].ready < jobs_[size_t(pick)].ready ||
           (jobs_[i].ready == jobs_[size_t(pick)].ready && jobs_[i].seq < jobs_[size_t(pick)].seq))
         pick = int(i);
@@ -792,6 +816,7 @@ void L2Model::send_response() {
     event.req_op = job.req_op;
     event.id = message.id;
     event.line = job.line;
+    event.addr = job.nc ? job.addr : job.line << LINE_SHIFT;
     error_log_.push_back(event);
     stats_.errors_injected++;
   }
@@ -815,6 +840,14 @@ void L2Model::send_response() {
 
   // Last message of the job
   current_job_ = -1;
+  bool ownership = job.req_op == REQ_READ_UNIQUE || job.req_op == REQ_UPGRADE;
+  if (job.grant && ownership && job.messages.back().error)
+    for (RspJob &held : jobs_)
+      if (held.held_until > cycle_) {
+        held.held_until = 0;
+        held.ready = 0;
+        held.messages.back().error = true;
+      }
   if (job.grant) {
     DirEntry &entry = dir(job.line);
     bool error = job.messages.back().error;

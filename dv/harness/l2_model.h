@@ -158,6 +158,14 @@ struct L2Config {
   // Ownership grants (Grant or GrantData for a ReadUnique or Upgrade) that carry the error flag,
   // counted from 0 over the run
   std::vector<uint64_t> ownership_errors;
+  // Lines whose first ownership grant carries the error flag
+  std::vector<uint64_t> ownership_error_lines;
+  // WriteBackAcks wait behind the next ownership grant with an error, for up to 100 cycles, and go
+  // right after its last message with an error of their own
+  bool wback_error_behind_own = false;
+  // From this cycle on, one NcAck is sent while no uncached access is outstanding, a message that no
+  // state of the LSU expects
+  uint64_t protocol_error_at = UINT64_MAX;
   uint64_t seed = 1;
 };
 
@@ -168,6 +176,7 @@ struct ErrorEvent {
   uint8_t req_op = 0;
   uint8_t id = 0;
   uint64_t line = 0;  // line address, or NC byte address >> 6
+  uint64_t addr = 0;  // line base address, or the NC byte address
 };
 
 // One uncached access as the device saw it
@@ -264,6 +273,7 @@ class L2Model {
   PhysMemory &memory() { return memory_; }
   const PhysMemory &memory() const { return memory_; }
   const L2Config &config() const { return config_; }
+  void add_ownership_error_line(uint64_t line_addr) { config_.ownership_error_lines.push_back(line_addr); }
   void set_agent(std::unique_ptr<L2Agent> agent) { agent_ = std::move(agent); }
   L2Agent *agent() { return agent_.get(); }
 
@@ -280,6 +290,8 @@ class L2Model {
   const std::vector<ErrorEvent> &errors() const { return error_log_; }
   const std::vector<NcAccess> &nc_log() const { return nc_log_; }
   const std::vector<LineEvent> &line_events() const { return line_events_; }
+  // Cycle of the unexpected NcAck of protocol_error_at, UINT64_MAX until it is sent
+  uint64_t protocol_error_sent() const { return protocol_error_sent_; }
   void set_device(IoDevice *device) { device_ = device; }
 
   // True when nothing is in flight on the link
@@ -376,6 +388,8 @@ class L2Model {
     bool counts_fill = false;  // ReadShared or ReadUnique
     int wb_id = -1;            // WriteBackAck frees this entry
     bool nc = false;
+    uint64_t addr = 0;         // NC byte address
+    uint64_t held_until = 0;   // a WriteBackAck waiting behind an ownership error
   };
 
   struct WriteBack {
@@ -459,6 +473,8 @@ class L2Model {
   std::array<uint64_t, RSP_OPS> rsp_count_{};
   uint64_t ownership_count_ = 0;
   std::vector<ErrorEvent> error_log_;
+  std::set<uint64_t> ownership_error_lines_done_;
+  uint64_t protocol_error_sent_ = UINT64_MAX;
   std::vector<NcAccess> nc_log_;
   std::vector<LineEvent> line_events_;
   IoDevice *device_ = nullptr;

@@ -69,6 +69,10 @@ Translation RefModel::translate(uint64_t addr, bool write, bool permissions) con
 
   if (!translated) {
     result.pa = addr & PA_MASK;
+    if (addr >> 48) {
+      result.cause = access_fault;
+      return result;
+    }
   } else {
     if (!sign_extended_from(addr, mode == SatpMode::sv39 ? 38 : 47)) {
       result.cause = page_fault;

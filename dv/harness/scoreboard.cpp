@@ -232,6 +232,7 @@ ImpreciseErrors Scoreboard::imprecise_errors(uint64_t since) {
 
     uint64_t report = event.cycle + (atomic ? ATOMIC_ERROR_LAG : 0);
     reports.push_back({report, index});
+    result.reports.push_back({report, index, atomic});
     first_report = std::min(first_report, report);
   }
 

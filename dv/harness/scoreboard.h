@@ -48,8 +48,14 @@ enum class Verdict { committed, retry, skip, wrong };
 // Imprecise errors of a run: the lines whose store-buffer stores were dropped, and the errors that
 // the error log may hold first, as indices into L2Model::errors()
 struct ImpreciseErrors {
+  struct Report {
+    uint64_t cycle;  // when the specification reports it: the first response, 3 cycles later for an atomic
+    size_t index;
+    bool atomic;
+  };
   std::vector<uint64_t> lost_lines;
   std::vector<size_t> logged_first;
+  std::vector<Report> reports;
 };
 
 struct ScoreboardStats {

@@ -19,6 +19,7 @@
 #include "agent.h"
 #include "core_model.h"
 #include "counter_check.h"
+#include "error_log.h"
 #include "holdoff_monitor.h"
 #include "io_device.h"
 #include "l2_model.h"
@@ -75,6 +76,10 @@ struct Options {
   int error_req_op = -1;
   std::vector<DirectedError> errors;
   std::vector<uint64_t> ownership_errors;
+  std::string ownership_error_symbol;
+  unsigned ownership_error_lines = 0;
+  bool wback_error_behind_own = false;
+  uint64_t protocol_error_at = UINT64_MAX;
   double delay_rate = 0;
   unsigned delay_max = 8;
   bool beat_gap = false;
@@ -150,6 +155,10 @@ struct Options {
   std::vector<CounterWrite> counter_writes;
   bool counter_reads = false;
 
+  // Error log read and cleared in the run, and the unlisted and read-only addresses probed at power-on
+  bool err_poll = false;
+  bool reg_probe = false;
+
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
   uint64_t window_to = 0;
@@ -163,6 +172,7 @@ struct Options {
                "  L2:     --latency N --req-credits N --wb-credits N --snp-data-credits N --rsp-credits N\n"
                "          --snp-credits N --error-rate P --error-OP P (OP grant|grantdata|wback|ncdata|ncack)\n"
                "          --error-req REQ --error-at OP:N[:REQ] --error-line OP:LINE_PA --error-own N[,N...]\n"
+               "          --error-own-first SYMBOL:LINES --error-wback-behind-own --protocol-error-at CYCLE\n"
                "          --delay-rate P --delay-max N\n"
                "          --beat-gap\n"
                "          --grant-shared P --grant-modified P\n"
@@ -177,6 +187,7 @@ struct Options {
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
                "          --tlb-answer-at-reset\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
+               "          --err-poll --reg-probe\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
@@ -184,7 +195,7 @@ struct Options {
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
-               "          flushed_atomic_errors)\n");
+               "          flushed_atomic_errors, error_log_entries, error_log_lag)\n");
   std::exit(2);
 }
 
@@ -223,7 +234,8 @@ Options parse(int argc, char **argv) {
     bool flag_only = key == "agent" || key == "beat-gap" || key == "clear-a" || key == "clear-d" ||
                      key == "agent-written" || key == "agent-write" || key == "verbose" ||
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
-                     key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads";
+                     key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads" ||
+                     key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -250,6 +262,15 @@ Options parse(int argc, char **argv) {
         options.snp_credit_use = std::min(credits, LSU_SNP_CREDITS);
       } else if (key == "error-rate") options.error_rate = std::stod(value);
       else if (key == "error-req") options.error_req_op = req_op_of(value);
+      else if (key == "error-own-first") {
+        size_t colon = value.rfind(':');
+        if (colon == std::string::npos) usage("--error-own-first needs SYMBOL:LINES");
+        options.ownership_error_symbol = value.substr(0, colon);
+        options.ownership_error_lines = unsigned(parse_number(value.substr(colon + 1)));
+      } else if (key == "error-wback-behind-own") options.wback_error_behind_own = true;
+      else if (key == "protocol-error-at") options.protocol_error_at = parse_number(value);
+      else if (key == "err-poll") options.err_poll = true;
+      else if (key == "reg-probe") options.reg_probe = true;
       else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line" && key != "error-own")
         options.error_rates[size_t(rsp_op_of(key.substr(6)))] = std::stod(value);
       else if (key == "error-at" || key == "error-line") {
@@ -392,6 +413,11 @@ Options parse(int argc, char **argv) {
     usage("--ctrl-at goes without --reg-traffic and --reset-at, which write or reset CTRL themselves");
   if ((options.counter_reads || !options.counter_writes.empty()) && options.reg_traffic)
     usage("--counter-at and --counter-reads go without --reg-traffic, which writes the counters itself");
+  if (options.err_poll && (options.reg_traffic || options.counter_reads || options.reset_at))
+    usage("--err-poll goes without --reg-traffic, --counter-reads and --reset-at, which use the port or clear the log");
+  if (options.reg_probe && (options.reg_traffic || options.reset_at))
+    usage("--reg-probe goes without --reg-traffic and --reset-at");
+  if (!options.ownership_error_symbol.empty() && options.elf.empty()) usage("--error-own-first needs a program");
   if (!options.counter_writes.empty() && !options.counter_reads)
     usage("--counter-at needs --counter-reads, whose exact check allows for the writes");
   bool reset_translation = options.reset_remap || options.reset_invalid_pages;
@@ -1420,6 +1446,22 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       else test.ops.push_back(load_op(va, size, rng() % 2));
     }
     test.va_end = base + 0x1000 * pages;
+  } else if (name == "noncanonical") {
+    // Random traffic on eight lines, and among it accesses whose bits 63:48 (or 63:38 under Sv39)
+    // do not repeat the top bit of the address space: page faults under translation, access faults
+    // without. The last pattern is canonical in Sv48 and unmapped
+    const uint64_t upper[] = {uint64_t{1} << 63, 0xffff'0000'0000'0000ull, uint64_t{1} << 48,
+                              0x00ff'0000'0000'0000ull, 0x0000'8000'0000'0000ull, 0x0000'0040'0000'0000ull,
+                              0x7fff'8000'0000'0000ull, 0xffff'8000'0000'0000ull};
+    for (unsigned i = 0; i < options.ops; i++) {
+      unsigned size = sizes();
+      uint64_t offset = (rng() % (64 / size)) * size;
+      uint64_t va = base + 64 * (rng() % 8) + offset;
+      if (rng() % 4 == 0) va |= upper[rng() % (sizeof upper / sizeof upper[0])];
+      if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
+      else test.ops.push_back(load_op(va, size, rng() % 2));
+    }
+    test.va_end = base + 64 * 8;
   } else if (name == "io") {
     // Uncached accesses to the I/O region, in program order
     uint64_t io = 0x40'0000'0000ull;
@@ -1682,6 +1724,8 @@ int main(int argc, char **argv) {
   l2_config.ownership_errors = options.ownership_errors;
   l2_config.error_req_op = options.error_req_op;
   l2_config.directed_errors = options.errors;
+  l2_config.wback_error_behind_own = options.wback_error_behind_own;
+  l2_config.protocol_error_at = options.protocol_error_at;
   l2_config.seed = options.seed * 7919 + 1;
   L2Model l2(l2_config, pma, failures);
   PhysMemory &memory = l2.memory();
@@ -1851,6 +1895,15 @@ int main(int argc, char **argv) {
     agent->preset(memory);
     release = agent.get();
     l2.set_agent(std::move(agent));
+  }
+  if (!options.ownership_error_symbol.empty()) {
+    try {
+      uint64_t first = line_of(symbol_pa(options.ownership_error_symbol));
+      for (unsigned line = 0; line < options.ownership_error_lines; line++) l2.add_ownership_error_line(first + line);
+    } catch (const std::exception &error) {
+      std::printf("FAIL %s: ownership error lines: %s\n", options.name.c_str(), error.what());
+      return 1;
+    }
   }
   HoldOffMonitor holdoff(HoldOffConfig{}, failures);
   uint64_t io_starts = 0;
@@ -2106,6 +2159,7 @@ int main(int argc, char **argv) {
   uint64_t window_stores_begin = 0;
   uint64_t window_stores_end = 0;
   int errors_seen = 0;
+  uint64_t protocol_assertions = 0;
   std::string abort_reason;
   ChainObserver chain;
 
@@ -2171,7 +2225,8 @@ int main(int argc, char **argv) {
       failures.fail(cycle, "registers", "BUILD reads " + hex(value) + ", expected " + hex(uint64_t(options.build_bits)));
     } else if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS) && !before_reset) {
       unsigned counter = (addr - REG_COUNTERS) / 8;
-      if (value < floors[counter])
+      bool exact = options.counter_reads && CounterTrace::traced(counter);
+      if (value < floors[counter] && !exact)
         failures.fail(cycle, "registers", std::string(counter_name(counter)) + " counter fell from " +
                                               std::to_string(floors[counter]) + " to " + std::to_string(value));
       floors[counter] = value;
@@ -2222,6 +2277,7 @@ int main(int argc, char **argv) {
   };
 
   auto set_ctrl = [&](uint64_t taken, uint64_t value) {
+    value &= CTRL_RESET;
     uint64_t old = ctrl;
     ctrl = value;
     if (value & CTRL_VP) pred_quiet_from = UINT64_MAX;
@@ -2231,7 +2287,7 @@ int main(int argc, char **argv) {
     std::printf("cycle %" PRIu64 ": CTRL %s -> %s\n", taken, hex(old).c_str(), hex(value).c_str());
   };
   auto write = [&](uint16_t addr, uint64_t value, std::function<void()> then = nullptr) {
-    if (addr == REG_CTRL) ctrl_queued = value;
+    if (addr == REG_CTRL) ctrl_queued = value & CTRL_RESET;
     port.write(addr, value, [&set_ctrl, &floors, addr, then](uint64_t taken, uint64_t data) {
       if (addr == REG_CTRL) set_ctrl(taken, data);
       if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS)) floors[(addr - REG_COUNTERS) / 8] = data;
@@ -2290,6 +2346,63 @@ int main(int argc, char **argv) {
   if (options.reg_traffic) check_sequence(true);
   else read(REG_CTRL);
 
+  // Writes to read-only and unlisted addresses change nothing, unlisted addresses read 0 and CTRL keeps
+  // its three bits. Zero goes to the addresses that a short decode would take for CTRL, and ones to
+  // the others
+  if (options.reg_probe) {
+    holding = true;
+    const uint64_t ones = ~uint64_t{0};
+    const uint16_t unlisted[] = {0x028, 0x030, 0x0f8, 0x178, 0x180, 0x1f8, 0x300, 0x500, 0x900, 0xff8};
+    const uint16_t ctrl_aliases[] = {0x200, 0x400, 0x800, 0xc00};
+    for (uint16_t addr : {REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD}) write(addr, ones);
+    for (uint16_t addr : unlisted) write(addr, ones);
+    for (uint16_t addr : ctrl_aliases) write(addr, 0);
+    uint64_t build = options.build_bits >= 0 ? uint64_t(options.build_bits) : CTRL_RESET;
+    std::string when = "after writes to read-only and unlisted addresses";
+    expect(REG_CTRL, CTRL_RESET, when);
+    for (uint16_t addr : {REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO}) expect(addr, 0, when);
+    expect(REG_BUILD, build, when);
+    for (uint16_t addr : unlisted) expect(addr, 0, when);
+    for (uint16_t addr : ctrl_aliases) expect(addr, 0, when);
+    for (unsigned counter = 0; counter < COUNTERS; counter++) expect(counter_addr(counter), 0, when);
+    write(REG_CTRL, ones & ~CTRL_RESET);
+    expect(REG_CTRL, 0, "after a write of ones to the unlisted bits only");
+    write(REG_CTRL, ones);
+    read(REG_CTRL, [&holding](uint64_t) { holding = false; });
+  }
+
+  // Error log polling: ERR_STATUS is read whenever the port is free, and a logged error is read out
+  // and cleared, so that every error of the run is checked, not only the first. The follow-up accesses
+  // are queued in the next cycle, because an access queued while the port samples would count as
+  // taken without having been driven
+  ErrorLogWatch error_log;
+  bool error_poll_busy = false;
+  bool error_follow_up = false;
+  uint64_t error_status = 0;
+  bool irq_at[8] = {};
+  auto poll_error_log = [&]() {
+    if (error_follow_up) {
+      error_follow_up = false;
+      if (error_status & 1) {
+        read(REG_ERR_ADDR, [&](uint64_t value) { error_log.address(value); });
+        read(REG_ERR_INFO, [&](uint64_t value) { error_log.info(value); });
+      }
+      port.write(REG_ERR_STATUS, error_status & 3, [&](uint64_t written, uint64_t bits) {
+        error_log.cleared(written, bits);
+        error_poll_busy = false;
+      });
+      return;
+    }
+    error_poll_busy = true;
+    port.read(REG_ERR_STATUS, [&](uint64_t taken, uint64_t status) {
+      check_read(REG_ERR_STATUS, taken, status);
+      error_log.status(taken, status, irq_at[taken % 8], failures);
+      error_status = status;
+      error_follow_up = (status & 3) != 0;
+      if (!error_follow_up) error_poll_busy = false;
+    });
+  };
+
   dut->i_clk = 1;
   dut->i_rst_n = 0;
   dut->eval();
@@ -2343,6 +2456,7 @@ int main(int argc, char **argv) {
       l2.set_reset(false);
       tlb.set_reset(false);
       last_reset_end = cycle;
+      if (options.err_poll) error_log.start(cycle);
       accepted_at_reset = port.accepted();
       if (vp) vp->reset_end(cycle);
       if (run_start == 0) run_start = cycle;
@@ -2371,6 +2485,10 @@ int main(int argc, char **argv) {
         read(counter_addr(CounterTrace::TRACED[next_counter_read++ % counters]));
       }
     }
+    bool polling = phase == Phase::run || phase == Phase::drain || (phase == Phase::flush && !l2.flush_done());
+    if (options.err_poll && !in_reset && !holding && port.queued() == 0 &&
+        (error_follow_up || (polling && !error_poll_busy)))
+      poll_error_log();
     while (!prefetch_reads.empty() && cycle >= prefetch_reads.front()) {
       prefetch_reads.pop_front();
       read(counter_addr(CNT_PF_ISSUED), [&](uint64_t issued) {
@@ -2429,6 +2547,7 @@ int main(int argc, char **argv) {
     dut->i_clk = 0;
     dut->eval();
     read_core(*dut, settled);
+    irq_at[cycle % 8] = dut->o_err_irq;
 
     // Loads dispatched with a prediction of this cycle take its value late, so the inputs settle twice
     try {
@@ -2533,7 +2652,14 @@ int main(int argc, char **argv) {
     dut->eval();
     if (context->errorCount() != errors_seen) {
       errors_seen = context->errorCount();
-      failures.fail(cycle, "rtl", "assertion or $error in the RTL (see the message above)");
+      // The unexpected message of --protocol-error-at must fire an assertion, in its cycle or soon after
+      uint64_t unexpected = l2.protocol_error_sent();
+      if (unexpected != UINT64_MAX && cycle >= unexpected && cycle <= unexpected + 4) {
+        protocol_assertions++;
+        std::printf("cycle %" PRIu64 ": RTL assertion on the unexpected message of cycle %" PRIu64 "\n", cycle, unexpected);
+      } else {
+        failures.fail(cycle, "rtl", "assertion or $error in the RTL (see the message above)");
+      }
     }
     tlb.set_satp(in.satp);
     if (core_model) checker.set_time(core_model->cycle());
@@ -2574,7 +2700,7 @@ int main(int argc, char **argv) {
         }
         break;
       case Phase::flush:
-        if (l2.flush_done() && l2.idle()) {
+        if (l2.flush_done() && l2.idle() && !error_poll_busy) {
           phase = Phase::registers;
           phase_start = cycle;
           for (uint16_t addr : {REG_CTRL, REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD}) read(addr);
@@ -2635,8 +2761,11 @@ int main(int argc, char **argv) {
     }
 #endif
     uint64_t status = values[REG_ERR_STATUS];
-    if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
-    if (!imprecise.logged_first.empty()) {
+    if (options.err_poll)
+      error_log.finish(imprecise, l2.errors(), l2.protocol_error_sent(), cycle, status, values[REG_ERR_ADDR],
+                       values[REG_ERR_INFO], failures);
+    else if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
+    if (!options.err_poll && !imprecise.logged_first.empty()) {
       auto info_of = [](const ErrorEvent &event) -> uint64_t {
         return event.rsp_op == RSP_WB_ACK ? 2 : event.rsp_op == RSP_NC_ACK ? 3 : 1;
       };
@@ -2653,7 +2782,7 @@ int main(int argc, char **argv) {
         failures.fail(cycle, "registers", "ERR_ADDR " + hex(values[REG_ERR_ADDR]) + " ERR_INFO " +
                                               std::to_string(values[REG_ERR_INFO]) + ", first imprecise error was " +
                                               expected);
-    } else if (status & 1) {
+    } else if (!options.err_poll && (status & 1)) {
       bool precise = false;
       for (size_t index = 0; index < l2.errors().size(); index++)
         precise |= scoreboard.precise_error(index) && (values[REG_ERR_ADDR] >> LINE_SHIFT) == l2.errors()[index].line;
@@ -2685,6 +2814,15 @@ int main(int argc, char **argv) {
                                             " while the prefetch engine was disabled");
   }
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
+  if (options.protocol_error_at != UINT64_MAX && l2.protocol_error_sent() == UINT64_MAX)
+    failures.fail(cycle, "l2", "the unexpected NcAck of --protocol-error-at was never sent");
+  if (l2.protocol_error_sent() != UINT64_MAX && protocol_assertions == 0)
+    failures.fail(cycle, "rtl", "no assertion fired on the unexpected NcAck of cycle " +
+                                    std::to_string(l2.protocol_error_sent()));
+  if (options.err_poll)
+    std::printf("error log: %" PRIu64 " ERR_STATUS reads, %" PRIu64 " entries checked, %" PRIu64 " clears, %" PRIu64
+                " decided by the lag of a flushed atomic's error\n",
+                error_log.reads(), error_log.logged(), error_log.clears(), error_log.lag_decided());
   if (options.tlb_answer_at_reset && mid_reset_done && tlb.stats().answered_at_reset == 0)
     failures.fail(cycle, "tlb", "no walk was in flight to answer at the mid-run reset");
   if (options.counter_reads)
@@ -2751,6 +2889,10 @@ int main(int argc, char **argv) {
       known = traced;
       value = double(target.figure == "ownership_error_faults" ? scoreboard.stats().ownership_error_faults
                                                                : scoreboard.stats().flushed_atomic_errors);
+    }
+    if (target.figure == "error_log_entries" || target.figure == "error_log_lag") {
+      known = options.err_poll;
+      value = double(target.figure == "error_log_entries" ? error_log.logged() : error_log.lag_decided());
     }
     if (target.figure == "refetches") {
       known = true;

@@ -23,6 +23,7 @@
 #include "holdoff_monitor.h"
 #include "io_device.h"
 #include "l2_model.h"
+#include "occupancy.h"
 #include "ref_model.h"
 #include "register_port.h"
 #include "release_agent.h"
@@ -125,6 +126,8 @@ struct Options {
   unsigned invalid_pages = 0;
   unsigned asid = 1;
   bool global_pages = false;
+  int sum = -1;  // 0 or 1: mstatus.SUM, with every page a user page
+  int mxr = -1;  // 0 or 1: mstatus.MXR, with every page of a directed list execute-only
   bool reset_remap = false;
   unsigned reset_invalid_pages = 0;
   bool reset_on_walk = false;
@@ -185,7 +188,7 @@ struct Options {
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
-               "          --tlb-answer-at-reset\n"
+               "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
                "          --err-poll --reg-probe\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
@@ -195,7 +198,8 @@ struct Options {
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
-               "          flushed_atomic_errors, error_log_entries, error_log_lag)\n");
+               "          flushed_atomic_errors, error_log_entries, error_log_lag, ldq_peak, stq_peak, walks,\n"
+               "          fills_in_flight_max, read_shared)\n");
   std::exit(2);
 }
 
@@ -349,6 +353,8 @@ Options parse(int argc, char **argv) {
       else if (key == "invalid-pages") options.invalid_pages = unsigned(parse_number(value));
       else if (key == "asid") options.asid = unsigned(parse_number(value));
       else if (key == "global") options.global_pages = true;
+      else if (key == "sum") options.sum = int(parse_number(value));
+      else if (key == "mxr") options.mxr = int(parse_number(value));
       else if (key == "reset-remap") options.reset_remap = true;
       else if (key == "reset-invalid-pages") options.reset_invalid_pages = unsigned(parse_number(value));
       else if (key == "reset-on-walk") options.reset_on_walk = true;
@@ -426,6 +432,8 @@ Options parse(int argc, char **argv) {
   if (reset_translation && (options.directed.empty() || options.satp == "bare"))
     usage("--reset-remap and --reset-invalid-pages need a directed run with --satp");
   if (options.asid >= (1u << 16)) usage("--asid takes 16 bits");
+  if ((options.sum >= 0 || options.mxr >= 0) && (options.satp == "bare" || options.directed.empty()))
+    usage("--sum and --mxr need a directed run with --satp");
   std::sort(options.ctrl_writes.begin(), options.ctrl_writes.end());
   if (options.early_loads < 0)
     options.early_loads = !options.elf.empty() || options.directed == "random" || options.directed == "alias" ? 0.5 : 0;
@@ -1446,6 +1454,23 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       else test.ops.push_back(load_op(va, size, rng() % 2));
     }
     test.va_end = base + 0x1000 * pages;
+  } else if (name == "merge9") {
+    // Nine loads to each new line, so that one miss gathers eight secondary misses
+    unsigned lines = options.lines > 64 ? options.lines : 256;
+    for (unsigned i = 0; i < lines; i++)
+      for (unsigned load = 0; load < 9; load++)
+        test.ops.push_back(load_op(base + 64 * uint64_t(i) + 8 * (load % 8), 8));
+    test.va_end = base + 64 * uint64_t(lines);
+  } else if (name == "io_stores") {
+    // Doubleword stores to the I/O region, one WriteNC at a time, so commits wait and the STQ fills;
+    // loads of the same doublewords in between. The FIFO register at offset 0x100 is left out
+    uint64_t io = 0x40'0000'0200ull;
+    for (unsigned i = 0; i < options.ops; i++) {
+      uint64_t va = io + 8 * (rng() % 32);
+      if (i % 64 == 63) test.ops.push_back(load_op(va, 8));
+      else test.ops.push_back(store_op(va, 8, rng()));
+    }
+    test.va_end = base + 64;
   } else if (name == "noncanonical") {
     // Random traffic on eight lines, and among it accesses whose bits 63:48 (or 63:38 under Sv39)
     // do not repeat the top bit of the address space: page faults under translation, access faults
@@ -1739,7 +1764,7 @@ int main(int argc, char **argv) {
     else usage("satp mode is bare, sv39 or sv48");
     map_config.leaf_level = options.page_level;
     map_config.pa_offset = options.pa_offset;
-    map_config.user = options.priv != "s";
+    map_config.user = options.priv != "s" || options.sum >= 0;
     map_config.asid = uint16_t(options.asid);
     map_config.global = options.global_pages;
     try {
@@ -1747,7 +1772,7 @@ int main(int argc, char **argv) {
       if (traced) {
         for (const Segment &segment : program.segments) builder->map_range(segment.vaddr, segment.vaddr + segment.memsz);
       } else {
-        builder->map_range(directed.va_begin, directed.va_end);
+        builder->map_range(directed.va_begin, directed.va_end, options.mxr >= 0 ? PTE_X : PTE_R | PTE_W | PTE_X);
         for (auto &alias : directed.aliases)
           builder->map_page(alias.first, alias.second + options.pa_offset, 0, PTE_R | PTE_W | PTE_X);
       }
@@ -1757,6 +1782,8 @@ int main(int argc, char **argv) {
     }
     privilege.satp = builder->satp();
     privilege.priv = options.priv == "s" ? 1 : 0;
+    privilege.sum = options.sum == 1;
+    privilege.mxr = options.mxr == 1;
   } else {
     privilege.priv = options.priv == "u" ? 0 : options.priv == "s" ? 1 : 3;
   }
@@ -2162,6 +2189,7 @@ int main(int argc, char **argv) {
   uint64_t protocol_assertions = 0;
   std::string abort_reason;
   ChainObserver chain;
+  QueueOccupancy occupancy;
 
   // Register port. Every read is checked against what the register block must hold: CTRL as last
   // written, BUILD, and counters that never fall unless written or reset
@@ -2434,6 +2462,7 @@ int main(int argc, char **argv) {
       driver->reset();
       if (vp) vp->reset();
       ports.restart();
+      occupancy.restart();
       port_history.clear();
       port.clear();
       ctrl_before_reset = ctrl;
@@ -2614,6 +2643,7 @@ int main(int argc, char **argv) {
       abort_reason = "core model stopped";
     }
     if (core_running) chain.clock(cycle, in, settled);
+    if (!in_reset) occupancy.clock(in, settled);
     if (vp && core_running) vp->clock(cycle, in, settled);
     if (!in_reset) {
       ports.clock(in, settled, link, from_l2);
@@ -2893,6 +2923,16 @@ int main(int argc, char **argv) {
     if (target.figure == "error_log_entries" || target.figure == "error_log_lag") {
       known = options.err_poll;
       value = double(target.figure == "error_log_entries" ? error_log.logged() : error_log.lag_decided());
+    }
+    if (target.figure == "ldq_peak" || target.figure == "stq_peak") {
+      known = occupancy.known();
+      value = double(target.figure == "ldq_peak" ? occupancy.load_peak() : occupancy.store_peak());
+    }
+    if (target.figure == "walks" || target.figure == "fills_in_flight_max" || target.figure == "read_shared") {
+      known = true;
+      value = target.figure == "walks"                 ? double(tlb.stats().walks)
+              : target.figure == "fills_in_flight_max" ? double(l2.stats().max_fills_in_flight)
+                                                       : double(ports.counts().read_shared);
     }
     if (target.figure == "refetches") {
       known = true;

@@ -128,6 +128,7 @@ struct Options {
   bool global_pages = false;
   int sum = -1;  // 0 or 1: mstatus.SUM, with every page a user page
   int mxr = -1;  // 0 or 1: mstatus.MXR, with every page of a directed list execute-only
+  std::vector<uint64_t> walk_faults;  // VAs whose leaf table the page tables place outside memory
   bool reset_remap = false;
   unsigned reset_invalid_pages = 0;
   bool reset_on_walk = false;
@@ -188,7 +189,7 @@ struct Options {
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
-               "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1\n"
+               "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1 --walk-access-fault VA\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
                "          --err-poll --reg-probe\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
@@ -199,7 +200,7 @@ struct Options {
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
                "          flushed_atomic_errors, error_log_entries, error_log_lag, ldq_peak, stq_peak, walks,\n"
-               "          fills_in_flight_max, read_shared)\n");
+               "          fills_in_flight_max, read_shared, satp_switches, satp_switch_walks)\n");
   std::exit(2);
 }
 
@@ -354,6 +355,7 @@ Options parse(int argc, char **argv) {
       else if (key == "asid") options.asid = unsigned(parse_number(value));
       else if (key == "global") options.global_pages = true;
       else if (key == "sum") options.sum = int(parse_number(value));
+      else if (key == "walk-access-fault") options.walk_faults.push_back(parse_number(value));
       else if (key == "mxr") options.mxr = int(parse_number(value));
       else if (key == "reset-remap") options.reset_remap = true;
       else if (key == "reset-invalid-pages") options.reset_invalid_pages = unsigned(parse_number(value));
@@ -695,11 +697,18 @@ class CoreDriver : public Driver {
 // Directed driver: a small in-order-commit window that sends a list of accesses straight at the
 // ports, checks each at commit with the scoreboard, and takes random flushes
 struct DirectedOp {
-  enum class Kind { access, fence };
+  enum class Kind { access, fence, sfence };
   Kind kind = Kind::access;
   MemAccess access;
   int producer = -1;  // op whose loaded value is this load's base register
   int64_t imm = 0;    // immediate of a dependent load
+  // SFENCE.VMA: the address (rs1) and ASID (rs2) it names, if any. It waits like a fence, and the
+  // pages it covers move to fresh frames just before it
+  bool sfence_rs1 = false;
+  bool sfence_rs2 = false;
+  uint64_t sfence_vaddr = 0;
+  // Instead of the SFENCE.VMA, a change of satp to the other of two page tables
+  bool satp_switch = false;
 };
 
 struct DirectedConfig {
@@ -737,6 +746,8 @@ class DirectedCore : public Driver {
 
   bool done() const override { return next_op_ >= ops_.size() && window_.empty(); }
   bool hung() const override { return hung_; }
+  std::function<void(const DirectedOp &)> on_sfence;
+  std::function<uint64_t()> on_satp_switch;  // returns the new satp
   uint64_t loads_committed() const override { return loads_committed_; }
   uint64_t stores_committed() const override { return stores_committed_; }
 
@@ -1141,6 +1152,22 @@ class DirectedCore : public Driver {
         next_op_++;
         continue;
       }
+      if (op.kind == DirectedOp::Kind::sfence) {
+        if (!window_.empty() || !now.store_path_empty) break;
+        next_op_++;
+        if (op.satp_switch) {
+          if (on_satp_switch) config_.privilege.satp = on_satp_switch();
+          in.satp = config_.privilege.satp;
+          return;
+        }
+        if (on_sfence) on_sfence(op);
+        in.sfence_valid = true;
+        in.sfence_rs1_valid = op.sfence_rs1;
+        in.sfence_vaddr = op.sfence_vaddr;
+        in.sfence_rs2_valid = op.sfence_rs2;
+        in.sfence_asid = uint16_t(config_.privilege.satp >> 44);
+        return;
+      }
       Entry entry;
       entry.op = next_op_++;
       entry.load = op.access.kind == AccessKind::load;
@@ -1452,6 +1479,41 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       uint64_t va = ((rng() % 2) ? alias_base : base) + 0x1000 * page + line + offset;
       if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
       else test.ops.push_back(load_op(va, size, rng() % 2));
+    }
+    test.va_end = base + 0x1000 * pages;
+  } else if (name == "sfence") {
+    // Rounds of random accesses on eight pages, each ended by an SFENCE.VMA of one form in turn: all,
+    // by address, by ASID, and by ASID and address. The pages that the form covers move just before it
+    unsigned pages = 8;
+    for (unsigned round = 0; round < 16; round++) {
+      for (unsigned i = 0; i < std::max(1u, options.ops / 16); i++) {
+        unsigned size = sizes();
+        uint64_t va = base + 0x1000 * (rng() % pages) + 64 * (rng() % 64) + (rng() % (64 / size)) * size;
+        if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
+        else test.ops.push_back(load_op(va, size, rng() % 2));
+      }
+      DirectedOp sfence;
+      sfence.kind = DirectedOp::Kind::sfence;
+      sfence.sfence_rs1 = round % 2 == 1;
+      sfence.sfence_rs2 = round % 4 >= 2;
+      sfence.sfence_vaddr = base + 0x1000 * (rng() % pages) + 8 * (rng() % 512);
+      test.ops.push_back(sfence);
+    }
+    test.va_end = base + 0x1000 * pages;
+  } else if (name == "satp_switch") {
+    // The same rounds, each ended by a change of satp between two page tables whose frames differ
+    unsigned pages = 8;
+    for (unsigned round = 0; round < 16; round++) {
+      for (unsigned i = 0; i < std::max(1u, options.ops / 16); i++) {
+        unsigned size = sizes();
+        uint64_t va = base + 0x1000 * (rng() % pages) + 64 * (rng() % 64) + (rng() % (64 / size)) * size;
+        if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
+        else test.ops.push_back(load_op(va, size, rng() % 2));
+      }
+      DirectedOp change;
+      change.kind = DirectedOp::Kind::sfence;
+      change.satp_switch = true;
+      test.ops.push_back(change);
     }
     test.va_end = base + 0x1000 * pages;
   } else if (name == "merge9") {
@@ -1821,6 +1883,27 @@ int main(int argc, char **argv) {
         if (builder->mapped(va)) builder->clear_bits(va, bits);
   }
 
+  // The entry above the leaves of each --walk-access-fault VA points outside every PMA region, so
+  // every walk under it ends in an access fault
+  if (builder)
+    for (uint64_t va : options.walk_faults) {
+      unsigned levels = builder->config().mode == SatpMode::sv48 ? 4 : 3;
+      uint64_t vpn = (va >> PAGE_SHIFT) & ((uint64_t{1} << 36) - 1);
+      const uint64_t ppn_mask = (uint64_t{1} << 44) - 1;
+      uint64_t table = (privilege.satp & ppn_mask) << PAGE_SHIFT;
+      for (unsigned level = levels - 1; level > options.page_level; level--) {
+        uint64_t pte_pa = table + ((vpn >> (9 * level)) & 0x1ff) * 8;
+        uint64_t pte = memory.read(pte_pa, 8);
+        if (level == options.page_level + 1) {
+          memory.write(pte_pa, 8, (pte & 0x3ff) | ((0x80'0000'0000ull >> PAGE_SHIFT) << 10));
+          break;
+        }
+        table = ((pte >> 10) & ppn_mask) << PAGE_SHIFT;
+      }
+    }
+  else if (!options.walk_faults.empty())
+    usage("--walk-access-fault needs --satp");
+
   // Pages made invalid now fault at their first access; the core's handler maps them again
   if (builder && options.invalid_pages) {
     std::set<uint64_t> pages;
@@ -1950,6 +2033,9 @@ int main(int argc, char **argv) {
 
   std::unique_ptr<Driver> driver;
   CoreModel *core_model = nullptr;
+  std::unique_ptr<PageTableBuilder> second_table;
+  uint64_t satp_switches = 0;
+  uint64_t satp_switch_walks = 0;
   HeadFlushMonitor head_flushes;
   // Recent line fetches by L1 set ({colour, PA[11:6]}). A fill evicts a line of its set without a
   // sign on the link when that line is clean, and the eviction clears an LR reservation on it
@@ -2091,7 +2177,59 @@ int main(int argc, char **argv) {
       directed_config.seed = options.seed;
       directed_config.privilege = privilege;
       directed_config.verbose = options.verbose;
-      driver = std::make_unique<DirectedCore>(directed.ops, directed_config, scoreboard, failures);
+      auto directed_core = std::make_unique<DirectedCore>(directed.ops, directed_config, scoreboard, failures);
+      // Pages covered by an SFENCE.VMA move to frames 1 GiB higher with fresh contents, so that a
+      // translation the fence should have removed reads a wrong value
+      if (builder)
+        directed_core->on_sfence = [&builder, &memory, &ref, &rng](const DirectedOp &op) {
+          uint64_t span = builder->page_bytes();
+          std::vector<uint64_t> pages;
+          if (op.sfence_rs1) pages.push_back(op.sfence_vaddr & ~(span - 1));
+          else
+            for (uint64_t va = DIRECTED_BASE; va < DIRECTED_BASE + 8 * 0x1000; va += span) pages.push_back(va);
+          for (uint64_t page : pages) {
+            builder->move_page(page, REMAP_SHIFT);
+            for (uint64_t va = page; va < page + span; va += 8) {
+              uint64_t pa = ref.translate(va, false, false).pa;
+              uint64_t value = rng();
+              memory.write(pa, 8, value);
+              ref.write_physical(pa, 8, value);
+            }
+          }
+          uint64_t tables = builder->config().table_base;
+          for (uint64_t pa = tables; pa < tables + builder->table_pages(); pa += 8)
+            ref.write_physical(pa, 8, memory.read(pa, 8));
+        };
+      // A second table for satp_switch, on frames 1 GiB higher with their own contents and under the
+      // same ASID, so that only the invalidation on a satp change keeps the old translations out
+      if (builder && options.directed == "satp_switch") {
+        PageMapConfig map_config = builder->config();
+        map_config.pa_offset += 0x4000'0000;
+        map_config.table_base += 0x1'0000'0000ull;
+        second_table = std::make_unique<PageTableBuilder>(memory, map_config);
+        second_table->map_range(directed.va_begin, directed.va_end);
+        for (uint64_t pa = map_config.table_base; pa < map_config.table_base + second_table->table_pages(); pa += 8)
+          ref.write_physical(pa, 8, memory.read(pa, 8));
+        RefModel other(pma, memory, memory);
+        Privilege second = privilege;
+        second.satp = second_table->satp();
+        other.set_privilege(second);
+        for (uint64_t va = directed.va_begin; va < directed.va_end; va += 8) {
+          uint64_t pa = other.translate(va, false, false).pa;
+          uint64_t value = rng();
+          memory.write(pa, 8, value);
+          ref.write_physical(pa, 8, value);
+        }
+        directed_core->on_satp_switch = [&]() {
+          Privilege next = ref.privilege();
+          next.satp = next.satp == privilege.satp ? second_table->satp() : privilege.satp;
+          ref.set_privilege(next);
+          satp_switches++;
+          if (!tlb.idle()) satp_switch_walks++;
+          return next.satp;
+        };
+      }
+      driver = std::move(directed_core);
     }
   } catch (const std::exception &error) {
     std::printf("FAIL %s: driver setup: %s\n", options.name.c_str(), error.what());
@@ -2923,6 +3061,10 @@ int main(int argc, char **argv) {
     if (target.figure == "error_log_entries" || target.figure == "error_log_lag") {
       known = options.err_poll;
       value = double(target.figure == "error_log_entries" ? error_log.logged() : error_log.lag_decided());
+    }
+    if (target.figure == "satp_switches" || target.figure == "satp_switch_walks") {
+      known = true;
+      value = double(target.figure == "satp_switches" ? satp_switches : satp_switch_walks);
     }
     if (target.figure == "ldq_peak" || target.figure == "stq_peak") {
       known = occupancy.known();

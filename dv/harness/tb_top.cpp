@@ -1516,6 +1516,15 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       test.ops.push_back(change);
     }
     test.va_end = base + 0x1000 * pages;
+  } else if (name == "reuse") {
+    // Every line of a contiguous range loaded, then loaded again after a fence. Up to 64 KiB, each set
+    // holds at most four of the lines, so the second pass must hit
+    unsigned lines = options.lines > 64 ? options.lines : 1024;
+    for (unsigned pass = 0; pass < 2; pass++) {
+      for (unsigned i = 0; i < lines; i++) test.ops.push_back(load_op(base + 64 * uint64_t(i) + 8 * (i % 8), 8));
+      test.ops.push_back(fence_op());
+    }
+    test.va_end = base + 64 * uint64_t(lines);
   } else if (name == "merge9") {
     // Nine loads to each new line, so that one miss gathers eight secondary misses
     unsigned lines = options.lines > 64 ? options.lines : 256;

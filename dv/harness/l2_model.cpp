@@ -397,6 +397,9 @@ void L2Model::take_request(const LsuToL2 &in) {
       writeback.request_taken = true;
       entry.wb_id = id;
       wb_arrived_.insert(id);
+      unsigned taken = 0;
+      for (const auto &each : writebacks_) taken += each.second.request_taken;
+      stats_.max_writebacks = std::max(stats_.max_writebacks, taken);
       if (writeback.beat_seen[0] && writeback.beat_seen[1]) finish_writeback(id);
       return;
     }

@@ -206,6 +206,7 @@ struct L2Stats {
   uint64_t miss_busy_cycles = 0;  // cycles with a ReadShared or ReadUnique not yet fully answered
   uint64_t fills_in_flight = 0;   // sum over those cycles of the requests outstanding
   unsigned max_fills_in_flight = 0;
+  unsigned max_writebacks = 0;    // WriteBack requests taken and not yet acknowledged
   uint64_t requests[7] = {};
   uint64_t responses[RSP_OPS] = {};
   uint64_t snoops = 0;

@@ -200,7 +200,8 @@ struct Options {
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
                "          flushed_atomic_errors, error_log_entries, error_log_lag, ldq_peak, stq_peak, walks,\n"
-               "          fills_in_flight_max, read_shared, satp_switches, satp_switch_walks)\n");
+               "          fills_in_flight_max, read_shared, writebacks_in_flight_max, satp_switches,\n"
+               "          satp_switch_walks)\n");
   std::exit(2);
 }
 
@@ -3079,11 +3080,13 @@ int main(int argc, char **argv) {
       known = occupancy.known();
       value = double(target.figure == "ldq_peak" ? occupancy.load_peak() : occupancy.store_peak());
     }
-    if (target.figure == "walks" || target.figure == "fills_in_flight_max" || target.figure == "read_shared") {
+    if (target.figure == "walks" || target.figure == "fills_in_flight_max" || target.figure == "read_shared" ||
+        target.figure == "writebacks_in_flight_max") {
       known = true;
       value = target.figure == "walks"                 ? double(tlb.stats().walks)
               : target.figure == "fills_in_flight_max" ? double(l2.stats().max_fills_in_flight)
-                                                       : double(ports.counts().read_shared);
+              : target.figure == "read_shared"         ? double(ports.counts().read_shared)
+                                                       : double(l2.stats().max_writebacks);
     }
     if (target.figure == "refetches") {
       known = true;

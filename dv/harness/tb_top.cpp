@@ -19,9 +19,11 @@
 #include "agent.h"
 #include "core_model.h"
 #include "counter_check.h"
+#include "error_log.h"
 #include "holdoff_monitor.h"
 #include "io_device.h"
 #include "l2_model.h"
+#include "occupancy.h"
 #include "ref_model.h"
 #include "register_port.h"
 #include "release_agent.h"
@@ -75,6 +77,10 @@ struct Options {
   int error_req_op = -1;
   std::vector<DirectedError> errors;
   std::vector<uint64_t> ownership_errors;
+  std::string ownership_error_symbol;
+  unsigned ownership_error_lines = 0;
+  bool wback_error_behind_own = false;
+  uint64_t protocol_error_at = UINT64_MAX;
   double delay_rate = 0;
   unsigned delay_max = 8;
   bool beat_gap = false;
@@ -120,6 +126,9 @@ struct Options {
   unsigned invalid_pages = 0;
   unsigned asid = 1;
   bool global_pages = false;
+  int sum = -1;  // 0 or 1: mstatus.SUM, with every page a user page
+  int mxr = -1;  // 0 or 1: mstatus.MXR, with every page of a directed list execute-only
+  std::vector<uint64_t> walk_faults;  // VAs whose leaf table the page tables place outside memory
   bool reset_remap = false;
   unsigned reset_invalid_pages = 0;
   bool reset_on_walk = false;
@@ -150,6 +159,10 @@ struct Options {
   std::vector<CounterWrite> counter_writes;
   bool counter_reads = false;
 
+  // Error log read and cleared in the run, and the unlisted and read-only addresses probed at power-on
+  bool err_poll = false;
+  bool reg_probe = false;
+
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
   uint64_t window_to = 0;
@@ -163,6 +176,7 @@ struct Options {
                "  L2:     --latency N --req-credits N --wb-credits N --snp-data-credits N --rsp-credits N\n"
                "          --snp-credits N --error-rate P --error-OP P (OP grant|grantdata|wback|ncdata|ncack)\n"
                "          --error-req REQ --error-at OP:N[:REQ] --error-line OP:LINE_PA --error-own N[,N...]\n"
+               "          --error-own-first SYMBOL:LINES --error-wback-behind-own --protocol-error-at CYCLE\n"
                "          --delay-rate P --delay-max N\n"
                "          --beat-gap\n"
                "          --grant-shared P --grant-modified P\n"
@@ -175,8 +189,9 @@ struct Options {
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
-               "          --tlb-answer-at-reset\n"
+               "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1 --walk-access-fault VA\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
+               "          --err-poll --reg-probe\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
@@ -184,7 +199,9 @@ struct Options {
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
-               "          flushed_atomic_errors)\n");
+               "          flushed_atomic_errors, error_log_entries, error_log_lag, ldq_peak, stq_peak, walks,\n"
+               "          fills_in_flight_max, read_shared, writebacks_in_flight_max, satp_switches,\n"
+               "          satp_switch_walks)\n");
   std::exit(2);
 }
 
@@ -223,7 +240,8 @@ Options parse(int argc, char **argv) {
     bool flag_only = key == "agent" || key == "beat-gap" || key == "clear-a" || key == "clear-d" ||
                      key == "agent-written" || key == "agent-write" || key == "verbose" ||
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
-                     key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads";
+                     key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads" ||
+                     key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -250,6 +268,15 @@ Options parse(int argc, char **argv) {
         options.snp_credit_use = std::min(credits, LSU_SNP_CREDITS);
       } else if (key == "error-rate") options.error_rate = std::stod(value);
       else if (key == "error-req") options.error_req_op = req_op_of(value);
+      else if (key == "error-own-first") {
+        size_t colon = value.rfind(':');
+        if (colon == std::string::npos) usage("--error-own-first needs SYMBOL:LINES");
+        options.ownership_error_symbol = value.substr(0, colon);
+        options.ownership_error_lines = unsigned(parse_number(value.substr(colon + 1)));
+      } else if (key == "error-wback-behind-own") options.wback_error_behind_own = true;
+      else if (key == "protocol-error-at") options.protocol_error_at = parse_number(value);
+      else if (key == "err-poll") options.err_poll = true;
+      else if (key == "reg-probe") options.reg_probe = true;
       else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line" && key != "error-own")
         options.error_rates[size_t(rsp_op_of(key.substr(6)))] = std::stod(value);
       else if (key == "error-at" || key == "error-line") {
@@ -328,6 +355,9 @@ Options parse(int argc, char **argv) {
       else if (key == "invalid-pages") options.invalid_pages = unsigned(parse_number(value));
       else if (key == "asid") options.asid = unsigned(parse_number(value));
       else if (key == "global") options.global_pages = true;
+      else if (key == "sum") options.sum = int(parse_number(value));
+      else if (key == "walk-access-fault") options.walk_faults.push_back(parse_number(value));
+      else if (key == "mxr") options.mxr = int(parse_number(value));
       else if (key == "reset-remap") options.reset_remap = true;
       else if (key == "reset-invalid-pages") options.reset_invalid_pages = unsigned(parse_number(value));
       else if (key == "reset-on-walk") options.reset_on_walk = true;
@@ -392,6 +422,11 @@ Options parse(int argc, char **argv) {
     usage("--ctrl-at goes without --reg-traffic and --reset-at, which write or reset CTRL themselves");
   if ((options.counter_reads || !options.counter_writes.empty()) && options.reg_traffic)
     usage("--counter-at and --counter-reads go without --reg-traffic, which writes the counters itself");
+  if (options.err_poll && (options.reg_traffic || options.counter_reads || options.reset_at))
+    usage("--err-poll goes without --reg-traffic, --counter-reads and --reset-at, which use the port or clear the log");
+  if (options.reg_probe && (options.reg_traffic || options.reset_at))
+    usage("--reg-probe goes without --reg-traffic and --reset-at");
+  if (!options.ownership_error_symbol.empty() && options.elf.empty()) usage("--error-own-first needs a program");
   if (!options.counter_writes.empty() && !options.counter_reads)
     usage("--counter-at needs --counter-reads, whose exact check allows for the writes");
   bool reset_translation = options.reset_remap || options.reset_invalid_pages;
@@ -400,6 +435,8 @@ Options parse(int argc, char **argv) {
   if (reset_translation && (options.directed.empty() || options.satp == "bare"))
     usage("--reset-remap and --reset-invalid-pages need a directed run with --satp");
   if (options.asid >= (1u << 16)) usage("--asid takes 16 bits");
+  if ((options.sum >= 0 || options.mxr >= 0) && (options.satp == "bare" || options.directed.empty()))
+    usage("--sum and --mxr need a directed run with --satp");
   std::sort(options.ctrl_writes.begin(), options.ctrl_writes.end());
   if (options.early_loads < 0)
     options.early_loads = !options.elf.empty() || options.directed == "random" || options.directed == "alias" ? 0.5 : 0;
@@ -661,11 +698,18 @@ class CoreDriver : public Driver {
 // Directed driver: a small in-order-commit window that sends a list of accesses straight at the
 // ports, checks each at commit with the scoreboard, and takes random flushes
 struct DirectedOp {
-  enum class Kind { access, fence };
+  enum class Kind { access, fence, sfence };
   Kind kind = Kind::access;
   MemAccess access;
   int producer = -1;  // op whose loaded value is this load's base register
   int64_t imm = 0;    // immediate of a dependent load
+  // SFENCE.VMA: the address (rs1) and ASID (rs2) it names, if any. It waits like a fence, and the
+  // pages it covers move to fresh frames just before it
+  bool sfence_rs1 = false;
+  bool sfence_rs2 = false;
+  uint64_t sfence_vaddr = 0;
+  // Instead of the SFENCE.VMA, a change of satp to the other of two page tables
+  bool satp_switch = false;
 };
 
 struct DirectedConfig {
@@ -703,6 +747,8 @@ class DirectedCore : public Driver {
 
   bool done() const override { return next_op_ >= ops_.size() && window_.empty(); }
   bool hung() const override { return hung_; }
+  std::function<void(const DirectedOp &)> on_sfence;
+  std::function<uint64_t()> on_satp_switch;  // returns the new satp
   uint64_t loads_committed() const override { return loads_committed_; }
   uint64_t stores_committed() const override { return stores_committed_; }
 
@@ -1107,6 +1153,22 @@ class DirectedCore : public Driver {
         next_op_++;
         continue;
       }
+      if (op.kind == DirectedOp::Kind::sfence) {
+        if (!window_.empty() || !now.store_path_empty) break;
+        next_op_++;
+        if (op.satp_switch) {
+          if (on_satp_switch) config_.privilege.satp = on_satp_switch();
+          in.satp = config_.privilege.satp;
+          return;
+        }
+        if (on_sfence) on_sfence(op);
+        in.sfence_valid = true;
+        in.sfence_rs1_valid = op.sfence_rs1;
+        in.sfence_vaddr = op.sfence_vaddr;
+        in.sfence_rs2_valid = op.sfence_rs2;
+        in.sfence_asid = uint16_t(config_.privilege.satp >> 44);
+        return;
+      }
       Entry entry;
       entry.op = next_op_++;
       entry.load = op.access.kind == AccessKind::load;
@@ -1420,6 +1482,83 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       else test.ops.push_back(load_op(va, size, rng() % 2));
     }
     test.va_end = base + 0x1000 * pages;
+  } else if (name == "sfence") {
+    // Rounds of random accesses on eight pages, each ended by an SFENCE.VMA of one form in turn: all,
+    // by address, by ASID, and by ASID and address. The pages that the form covers move just before it
+    unsigned pages = 8;
+    for (unsigned round = 0; round < 16; round++) {
+      for (unsigned i = 0; i < std::max(1u, options.ops / 16); i++) {
+        unsigned size = sizes();
+        uint64_t va = base + 0x1000 * (rng() % pages) + 64 * (rng() % 64) + (rng() % (64 / size)) * size;
+        if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
+        else test.ops.push_back(load_op(va, size, rng() % 2));
+      }
+      DirectedOp sfence;
+      sfence.kind = DirectedOp::Kind::sfence;
+      sfence.sfence_rs1 = round % 2 == 1;
+      sfence.sfence_rs2 = round % 4 >= 2;
+      sfence.sfence_vaddr = base + 0x1000 * (rng() % pages) + 8 * (rng() % 512);
+      test.ops.push_back(sfence);
+    }
+    test.va_end = base + 0x1000 * pages;
+  } else if (name == "satp_switch") {
+    // The same rounds, each ended by a change of satp between two page tables whose frames differ
+    unsigned pages = 8;
+    for (unsigned round = 0; round < 16; round++) {
+      for (unsigned i = 0; i < std::max(1u, options.ops / 16); i++) {
+        unsigned size = sizes();
+        uint64_t va = base + 0x1000 * (rng() % pages) + 64 * (rng() % 64) + (rng() % (64 / size)) * size;
+        if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
+        else test.ops.push_back(load_op(va, size, rng() % 2));
+      }
+      DirectedOp change;
+      change.kind = DirectedOp::Kind::sfence;
+      change.satp_switch = true;
+      test.ops.push_back(change);
+    }
+    test.va_end = base + 0x1000 * pages;
+  } else if (name == "reuse") {
+    // Every line of a contiguous range loaded, then loaded again after a fence. Up to 64 KiB, each set
+    // holds at most four of the lines, so the second pass must hit
+    unsigned lines = options.lines > 64 ? options.lines : 1024;
+    for (unsigned pass = 0; pass < 2; pass++) {
+      for (unsigned i = 0; i < lines; i++) test.ops.push_back(load_op(base + 64 * uint64_t(i) + 8 * (i % 8), 8));
+      test.ops.push_back(fence_op());
+    }
+    test.va_end = base + 64 * uint64_t(lines);
+  } else if (name == "merge9") {
+    // Nine loads to each new line, so that one miss gathers eight secondary misses
+    unsigned lines = options.lines > 64 ? options.lines : 256;
+    for (unsigned i = 0; i < lines; i++)
+      for (unsigned load = 0; load < 9; load++)
+        test.ops.push_back(load_op(base + 64 * uint64_t(i) + 8 * (load % 8), 8));
+    test.va_end = base + 64 * uint64_t(lines);
+  } else if (name == "io_stores") {
+    // Doubleword stores to the I/O region, one WriteNC at a time, so commits wait and the STQ fills;
+    // loads of the same doublewords in between. The FIFO register at offset 0x100 is left out
+    uint64_t io = 0x40'0000'0200ull;
+    for (unsigned i = 0; i < options.ops; i++) {
+      uint64_t va = io + 8 * (rng() % 32);
+      if (i % 64 == 63) test.ops.push_back(load_op(va, 8));
+      else test.ops.push_back(store_op(va, 8, rng()));
+    }
+    test.va_end = base + 64;
+  } else if (name == "noncanonical") {
+    // Random traffic on eight lines, and among it accesses whose bits 63:48 (or 63:38 under Sv39)
+    // do not repeat the top bit of the address space: page faults under translation, access faults
+    // without. The last pattern is canonical in Sv48 and unmapped
+    const uint64_t upper[] = {uint64_t{1} << 63, 0xffff'0000'0000'0000ull, uint64_t{1} << 48,
+                              0x00ff'0000'0000'0000ull, 0x0000'8000'0000'0000ull, 0x0000'0040'0000'0000ull,
+                              0x7fff'8000'0000'0000ull, 0xffff'8000'0000'0000ull};
+    for (unsigned i = 0; i < options.ops; i++) {
+      unsigned size = sizes();
+      uint64_t offset = (rng() % (64 / size)) * size;
+      uint64_t va = base + 64 * (rng() % 8) + offset;
+      if (rng() % 4 == 0) va |= upper[rng() % (sizeof upper / sizeof upper[0])];
+      if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
+      else test.ops.push_back(load_op(va, size, rng() % 2));
+    }
+    test.va_end = base + 64 * 8;
   } else if (name == "io") {
     // Uncached accesses to the I/O region, in program order
     uint64_t io = 0x40'0000'0000ull;
@@ -1682,6 +1821,8 @@ int main(int argc, char **argv) {
   l2_config.ownership_errors = options.ownership_errors;
   l2_config.error_req_op = options.error_req_op;
   l2_config.directed_errors = options.errors;
+  l2_config.wback_error_behind_own = options.wback_error_behind_own;
+  l2_config.protocol_error_at = options.protocol_error_at;
   l2_config.seed = options.seed * 7919 + 1;
   L2Model l2(l2_config, pma, failures);
   PhysMemory &memory = l2.memory();
@@ -1695,7 +1836,7 @@ int main(int argc, char **argv) {
     else usage("satp mode is bare, sv39 or sv48");
     map_config.leaf_level = options.page_level;
     map_config.pa_offset = options.pa_offset;
-    map_config.user = options.priv != "s";
+    map_config.user = options.priv != "s" || options.sum >= 0;
     map_config.asid = uint16_t(options.asid);
     map_config.global = options.global_pages;
     try {
@@ -1703,7 +1844,7 @@ int main(int argc, char **argv) {
       if (traced) {
         for (const Segment &segment : program.segments) builder->map_range(segment.vaddr, segment.vaddr + segment.memsz);
       } else {
-        builder->map_range(directed.va_begin, directed.va_end);
+        builder->map_range(directed.va_begin, directed.va_end, options.mxr >= 0 ? PTE_X : PTE_R | PTE_W | PTE_X);
         for (auto &alias : directed.aliases)
           builder->map_page(alias.first, alias.second + options.pa_offset, 0, PTE_R | PTE_W | PTE_X);
       }
@@ -1713,6 +1854,8 @@ int main(int argc, char **argv) {
     }
     privilege.satp = builder->satp();
     privilege.priv = options.priv == "s" ? 1 : 0;
+    privilege.sum = options.sum == 1;
+    privilege.mxr = options.mxr == 1;
   } else {
     privilege.priv = options.priv == "u" ? 0 : options.priv == "s" ? 1 : 3;
   }
@@ -1749,6 +1892,27 @@ int main(int argc, char **argv) {
       for (uint64_t va = range.first & ~(builder->page_bytes() - 1); va < range.second; va += builder->page_bytes())
         if (builder->mapped(va)) builder->clear_bits(va, bits);
   }
+
+  // The entry above the leaves of each --walk-access-fault VA points outside every PMA region, so
+  // every walk under it ends in an access fault
+  if (builder)
+    for (uint64_t va : options.walk_faults) {
+      unsigned levels = builder->config().mode == SatpMode::sv48 ? 4 : 3;
+      uint64_t vpn = (va >> PAGE_SHIFT) & ((uint64_t{1} << 36) - 1);
+      const uint64_t ppn_mask = (uint64_t{1} << 44) - 1;
+      uint64_t table = (privilege.satp & ppn_mask) << PAGE_SHIFT;
+      for (unsigned level = levels - 1; level > options.page_level; level--) {
+        uint64_t pte_pa = table + ((vpn >> (9 * level)) & 0x1ff) * 8;
+        uint64_t pte = memory.read(pte_pa, 8);
+        if (level == options.page_level + 1) {
+          memory.write(pte_pa, 8, (pte & 0x3ff) | ((0x80'0000'0000ull >> PAGE_SHIFT) << 10));
+          break;
+        }
+        table = ((pte >> 10) & ppn_mask) << PAGE_SHIFT;
+      }
+    }
+  else if (!options.walk_faults.empty())
+    usage("--walk-access-fault needs --satp");
 
   // Pages made invalid now fault at their first access; the core's handler maps them again
   if (builder && options.invalid_pages) {
@@ -1852,6 +2016,15 @@ int main(int argc, char **argv) {
     release = agent.get();
     l2.set_agent(std::move(agent));
   }
+  if (!options.ownership_error_symbol.empty()) {
+    try {
+      uint64_t first = line_of(symbol_pa(options.ownership_error_symbol));
+      for (unsigned line = 0; line < options.ownership_error_lines; line++) l2.add_ownership_error_line(first + line);
+    } catch (const std::exception &error) {
+      std::printf("FAIL %s: ownership error lines: %s\n", options.name.c_str(), error.what());
+      return 1;
+    }
+  }
   HoldOffMonitor holdoff(HoldOffConfig{}, failures);
   uint64_t io_starts = 0;
 
@@ -1870,6 +2043,9 @@ int main(int argc, char **argv) {
 
   std::unique_ptr<Driver> driver;
   CoreModel *core_model = nullptr;
+  std::unique_ptr<PageTableBuilder> second_table;
+  uint64_t satp_switches = 0;
+  uint64_t satp_switch_walks = 0;
   HeadFlushMonitor head_flushes;
   // Recent line fetches by L1 set ({colour, PA[11:6]}). A fill evicts a line of its set without a
   // sign on the link when that line is clean, and the eviction clears an LR reservation on it
@@ -2011,7 +2187,59 @@ int main(int argc, char **argv) {
       directed_config.seed = options.seed;
       directed_config.privilege = privilege;
       directed_config.verbose = options.verbose;
-      driver = std::make_unique<DirectedCore>(directed.ops, directed_config, scoreboard, failures);
+      auto directed_core = std::make_unique<DirectedCore>(directed.ops, directed_config, scoreboard, failures);
+      // Pages covered by an SFENCE.VMA move to frames 1 GiB higher with fresh contents, so that a
+      // translation the fence should have removed reads a wrong value
+      if (builder)
+        directed_core->on_sfence = [&builder, &memory, &ref, &rng](const DirectedOp &op) {
+          uint64_t span = builder->page_bytes();
+          std::vector<uint64_t> pages;
+          if (op.sfence_rs1) pages.push_back(op.sfence_vaddr & ~(span - 1));
+          else
+            for (uint64_t va = DIRECTED_BASE; va < DIRECTED_BASE + 8 * 0x1000; va += span) pages.push_back(va);
+          for (uint64_t page : pages) {
+            builder->move_page(page, REMAP_SHIFT);
+            for (uint64_t va = page; va < page + span; va += 8) {
+              uint64_t pa = ref.translate(va, false, false).pa;
+              uint64_t value = rng();
+              memory.write(pa, 8, value);
+              ref.write_physical(pa, 8, value);
+            }
+          }
+          uint64_t tables = builder->config().table_base;
+          for (uint64_t pa = tables; pa < tables + builder->table_pages(); pa += 8)
+            ref.write_physical(pa, 8, memory.read(pa, 8));
+        };
+      // A second table for satp_switch, on frames 1 GiB higher with their own contents and under the
+      // same ASID, so that only the invalidation on a satp change keeps the old translations out
+      if (builder && options.directed == "satp_switch") {
+        PageMapConfig map_config = builder->config();
+        map_config.pa_offset += 0x4000'0000;
+        map_config.table_base += 0x1'0000'0000ull;
+        second_table = std::make_unique<PageTableBuilder>(memory, map_config);
+        second_table->map_range(directed.va_begin, directed.va_end);
+        for (uint64_t pa = map_config.table_base; pa < map_config.table_base + second_table->table_pages(); pa += 8)
+          ref.write_physical(pa, 8, memory.read(pa, 8));
+        RefModel other(pma, memory, memory);
+        Privilege second = privilege;
+        second.satp = second_table->satp();
+        other.set_privilege(second);
+        for (uint64_t va = directed.va_begin; va < directed.va_end; va += 8) {
+          uint64_t pa = other.translate(va, false, false).pa;
+          uint64_t value = rng();
+          memory.write(pa, 8, value);
+          ref.write_physical(pa, 8, value);
+        }
+        directed_core->on_satp_switch = [&]() {
+          Privilege next = ref.privilege();
+          next.satp = next.satp == privilege.satp ? second_table->satp() : privilege.satp;
+          ref.set_privilege(next);
+          satp_switches++;
+          if (!tlb.idle()) satp_switch_walks++;
+          return next.satp;
+        };
+      }
+      driver = std::move(directed_core);
     }
   } catch (const std::exception &error) {
     std::printf("FAIL %s: driver setup: %s\n", options.name.c_str(), error.what());
@@ -2106,8 +2334,10 @@ int main(int argc, char **argv) {
   uint64_t window_stores_begin = 0;
   uint64_t window_stores_end = 0;
   int errors_seen = 0;
+  uint64_t protocol_assertions = 0;
   std::string abort_reason;
   ChainObserver chain;
+  QueueOccupancy occupancy;
 
   // Register port. Every read is checked against what the register block must hold: CTRL as last
   // written, BUILD, and counters that never fall unless written or reset
@@ -2171,7 +2401,8 @@ int main(int argc, char **argv) {
       failures.fail(cycle, "registers", "BUILD reads " + hex(value) + ", expected " + hex(uint64_t(options.build_bits)));
     } else if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS) && !before_reset) {
       unsigned counter = (addr - REG_COUNTERS) / 8;
-      if (value < floors[counter])
+      bool exact = options.counter_reads && CounterTrace::traced(counter);
+      if (value < floors[counter] && !exact)
         failures.fail(cycle, "registers", std::string(counter_name(counter)) + " counter fell from " +
                                               std::to_string(floors[counter]) + " to " + std::to_string(value));
       floors[counter] = value;
@@ -2222,6 +2453,7 @@ int main(int argc, char **argv) {
   };
 
   auto set_ctrl = [&](uint64_t taken, uint64_t value) {
+    value &= CTRL_RESET;
     uint64_t old = ctrl;
     ctrl = value;
     if (value & CTRL_VP) pred_quiet_from = UINT64_MAX;
@@ -2231,7 +2463,7 @@ int main(int argc, char **argv) {
     std::printf("cycle %" PRIu64 ": CTRL %s -> %s\n", taken, hex(old).c_str(), hex(value).c_str());
   };
   auto write = [&](uint16_t addr, uint64_t value, std::function<void()> then = nullptr) {
-    if (addr == REG_CTRL) ctrl_queued = value;
+    if (addr == REG_CTRL) ctrl_queued = value & CTRL_RESET;
     port.write(addr, value, [&set_ctrl, &floors, addr, then](uint64_t taken, uint64_t data) {
       if (addr == REG_CTRL) set_ctrl(taken, data);
       if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS)) floors[(addr - REG_COUNTERS) / 8] = data;
@@ -2290,6 +2522,63 @@ int main(int argc, char **argv) {
   if (options.reg_traffic) check_sequence(true);
   else read(REG_CTRL);
 
+  // Writes to read-only and unlisted addresses change nothing, unlisted addresses read 0 and CTRL keeps
+  // its three bits. Zero goes to the addresses that a short decode would take for CTRL, and ones to
+  // the others
+  if (options.reg_probe) {
+    holding = true;
+    const uint64_t ones = ~uint64_t{0};
+    const uint16_t unlisted[] = {0x028, 0x030, 0x0f8, 0x178, 0x180, 0x1f8, 0x300, 0x500, 0x900, 0xff8};
+    const uint16_t ctrl_aliases[] = {0x200, 0x400, 0x800, 0xc00};
+    for (uint16_t addr : {REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD}) write(addr, ones);
+    for (uint16_t addr : unlisted) write(addr, ones);
+    for (uint16_t addr : ctrl_aliases) write(addr, 0);
+    uint64_t build = options.build_bits >= 0 ? uint64_t(options.build_bits) : CTRL_RESET;
+    std::string when = "after writes to read-only and unlisted addresses";
+    expect(REG_CTRL, CTRL_RESET, when);
+    for (uint16_t addr : {REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO}) expect(addr, 0, when);
+    expect(REG_BUILD, build, when);
+    for (uint16_t addr : unlisted) expect(addr, 0, when);
+    for (uint16_t addr : ctrl_aliases) expect(addr, 0, when);
+    for (unsigned counter = 0; counter < COUNTERS; counter++) expect(counter_addr(counter), 0, when);
+    write(REG_CTRL, ones & ~CTRL_RESET);
+    expect(REG_CTRL, 0, "after a write of ones to the unlisted bits only");
+    write(REG_CTRL, ones);
+    read(REG_CTRL, [&holding](uint64_t) { holding = false; });
+  }
+
+  // Error log polling: ERR_STATUS is read whenever the port is free, and a logged error is read out
+  // and cleared, so that every error of the run is checked, not only the first. The follow-up accesses
+  // are queued in the next cycle, because an access queued while the port samples would count as
+  // taken without having been driven
+  ErrorLogWatch error_log;
+  bool error_poll_busy = false;
+  bool error_follow_up = false;
+  uint64_t error_status = 0;
+  bool irq_at[8] = {};
+  auto poll_error_log = [&]() {
+    if (error_follow_up) {
+      error_follow_up = false;
+      if (error_status & 1) {
+        read(REG_ERR_ADDR, [&](uint64_t value) { error_log.address(value); });
+        read(REG_ERR_INFO, [&](uint64_t value) { error_log.info(value); });
+      }
+      port.write(REG_ERR_STATUS, error_status & 3, [&](uint64_t written, uint64_t bits) {
+        error_log.cleared(written, bits);
+        error_poll_busy = false;
+      });
+      return;
+    }
+    error_poll_busy = true;
+    port.read(REG_ERR_STATUS, [&](uint64_t taken, uint64_t status) {
+      check_read(REG_ERR_STATUS, taken, status);
+      error_log.status(taken, status, irq_at[taken % 8], failures);
+      error_status = status;
+      error_follow_up = (status & 3) != 0;
+      if (!error_follow_up) error_poll_busy = false;
+    });
+  };
+
   dut->i_clk = 1;
   dut->i_rst_n = 0;
   dut->eval();
@@ -2321,6 +2610,7 @@ int main(int argc, char **argv) {
       driver->reset();
       if (vp) vp->reset();
       ports.restart();
+      occupancy.restart();
       port_history.clear();
       port.clear();
       ctrl_before_reset = ctrl;
@@ -2343,6 +2633,7 @@ int main(int argc, char **argv) {
       l2.set_reset(false);
       tlb.set_reset(false);
       last_reset_end = cycle;
+      if (options.err_poll) error_log.start(cycle);
       accepted_at_reset = port.accepted();
       if (vp) vp->reset_end(cycle);
       if (run_start == 0) run_start = cycle;
@@ -2371,6 +2662,10 @@ int main(int argc, char **argv) {
         read(counter_addr(CounterTrace::TRACED[next_counter_read++ % counters]));
       }
     }
+    bool polling = phase == Phase::run || phase == Phase::drain || (phase == Phase::flush && !l2.flush_done());
+    if (options.err_poll && !in_reset && !holding && port.queued() == 0 &&
+        (error_follow_up || (polling && !error_poll_busy)))
+      poll_error_log();
     while (!prefetch_reads.empty() && cycle >= prefetch_reads.front()) {
       prefetch_reads.pop_front();
       read(counter_addr(CNT_PF_ISSUED), [&](uint64_t issued) {
@@ -2429,6 +2724,7 @@ int main(int argc, char **argv) {
     dut->i_clk = 0;
     dut->eval();
     read_core(*dut, settled);
+    irq_at[cycle % 8] = dut->o_err_irq;
 
     // Loads dispatched with a prediction of this cycle take its value late, so the inputs settle twice
     try {
@@ -2495,6 +2791,7 @@ int main(int argc, char **argv) {
       abort_reason = "core model stopped";
     }
     if (core_running) chain.clock(cycle, in, settled);
+    if (!in_reset) occupancy.clock(in, settled);
     if (vp && core_running) vp->clock(cycle, in, settled);
     if (!in_reset) {
       ports.clock(in, settled, link, from_l2);
@@ -2533,7 +2830,14 @@ int main(int argc, char **argv) {
     dut->eval();
     if (context->errorCount() != errors_seen) {
       errors_seen = context->errorCount();
-      failures.fail(cycle, "rtl", "assertion or $error in the RTL (see the message above)");
+      // The unexpected message of --protocol-error-at must fire an assertion, in its cycle or soon after
+      uint64_t unexpected = l2.protocol_error_sent();
+      if (unexpected != UINT64_MAX && cycle >= unexpected && cycle <= unexpected + 4) {
+        protocol_assertions++;
+        std::printf("cycle %" PRIu64 ": RTL assertion on the unexpected message of cycle %" PRIu64 "\n", cycle, unexpected);
+      } else {
+        failures.fail(cycle, "rtl", "assertion or $error in the RTL (see the message above)");
+      }
     }
     tlb.set_satp(in.satp);
     if (core_model) checker.set_time(core_model->cycle());
@@ -2574,7 +2878,7 @@ int main(int argc, char **argv) {
         }
         break;
       case Phase::flush:
-        if (l2.flush_done() && l2.idle()) {
+        if (l2.flush_done() && l2.idle() && !error_poll_busy) {
           phase = Phase::registers;
           phase_start = cycle;
           for (uint16_t addr : {REG_CTRL, REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD}) read(addr);
@@ -2635,8 +2939,11 @@ int main(int argc, char **argv) {
     }
 #endif
     uint64_t status = values[REG_ERR_STATUS];
-    if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
-    if (!imprecise.logged_first.empty()) {
+    if (options.err_poll)
+      error_log.finish(imprecise, l2.errors(), l2.protocol_error_sent(), cycle, status, values[REG_ERR_ADDR],
+                       values[REG_ERR_INFO], failures);
+    else if (status & 2) failures.fail(cycle, "registers", "ERR_STATUS reports a message that no state expects");
+    if (!options.err_poll && !imprecise.logged_first.empty()) {
       auto info_of = [](const ErrorEvent &event) -> uint64_t {
         return event.rsp_op == RSP_WB_ACK ? 2 : event.rsp_op == RSP_NC_ACK ? 3 : 1;
       };
@@ -2653,7 +2960,7 @@ int main(int argc, char **argv) {
         failures.fail(cycle, "registers", "ERR_ADDR " + hex(values[REG_ERR_ADDR]) + " ERR_INFO " +
                                               std::to_string(values[REG_ERR_INFO]) + ", first imprecise error was " +
                                               expected);
-    } else if (status & 1) {
+    } else if (!options.err_poll && (status & 1)) {
       bool precise = false;
       for (size_t index = 0; index < l2.errors().size(); index++)
         precise |= scoreboard.precise_error(index) && (values[REG_ERR_ADDR] >> LINE_SHIFT) == l2.errors()[index].line;
@@ -2685,6 +2992,15 @@ int main(int argc, char **argv) {
                                             " while the prefetch engine was disabled");
   }
   if (options.reset_at && !mid_reset_done) failures.fail(cycle, "reset", "the run ended before the mid-run reset");
+  if (options.protocol_error_at != UINT64_MAX && l2.protocol_error_sent() == UINT64_MAX)
+    failures.fail(cycle, "l2", "the unexpected NcAck of --protocol-error-at was never sent");
+  if (l2.protocol_error_sent() != UINT64_MAX && protocol_assertions == 0)
+    failures.fail(cycle, "rtl", "no assertion fired on the unexpected NcAck of cycle " +
+                                    std::to_string(l2.protocol_error_sent()));
+  if (options.err_poll)
+    std::printf("error log: %" PRIu64 " ERR_STATUS reads, %" PRIu64 " entries checked, %" PRIu64 " clears, %" PRIu64
+                " decided by the lag of a flushed atomic's error\n",
+                error_log.reads(), error_log.logged(), error_log.clears(), error_log.lag_decided());
   if (options.tlb_answer_at_reset && mid_reset_done && tlb.stats().answered_at_reset == 0)
     failures.fail(cycle, "tlb", "no walk was in flight to answer at the mid-run reset");
   if (options.counter_reads)
@@ -2751,6 +3067,26 @@ int main(int argc, char **argv) {
       known = traced;
       value = double(target.figure == "ownership_error_faults" ? scoreboard.stats().ownership_error_faults
                                                                : scoreboard.stats().flushed_atomic_errors);
+    }
+    if (target.figure == "error_log_entries" || target.figure == "error_log_lag") {
+      known = options.err_poll;
+      value = double(target.figure == "error_log_entries" ? error_log.logged() : error_log.lag_decided());
+    }
+    if (target.figure == "satp_switches" || target.figure == "satp_switch_walks") {
+      known = true;
+      value = double(target.figure == "satp_switches" ? satp_switches : satp_switch_walks);
+    }
+    if (target.figure == "ldq_peak" || target.figure == "stq_peak") {
+      known = occupancy.known();
+      value = double(target.figure == "ldq_peak" ? occupancy.load_peak() : occupancy.store_peak());
+    }
+    if (target.figure == "walks" || target.figure == "fills_in_flight_max" || target.figure == "read_shared" ||
+        target.figure == "writebacks_in_flight_max") {
+      known = true;
+      value = target.figure == "walks"                 ? double(tlb.stats().walks)
+              : target.figure == "fills_in_flight_max" ? double(l2.stats().max_fills_in_flight)
+              : target.figure == "read_shared"         ? double(ports.counts().read_shared)
+                                                       : double(l2.stats().max_writebacks);
     }
     if (target.figure == "refetches") {
       known = true;

@@ -1,20 +1,15 @@
-// Store-set dependence predictor. The SSIT maps a PC hash to a store-set id and
-// is read at decode for two loads and a store; the answer waits under the
-// decode tag until dispatch. The LFST names, for each set, the STQ slot of the
-// last dispatched store, and each store of a set records the store the LFST
-// named when it was dispatched, so the stores in flight form a chain. A store
-// is set-resolved once its address is known and its predecessor is
-// set-resolved; a load waits for the set-resolved flag of the store it names.
-// A flush that squashes the young end of a chain hands the LFST entry back to
-// the youngest survivor, and until then a dispatch finds the survivor itself.
-// A violation reported by the LDQ puts its store and load into one set with a
-// read-modify-write of the id rows, and every valid bit is cleared once per
-// CLEAR_PERIOD cycles.
+// Store-set dependence predictor. The SSIT maps a PC hash to a store-set id at
+// decode, and the LFST names the STQ slot of each set's last dispatched store,
+// so the stores of a set in flight form a chain that its loads wait on. A
+// violation from the LDQ puts its store and load into one set, and a flush
+// hands a squashed chain's LFST entry back to its youngest survivor.
 module gl_mdp
   import gl_pkg::*;
   import gl_mdp_pkg::*;
 #(
-    parameter int CLEAR_PERIOD = 1 << 20
+    parameter int CLEAR_PERIOD = 1 << 20,
+    parameter int SSIT_DEPTH   = SSIT_ENTRIES,
+    parameter int LFST_DEPTH   = LFST_ENTRIES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -67,15 +62,17 @@ module gl_mdp
   localparam int CLEAR_WIDTH = $clog2(CLEAR_PERIOD);
   localparam int LOAD_BANKS = 2;
   localparam int LOAD_BANK_DEPTH = LDQ_DEPTH / LOAD_BANKS;
-  localparam int LOAD_BANK_ADDR_WIDTH = LDQ_IDX_WIDTH - 1;
+  localparam int LOAD_BANK_ADDR_WIDTH = LDQ_IDX_WIDTH - $clog2(LOAD_BANKS);
+  localparam int SSIT_HELD_WIDTH = $clog2(SSIT_DEPTH);
+  localparam int LFST_INDEX_WIDTH = $clog2(LFST_DEPTH);
 
   // SSIT valid bits and the periodic clear
-  logic [SSIT_ENTRIES-1:0] ssit_valid_r;
-  logic [SSIT_ENTRIES-1:0] ssit_valid_nxt;
+  logic [SSIT_DEPTH-1:0] ssit_valid_r;
+  logic [SSIT_DEPTH-1:0] ssit_valid_nxt;
   logic [CLEAR_WIDTH-1:0] clear_count_r;
   logic clear_now;
 
-  // Id rows: one copy per decode lane and one for training
+  // Id rows, a copy per lookup lane and one for training
   logic [SSIT_COPIES-1:0] row_re;
   ssit_row_addr_t row_raddr[SSIT_COPIES];
   ssit_row_t row_rdata[SSIT_COPIES];
@@ -83,7 +80,7 @@ module gl_mdp
   ssit_row_addr_t row_waddr;
   ssit_row_t row_wdata;
 
-  // Decode lookups, lane STORE_LANE being the store
+  // Decode lookups
   logic [LOOKUP_LANES-1:0] lookup_valid;
   vaddr_t lookup_pc[LOOKUP_LANES];
   logic [DEC_TAG_WIDTH-1:0] lookup_tag[LOOKUP_LANES];
@@ -104,13 +101,13 @@ module gl_mdp
   store_set_t tag_set_r[DEC_TAGS];
 
   // LFST
-  logic [LFST_ENTRIES-1:0] lfst_valid_r;
-  logic [STQ_IDX_WIDTH-1:0] lfst_idx_r[LFST_ENTRIES];
-  rob_id_t lfst_rob_id_r[LFST_ENTRIES];
-  logic [LFST_ENTRIES-1:0] lfst_valid_nxt;
-  logic [LFST_ENTRIES-1:0] lfst_live;
+  logic [LFST_DEPTH-1:0] lfst_valid_r;
+  logic [STQ_IDX_WIDTH-1:0] lfst_idx_r[LFST_DEPTH];
+  rob_id_t lfst_rob_id_r[LFST_DEPTH];
+  logic [LFST_DEPTH-1:0] lfst_valid_nxt;
+  logic [LFST_DEPTH-1:0] lfst_live;
 
-  // Store chains, by STQ slot
+  // Store chains by STQ slot
   logic [STQ_DEPTH-1:0] pred_valid_r;
   logic [STQ_IDX_WIDTH-1:0] pred_idx_r[STQ_DEPTH];
   logic [STQ_DEPTH-1:0] addressed_r;
@@ -162,14 +159,36 @@ module gl_mdp
   ssid_t train_store_id;
   ssid_t train_load_id;
   ssid_t train_id;
-  ssid_t alloc_ssid_r;
+  logic [LFST_INDEX_WIDTH-1:0] alloc_ssid_r;
   logic train_same_row;
   logic set_store_valid;
   logic set_load_valid;
   ssit_index_t valid_read_index;
   logic valid_read;
 
-  // Answer for a decode tag: a lookup still in its read stage, else the table
+  // Held entries
+  // Below the package sizes we keep the low bits of the PC hash and of every id
+  // read from the rows. The upper index and id bits are then constant zero, and
+  // synthesis drops the state behind them.
+  function automatic ssit_index_t held_index(input vaddr_t pc);
+    return ssit_index(pc) & ssit_index_t'(SSIT_DEPTH - 1);
+  endfunction
+
+  function automatic ssid_t held_id(input ssid_t ssid);
+    return ssid & ssid_t'(LFST_DEPTH - 1);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SSIT_HELD_WIDTH-1:0] ssit_entry(input ssit_index_t index);
+    return index[SSIT_HELD_WIDTH-1:0];
+  endfunction
+
+  function automatic logic [LFST_INDEX_WIDTH-1:0] lfst_entry(input ssid_t ssid);
+    return ssid[LFST_INDEX_WIDTH-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Answer for a decode tag, from a lookup still in its read stage or the table
   function automatic store_set_t set_for_tag(
       input logic [DEC_TAG_WIDTH-1:0] tag, input logic [LOOKUP_LANES-1:0] lane_valid,
       input logic [DEC_TAG_WIDTH-1:0] lane_tag[LOOKUP_LANES],
@@ -184,7 +203,7 @@ module gl_mdp
     return result;
   endfunction
 
-  // Lookup lanes
+  // Lookup lanes, the store last
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       lookup_valid[lane] = i_dec_ld_valid[lane];
@@ -194,8 +213,9 @@ module gl_mdp
     lookup_valid[STORE_LANE] = i_dec_st_valid;
     lookup_pc[STORE_LANE] = i_dec_st_pc;
     lookup_tag[STORE_LANE] = i_dec_st_tag;
+
     for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
-      lookup_index[lane] = ssit_index(lookup_pc[lane]);
+      lookup_index[lane] = held_index(lookup_pc[lane]);
       row_re[lane] = lookup_valid[lane];
       row_raddr[lane] = ssit_row(lookup_index[lane]);
     end
@@ -218,10 +238,10 @@ module gl_mdp
     );
   end
 
-  // Read stage: valid bits are sampled in the lookup cycle, ids come from the
-  // macro. A lookup whose row training writes at the same edge gets undefined
-  // data from the macro, so it takes the row as training read it, which is the
-  // row as it stood before the write.
+  // Read stage
+  // The macro returns undefined data for a row written at the same edge, so a
+  // lookup that meets a training write takes the row from training's registers,
+  // which hold it as it stood before the write.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= '0;
@@ -236,7 +256,7 @@ module gl_mdp
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
-      read_set_valid_r[lane] <= ssit_valid_r[lookup_index[lane]];
+      read_set_valid_r[lane] <= ssit_valid_r[ssit_entry(lookup_index[lane])];
       read_column_r[lane] <= ssit_column(lookup_index[lane]);
       read_tag_r[lane] <= lookup_tag[lane];
       read_row_written_r[lane] <= row_we && (row_waddr == row_raddr[lane]);
@@ -253,7 +273,7 @@ module gl_mdp
     for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
       read_row[lane] = read_row_written_r[lane] ? written_row_old : row_rdata[lane];
       read_set[lane].valid = read_set_valid_r[lane];
-      read_set[lane].ssid = row_id(read_row[lane], read_column_r[lane]);
+      read_set[lane].ssid = held_id(row_id(read_row[lane], read_column_r[lane]));
     end
   end
 
@@ -272,15 +292,17 @@ module gl_mdp
     end
   end
 
-  // Prediction gate, against the LFST as it stands at the start of this cycle
+  // Prediction gate
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      o_ld_block[lane] = i_enable && gate_valid_r[lane] && lfst_valid_r[gate_ssid_r[lane]];
+      o_ld_block[lane] = i_enable && gate_valid_r[lane] &&
+          lfst_valid_r[lfst_entry(gate_ssid_r[lane])];
     end
   end
 
-  // Set-resolved state. An address that arrives for a store with no
-  // predecessor left resolves it in this cycle, and the LDQ sees that at once.
+  // Set-resolved state
+  // An address that arrives for a store with no predecessor left resolves it
+  // in this cycle, and the LDQ sees that at once.
   always_comb begin
     st_set.resolved   = resolved_r;
     st_set.wake_valid = i_st_addr_wake_valid && !pred_valid_r[i_st_addr_wake_idx];
@@ -290,14 +312,15 @@ module gl_mdp
   assign o_st_set = st_set;
 
   // An entry whose store resolves in this cycle is no longer live, because a
-  // load told to wait on it now could miss the flag once the slot is reused
+  // load told to wait on it could miss the flag once the slot is reused.
   always_comb begin
-    for (int entry = 0; entry < LFST_ENTRIES; entry++) begin
+    for (int entry = 0; entry < LFST_DEPTH; entry++) begin
       lfst_live[entry] = lfst_valid_r[entry] && !set_resolved(st_set, lfst_idx_r[entry]);
     end
   end
 
-  // Dispatch. A dispatch in the cycle of a flush is dropped by the queues.
+  // Dispatch
+  // The queues drop a dispatch in the cycle of a flush, and so do we.
   assign disp_st_fire = i_disp_st_valid && !i_flush_valid;
   assign disp_st_set  = set_for_tag(i_disp_st_tag, read_valid_r, read_tag_r, read_set, tag_set_r);
 
@@ -311,13 +334,14 @@ module gl_mdp
     disp_ssid[STORE_LANE] = disp_st_set.ssid;
   end
 
-  // Survivors not yet put back. A dispatch whose set has no live entry takes the
-  // marked survivor of its set instead, lowest slot first as the relink does,
-  // so a load or store dispatched right after a flush still waits for it.
+  // Survivors not yet put back
+  // A dispatch whose set has no live entry takes the set's marked survivor,
+  // lowest slot first as the relink does, so it still waits for that store.
   always_comb begin
     for (int slot = 0; slot < STQ_DEPTH; slot++) begin
       relink_live[slot] = relink_ready[slot] && !set_resolved(st_set, STQ_IDX_WIDTH'(slot));
     end
+
     for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
       disp_relink_hit[lane] = 1'b0;
       disp_relink_idx[lane] = '0;
@@ -330,31 +354,35 @@ module gl_mdp
     end
   end
 
+  // Load dependences
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      logic  same_group;
-      ssid_t ssid;
-      ssid = disp_ssid[lane];
+      logic same_group;
+      logic [LFST_INDEX_WIDTH-1:0] entry;
+      entry = lfst_entry(disp_ssid[lane]);
       same_group = i_disp_st_valid && i_disp_st_older[lane] && disp_st_set.valid &&
-          (disp_st_set.ssid == ssid);
+          (disp_st_set.ssid == disp_ssid[lane]);
       o_disp_ld_wait[lane] = i_enable && disp_ld_set[lane].valid &&
-          (same_group || lfst_live[ssid] || disp_relink_hit[lane]);
+          (same_group || lfst_live[entry] || disp_relink_hit[lane]);
       o_disp_ld_wait_idx[lane] = same_group ? i_disp_stq_idx :
-          lfst_live[ssid] ? lfst_idx_r[ssid] : disp_relink_idx[lane];
+          lfst_live[entry] ? lfst_idx_r[entry] : disp_relink_idx[lane];
     end
   end
 
-  assign disp_st_pred_valid = disp_st_set.valid &&
-      (lfst_live[disp_st_set.ssid] || disp_relink_hit[STORE_LANE]);
-  assign disp_st_pred_idx = lfst_live[disp_st_set.ssid] ? lfst_idx_r[disp_st_set.ssid] :
-      disp_relink_idx[STORE_LANE];
+  // Store predecessor
+  assign disp_st_pred_valid = disp_st_set.valid && (lfst_live[lfst_entry(
+      disp_st_set.ssid
+  )] || disp_relink_hit[STORE_LANE]);
+  assign disp_st_pred_idx = lfst_live[lfst_entry(
+      disp_st_set.ssid
+  )] ? lfst_idx_r[lfst_entry(
+      disp_st_set.ssid
+  )] : disp_relink_idx[STORE_LANE];
 
-  // Store chains. A predecessor is dropped once it is seen resolved, because
-  // its slot may be reused after that. Commit needs no term here: stores commit
-  // in order and a cycle after their address at the earliest, so a store is
-  // always set-resolved by the cycle in which it commits. A squashed slot is
-  // made resolved and drops its predecessor, so that a slot left idle after a
-  // flush never points into a reused slot at a later flush.
+  // Store chains
+  // A predecessor is dropped once it is seen resolved, because its slot may be
+  // reused after that. A squashed slot is made resolved and loses its
+  // predecessor, so that an idle slot never points into a reused one.
   always_comb begin
     pred_valid_nxt = pred_valid_r;
     addressed_nxt  = addressed_r;
@@ -371,8 +399,10 @@ module gl_mdp
         resolved_nxt[slot] = 1'b1;
       end
     end
+
     pred_valid_nxt = pred_valid_nxt & ~slot_squashed;
     resolved_nxt   = resolved_nxt | slot_squashed;
+
     if (disp_st_fire) begin
       pred_valid_nxt[i_disp_stq_idx] = disp_st_pred_valid;
       addressed_nxt[i_disp_stq_idx]  = 1'b0;
@@ -380,9 +410,9 @@ module gl_mdp
     end
   end
 
-  // Youngest survivors of squashed chains. Only the flush cycle is read, while
-  // every squashed slot still holds its predecessor; the slots can be dispatched
-  // again from the next cycle.
+  // Youngest survivors of squashed chains
+  // Only the flush cycle is read, while every squashed slot still holds its
+  // predecessor. The slots can be dispatched again from the next cycle.
   always_comb begin
     successor_squashed = '0;
     for (int slot = 0; slot < STQ_DEPTH; slot++) begin
@@ -406,9 +436,10 @@ module gl_mdp
         relink_idx  = STQ_IDX_WIDTH'(slot);
       end
     end
+
     relink_set = store_set_r[relink_idx];
     relink_write = relink_pick && !i_flush_valid && !set_resolved(st_set, relink_idx) &&
-        !lfst_valid_r[relink_set.ssid] &&
+        !lfst_valid_r[lfst_entry(relink_set.ssid)] &&
         !(disp_st_fire && disp_st_set.valid && (disp_st_set.ssid == relink_set.ssid));
   end
 
@@ -420,6 +451,7 @@ module gl_mdp
     end else if (relink_pick) begin
       relink_nxt[relink_idx] = 1'b0;
     end
+
     if (disp_st_fire) begin
       relink_nxt[i_disp_stq_idx] = 1'b0;
     end
@@ -452,17 +484,17 @@ module gl_mdp
     end
   end
 
-  // LFST: squash and set-resolved clear, the relink, then the dispatched store
+  // LFST clears, relink, then the dispatched store
   always_comb begin
-    for (int entry = 0; entry < LFST_ENTRIES; entry++) begin
+    for (int entry = 0; entry < LFST_DEPTH; entry++) begin
       lfst_valid_nxt[entry] = lfst_live[entry] && !squashed_by(
           i_flush_valid, i_flush_rob_id, i_flush_inclusive, i_rob_head, lfst_rob_id_r[entry]);
     end
     if (relink_write) begin
-      lfst_valid_nxt[relink_set.ssid] = 1'b1;
+      lfst_valid_nxt[lfst_entry(relink_set.ssid)] = 1'b1;
     end
     if (disp_st_fire && disp_st_set.valid) begin
-      lfst_valid_nxt[disp_st_set.ssid] = 1'b1;
+      lfst_valid_nxt[lfst_entry(disp_st_set.ssid)] = 1'b1;
     end
   end
 
@@ -476,36 +508,36 @@ module gl_mdp
 
   always_ff @(posedge i_clk) begin
     if (relink_write) begin
-      lfst_idx_r[relink_set.ssid] <= relink_idx;
-      lfst_rob_id_r[relink_set.ssid] <= store_rob_id_r[relink_idx];
+      lfst_idx_r[lfst_entry(relink_set.ssid)] <= relink_idx;
+      lfst_rob_id_r[lfst_entry(relink_set.ssid)] <= store_rob_id_r[relink_idx];
     end
     if (disp_st_fire && disp_st_set.valid) begin
-      lfst_idx_r[disp_st_set.ssid] <= i_disp_stq_idx;
-      lfst_rob_id_r[disp_st_set.ssid] <= i_disp_st_rob_id;
+      lfst_idx_r[lfst_entry(disp_st_set.ssid)] <= i_disp_stq_idx;
+      lfst_rob_id_r[lfst_entry(disp_st_set.ssid)] <= i_disp_st_rob_id;
     end
   end
 
-  // SSIT index of every queued instruction, by slot, for training. These are
-  // flops rather than the RAM wrapper, because a report can arrive in the cycle
-  // that dispatches a new instruction into its slot after a flush, and training
+  // SSIT index by slot
+  // These are flops and not behind the RAM wrapper, because a report can arrive
+  // in the cycle that dispatches a new instruction into its slot, and training
   // must read the index from before that write.
-  ssit_index_t store_index_r[STQ_DEPTH];
-  ssit_index_t load_index_r[LOAD_BANKS][LOAD_BANK_DEPTH];
+  logic [SSIT_HELD_WIDTH-1:0] store_index_r[STQ_DEPTH];
+  logic [SSIT_HELD_WIDTH-1:0] load_index_r[LOAD_BANKS][LOAD_BANK_DEPTH];
   logic [LOAD_BANKS-1:0] load_bank_we;
   logic [LOAD_BANK_ADDR_WIDTH-1:0] load_bank_waddr[LOAD_BANKS];
-  logic [SSIT_INDEX_WIDTH-1:0] load_bank_wdata[LOAD_BANKS];
+  logic [SSIT_HELD_WIDTH-1:0] load_bank_wdata[LOAD_BANKS];
 
   always_ff @(posedge i_clk) begin
     if (disp_st_fire) begin
-      store_index_r[i_disp_stq_idx] <= ssit_index(i_disp_st_pc);
+      store_index_r[i_disp_stq_idx] <= ssit_entry(held_index(i_disp_st_pc));
     end
     if (train_accept) begin
-      store_index_read_r <= store_index_r[i_violation_stq_idx];
+      store_index_read_r <= ssit_index_t'(store_index_r[i_violation_stq_idx]);
     end
   end
 
-  // The two load lanes take consecutive slots, so even and odd slots are kept
-  // in two banks and each bank sees at most one write per cycle
+  // The two load lanes take consecutive slots, so even and odd slots sit in
+  // two banks that each see at most one write per cycle.
   always_comb begin
     for (int bank = 0; bank < LOAD_BANKS; bank++) begin
       load_bank_we[bank] = 1'b0;
@@ -515,7 +547,7 @@ module gl_mdp
         if (disp_ld_fire[lane] && (i_disp_ldq_idx[lane][0] == 1'(bank))) begin
           load_bank_we[bank] = 1'b1;
           load_bank_waddr[bank] = i_disp_ldq_idx[lane][LDQ_IDX_WIDTH-1:1];
-          load_bank_wdata[bank] = ssit_index(i_disp_ld_pc[lane]);
+          load_bank_wdata[bank] = ssit_entry(held_index(i_disp_ld_pc[lane]));
         end
       end
     end
@@ -528,13 +560,13 @@ module gl_mdp
       end
     end
     if (train_accept) begin
-      load_index_read_r <=
-          load_index_r[i_violation_ldq_idx[0]][i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1]];
+      load_index_read_r <= ssit_index_t'(
+          load_index_r[i_violation_ldq_idx[0]][i_violation_ldq_idx[LDQ_IDX_WIDTH-1:1]]);
     end
   end
 
-  // Training: slot tables, store row, load row, then one or two row writes.
-  // A violation that arrives while one is in progress is not trained.
+  // Training sequence
+  // A violation that arrives while training is in progress is dropped.
   assign train_accept = i_violation_valid && (train_state_r == TRAIN_IDLE);
   assign train_store_index = (train_state_r == TRAIN_READ_STORE) ?
       store_index_read_r : train_store_index_r;
@@ -563,7 +595,7 @@ module gl_mdp
     end
   end
 
-  // One valid-bit read per cycle: the store's entry, then the load's
+  // Valid-bit reads, store then load
   assign valid_read = (train_state_r == TRAIN_READ_STORE) || (train_state_r == TRAIN_READ_LOAD);
   assign valid_read_index = (train_state_r == TRAIN_READ_STORE) ?
       train_store_index : train_load_index_r;
@@ -575,11 +607,11 @@ module gl_mdp
     if (train_state_r == TRAIN_READ_STORE) begin
       train_store_index_r <= store_index_read_r;
       train_load_index_r  <= load_index_read_r;
-      train_store_valid_r <= ssit_valid_r[valid_read_index];
+      train_store_valid_r <= ssit_valid_r[ssit_entry(valid_read_index)];
     end
     if (train_state_r == TRAIN_READ_LOAD) begin
       train_store_row_r  <= row_rdata[TRAIN_COPY];
-      train_load_valid_r <= ssit_valid_r[valid_read_index];
+      train_load_valid_r <= ssit_valid_r[ssit_entry(valid_read_index)];
     end
     if (train_state_r == TRAIN_WRITE_STORE) begin
       train_load_row_r <= row_rdata[TRAIN_COPY];
@@ -590,24 +622,26 @@ module gl_mdp
   assign row_re[TRAIN_COPY] = valid_read;
   assign row_raddr[TRAIN_COPY] = ssit_row(valid_read_index);
 
-  // The smaller id if both have a set, the one set if one has, else the store's
-  // dispatch set or a new one. The dispatch set keeps a pair together across the
-  // periodic clear, with the stores already chained in flight.
+  // New id
+  // Without a set on either side the pair joins the store's dispatch set, which
+  // keeps it with the stores already chained in flight across a periodic clear.
   always_comb begin
-    train_store_id = row_id(train_store_row_r, ssit_column(train_store_index_r));
-    train_load_id  = row_id(row_rdata[TRAIN_COPY], ssit_column(train_load_index_r));
+    train_store_id = held_id(row_id(train_store_row_r, ssit_column(train_store_index_r)));
+    train_load_id  = held_id(row_id(row_rdata[TRAIN_COPY], ssit_column(train_load_index_r)));
     train_same_row = ssit_row(train_store_index_r) == ssit_row(train_load_index_r);
     case ({
       train_store_valid_r, train_load_valid_r
     })
-      2'b11:   train_id = (train_store_id < train_load_id) ? train_store_id : train_load_id;
-      2'b10:   train_id = train_store_id;
-      2'b01:   train_id = train_load_id;
-      default: train_id = train_dispatch_set_r.valid ? train_dispatch_set_r.ssid : alloc_ssid_r;
+      2'b11: train_id = (train_store_id < train_load_id) ? train_store_id : train_load_id;
+      2'b10: train_id = train_store_id;
+      2'b01: train_id = train_load_id;
+      default:
+      train_id = train_dispatch_set_r.valid ? train_dispatch_set_r.ssid : ssid_t'(alloc_ssid_r);
     endcase
   end
 
-  // Row writes. With both entries in one row the row read last holds both.
+  // Row writes
+  // With both entries in one row, the row read last holds both.
   always_comb begin
     row_we = 1'b0;
     row_waddr = ssit_row(train_store_index_r);
@@ -638,16 +672,16 @@ module gl_mdp
     end
   end
 
-  // Periodic clear; a training write in the same cycle stands
+  // Periodic clear, a training write in the same cycle stands
   assign clear_now = (clear_count_r == CLEAR_WIDTH'(CLEAR_PERIOD - 1));
 
   always_comb begin
     ssit_valid_nxt = clear_now ? '0 : ssit_valid_r;
     if (set_store_valid) begin
-      ssit_valid_nxt[train_store_index_r] = 1'b1;
+      ssit_valid_nxt[ssit_entry(train_store_index_r)] = 1'b1;
     end
     if (set_load_valid) begin
-      ssit_valid_nxt[train_load_index_r] = 1'b1;
+      ssit_valid_nxt[ssit_entry(train_load_index_r)] = 1'b1;
     end
   end
 
@@ -661,12 +695,21 @@ module gl_mdp
     end
   end
 
-`ifndef SYNTHESIS
+  // Size checks
   if (CLEAR_PERIOD < 2) begin : g_bad_period
     $error("gl_mdp: CLEAR_PERIOD must be at least 2");
   end
+  if ((SSIT_DEPTH < SSIT_ROW_IDS) || (SSIT_DEPTH > SSIT_ENTRIES) ||
+      ((SSIT_DEPTH & (SSIT_DEPTH - 1)) != 0)) begin : g_bad_ssit_depth
+    $error("gl_mdp: SSIT_DEPTH must be a power of two from %0d to %0d", SSIT_ROW_IDS, SSIT_ENTRIES);
+  end
+  if ((LFST_DEPTH < 2) || (LFST_DEPTH > LFST_ENTRIES) ||
+      ((LFST_DEPTH & (LFST_DEPTH - 1)) != 0)) begin : g_bad_lfst_depth
+    $error("gl_mdp: LFST_DEPTH must be a power of two from 2 to %0d", LFST_ENTRIES);
+  end
 
-  // Simulation report of lookups that met a training write of their row
+`ifndef SYNTHESIS
+  // Lookups that met a training write
   longint stat_lookups;
   longint stat_written_rows;
   always_ff @(posedge i_clk) begin
@@ -685,13 +728,12 @@ module gl_mdp
     $display("gl_mdp: lookups %0d that met a training write %0d", stat_lookups, stat_written_rows);
   end
 
-  // Live LFST entries name distinct STQ slots, because a slot is reused only
-  // after its store has resolved or been squashed
+  // Live LFST entries name distinct STQ slots
   logic lfst_slots_distinct;
   always_comb begin
     lfst_slots_distinct = 1'b1;
-    for (int a = 0; a < LFST_ENTRIES; a++) begin
-      for (int b = a + 1; b < LFST_ENTRIES; b++) begin
+    for (int a = 0; a < LFST_DEPTH; a++) begin
+      for (int b = a + 1; b < LFST_DEPTH; b++) begin
         if (lfst_valid_r[a] && lfst_valid_r[b] && (lfst_idx_r[a] == lfst_idx_r[b])) begin
           lfst_slots_distinct = 1'b0;
         end
@@ -701,6 +743,8 @@ module gl_mdp
 
   a_lfst_slots_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lfst_slots_distinct);
+
+  // Lookup tags differ
   logic lookup_tags_clash;
   always_comb begin
     lookup_tags_clash = 1'b0;
@@ -724,7 +768,7 @@ module gl_mdp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     disp_st_fire && disp_st_pred_valid |-> disp_st_pred_idx != i_disp_stq_idx);
 
-  // A set has at most one marked survivor
+  // At most one marked survivor per set
   logic relink_sets_clash;
   always_comb begin
     relink_sets_clash = 1'b0;
@@ -752,8 +796,9 @@ module gl_mdp
   a_train_read_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_re[TRAIN_COPY] |-> !row_we);
 
-  // Shadow of the id rows. A lookup of a valid entry must read the id that
-  // stood at the start of its cycle, whether or not training wrote its row.
+  // Shadow of the id rows
+  // A lookup of a valid entry must read the id that stood at the start of its
+  // cycle, whether or not training wrote its row.
   ssit_row_t shadow_rows_r[SSIT_ROWS];
   ssit_row_t shadow_read_r[LOOKUP_LANES];
   always_ff @(posedge i_clk) begin

@@ -3,7 +3,8 @@
 
 namespace mdp {
 
-unsigned ssit_index(uint64_t pc) { return static_cast<unsigned>(((pc >> 1) ^ (pc >> 11)) & 0x3ff); }
+// The low bits of the 10-bit hash at a reduced size
+unsigned ssit_index(uint64_t pc) { return static_cast<unsigned>(((pc >> 1) ^ (pc >> 11)) & 0x3ff & (kSsitEntries - 1)); }
 
 static unsigned row_of(unsigned index) { return index / kRowIds; }
 

@@ -43,14 +43,25 @@ MDU_TESTS := \
   random_reset:4 \
   random_reset:5
 
-MDU_VERILATOR_FLAGS := --cc --exe --build -j $(MDU_JOBS) --top-module gl_mdp \
+MDU_COMMON_FLAGS := --cc --exe --build -j $(MDU_JOBS) --top-module gl_mdp \
   -GCLEAR_PERIOD=$(MDU_CLEAR_PERIOD) \
   --assert --x-assign unique --x-initial unique -O2 \
   -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-std=c++17 -O1 -I$(MDU_DIR) -DMDP_CLEAR_PERIOD=$(MDU_CLEAR_PERIOD)" \
-  -Mdir $(MDU_BUILD) -o mdp_tb
+  -o mdp_tb
+MDU_VERILATOR_FLAGS := $(MDU_COMMON_FLAGS) -Mdir $(MDU_BUILD)
 
-.PHONY: unit-mdp unit-mdp-build
+# make unit-mdp-reduced: the same tests on the reduced size of the layout (GL_PARAMS_gl_mdp in
+# syn/config.mk), with the model built at the same size
+MDU_REDUCED_SSIT_DEPTH := 256
+MDU_REDUCED_LFST_DEPTH := 16
+MDU_REDUCED_BUILD := $(abspath $(BUILD_DIR))/unit_mdp_reduced
+MDU_REDUCED_BIN := $(MDU_REDUCED_BUILD)/mdp_tb
+MDU_REDUCED_FLAGS := $(MDU_COMMON_FLAGS) -Mdir $(MDU_REDUCED_BUILD) \
+  -GSSIT_DEPTH=$(MDU_REDUCED_SSIT_DEPTH) -GLFST_DEPTH=$(MDU_REDUCED_LFST_DEPTH) \
+  -CFLAGS "-DMDP_SSIT_DEPTH=$(MDU_REDUCED_SSIT_DEPTH) -DMDP_LFST_DEPTH=$(MDU_REDUCED_LFST_DEPTH)"
+
+.PHONY: unit-mdp unit-mdp-build unit-mdp-reduced
 
 unit-mdp-build: $(MDU_BIN)
 
@@ -64,3 +75,14 @@ unit-mdp: $(MDU_BIN)
 	  name=$${t%%:*}; seed=$${t##*:}; \
 	  echo "$$t $(MDU_BIN) --test $$name --seed $$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(UNIT_PLUSARGS)"; \
 	done | sh $(MDU_TESTS_DIR)/run_tests.sh unit-mdp $(MDU_BUILD)/logs $(KNOWN_FAILURES) $(MDU_JOBS) $(MDU_TIMEOUT)
+
+$(MDU_REDUCED_BIN): $(MDU_SOURCES) $(MDU_HEADERS) $(MDU_DIR)/unit.mk $(addprefix $(MDU_ROOT)/,$(MDU_RTL))
+	@mkdir -p $(MDU_REDUCED_BUILD)
+	cd $(MDU_ROOT) && $(VERILATOR) $(MDU_REDUCED_FLAGS) $(MDU_RTL) $(MDU_SOURCES)
+
+unit-mdp-reduced: $(MDU_REDUCED_BIN)
+	@for t in $(MDU_TESTS); do \
+	  name=$${t%%:*}; seed=$${t##*:}; \
+	  echo "$$t $(MDU_REDUCED_BIN) --test $$name --seed $$seed +verilator+rand+reset+2 +verilator+seed+$$seed"; \
+	done | sh $(MDU_TESTS_DIR)/run_tests.sh unit-mdp-reduced $(MDU_REDUCED_BUILD)/logs $(KNOWN_FAILURES) \
+	  $(MDU_JOBS) $(MDU_TIMEOUT)

@@ -8,8 +8,9 @@ module gl_mdp
   import gl_mdp_pkg::*;
 #(
     parameter int CLEAR_PERIOD = 1 << 20,
-    parameter int SSIT_DEPTH   = SSIT_ENTRIES,
-    parameter int LFST_DEPTH   = LFST_ENTRIES
+    parameter int SSIT_DEPTH = SSIT_ENTRIES,
+    parameter int LFST_DEPTH = LFST_ENTRIES,
+    parameter int STQ_SLOTS = STQ_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -65,6 +66,7 @@ module gl_mdp
   localparam int LOAD_BANK_ADDR_WIDTH = LDQ_IDX_WIDTH - $clog2(LOAD_BANKS);
   localparam int SSIT_HELD_WIDTH = $clog2(SSIT_DEPTH);
   localparam int LFST_INDEX_WIDTH = $clog2(LFST_DEPTH);
+  localparam int STQ_SLOT_WIDTH = $clog2(STQ_SLOTS);
 
   // SSIT valid bits and the periodic clear
   logic [SSIT_DEPTH-1:0] ssit_valid_r;
@@ -110,14 +112,12 @@ module gl_mdp
   // Store chains by STQ slot
   logic [STQ_DEPTH-1:0] pred_valid_r;
   logic [STQ_IDX_WIDTH-1:0] pred_idx_r[STQ_DEPTH];
-  logic [STQ_DEPTH-1:0] addressed_r;
+  logic [STQ_SLOTS-1:0] addressed_r;
   logic [STQ_DEPTH-1:0] resolved_r;
-  logic [STQ_DEPTH-1:0] pred_valid_nxt;
-  logic [STQ_DEPTH-1:0] addressed_nxt;
-  logic [STQ_DEPTH-1:0] resolved_nxt;
   set_resolve_t st_set;
   store_set_t store_set_r[STQ_DEPTH];
   rob_id_t store_rob_id_r[STQ_DEPTH];
+  logic [SSIT_HELD_WIDTH-1:0] store_index_r[STQ_DEPTH];
 
   // Relink after a flush
   logic [STQ_DEPTH-1:0] slot_squashed;
@@ -139,8 +139,10 @@ module gl_mdp
   ssid_t disp_ssid[LOOKUP_LANES];
   logic [LOOKUP_LANES-1:0] disp_relink_hit;
   logic [STQ_IDX_WIDTH-1:0] disp_relink_idx[LOOKUP_LANES];
+  logic [LFST_INDEX_WIDTH-1:0] disp_st_entry;
   logic disp_st_pred_valid;
   logic [STQ_IDX_WIDTH-1:0] disp_st_pred_idx;
+  logic disp_st_lfst_write;
 
   // Training
   train_state_e train_state_r;
@@ -186,7 +188,15 @@ module gl_mdp
   function automatic logic [LFST_INDEX_WIDTH-1:0] lfst_entry(input ssid_t ssid);
     return ssid[LFST_INDEX_WIDTH-1:0];
   endfunction
+
+  function automatic logic [STQ_IDX_WIDTH-1:0] held_slot(input logic [STQ_IDX_WIDTH-1:0] slot);
+    return STQ_IDX_WIDTH'(slot[STQ_SLOT_WIDTH-1:0]);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic slot_held(input logic [STQ_IDX_WIDTH-1:0] slot);
+    return (STQ_SLOTS == STQ_DEPTH) || (slot < STQ_IDX_WIDTH'(STQ_SLOTS));
+  endfunction
 
   // Answer for a decode tag, from a lookup still in its read stage or the table
   function automatic store_set_t set_for_tag(
@@ -338,14 +348,15 @@ module gl_mdp
   // A dispatch whose set has no live entry takes the set's marked survivor,
   // lowest slot first as the relink does, so it still waits for that store.
   always_comb begin
-    for (int slot = 0; slot < STQ_DEPTH; slot++) begin
+    relink_live = '0;
+    for (int slot = 0; slot < STQ_SLOTS; slot++) begin
       relink_live[slot] = relink_ready[slot] && !set_resolved(st_set, STQ_IDX_WIDTH'(slot));
     end
 
     for (int lane = 0; lane < LOOKUP_LANES; lane++) begin
       disp_relink_hit[lane] = 1'b0;
       disp_relink_idx[lane] = '0;
-      for (int slot = STQ_DEPTH - 1; slot >= 0; slot--) begin
+      for (int slot = STQ_SLOTS - 1; slot >= 0; slot--) begin
         if (relink_live[slot] && (store_set_r[slot].ssid == disp_ssid[lane])) begin
           disp_relink_hit[lane] = 1'b1;
           disp_relink_idx[lane] = STQ_IDX_WIDTH'(slot);
@@ -370,43 +381,67 @@ module gl_mdp
   end
 
   // Store predecessor
-  assign disp_st_pred_valid = disp_st_set.valid && (lfst_live[lfst_entry(
-      disp_st_set.ssid
-  )] || disp_relink_hit[STORE_LANE]);
-  assign disp_st_pred_idx = lfst_live[lfst_entry(
-      disp_st_set.ssid
-  )] ? lfst_idx_r[lfst_entry(
-      disp_st_set.ssid
-  )] : disp_relink_idx[STORE_LANE];
+  assign disp_st_entry = lfst_entry(disp_st_set.ssid);
+  assign disp_st_pred_valid = disp_st_set.valid &&
+      (lfst_live[disp_st_entry] || disp_relink_hit[STORE_LANE]);
+  assign disp_st_pred_idx = lfst_live[disp_st_entry] ? lfst_idx_r[disp_st_entry] :
+      disp_relink_idx[STORE_LANE];
 
   // Store chains
   // A predecessor is dropped once it is seen resolved, because its slot may be
   // reused after that. A squashed slot is made resolved and loses its
   // predecessor, so that an idle slot never points into a reused one.
-  always_comb begin
-    pred_valid_nxt = pred_valid_r;
-    addressed_nxt  = addressed_r;
-    resolved_nxt   = resolved_r;
-    for (int slot = 0; slot < STQ_DEPTH; slot++) begin
+  for (genvar slot = 0; slot < STQ_DEPTH; slot++) begin : g_chain
+    if (slot < STQ_SLOTS) begin : g_held
+      logic dispatched;
       logic address_known;
       logic pred_done;
-      address_known = addressed_r[slot] ||
+
+      assign dispatched = disp_st_fire && (i_disp_stq_idx == STQ_IDX_WIDTH'(slot));
+      assign address_known = addressed_r[slot] ||
           (i_st_addr_wake_valid && (i_st_addr_wake_idx == STQ_IDX_WIDTH'(slot)));
-      pred_done = !pred_valid_r[slot] || resolved_r[pred_idx_r[slot]];
-      pred_valid_nxt[slot] = !pred_done;
-      addressed_nxt[slot] = address_known;
-      if (address_known && pred_done) begin
-        resolved_nxt[slot] = 1'b1;
+      assign pred_done = !pred_valid_r[slot] || resolved_r[pred_idx_r[slot]];
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          pred_valid_r[slot] <= 1'b0;
+          addressed_r[slot] <= 1'b0;
+          resolved_r[slot] <= 1'b1;
+          relink_r[slot] <= 1'b0;
+          store_set_r[slot] <= '0;
+        end else begin
+          relink_r[slot] <= relink_nxt[slot];
+          if (dispatched) begin
+            pred_valid_r[slot] <= disp_st_pred_valid;
+            addressed_r[slot]  <= 1'b0;
+            resolved_r[slot]   <= 1'b0;
+            store_set_r[slot]  <= disp_st_set;
+          end else begin
+            pred_valid_r[slot] <= !pred_done && !slot_squashed[slot];
+            addressed_r[slot] <= address_known;
+            resolved_r[slot] <= resolved_r[slot] || (address_known && pred_done) ||
+                slot_squashed[slot];
+          end
+        end
       end
-    end
 
-    pred_valid_nxt = pred_valid_nxt & ~slot_squashed;
-    resolved_nxt   = resolved_nxt | slot_squashed;
+      always_ff @(posedge i_clk) begin
+        if (dispatched) begin
+          pred_idx_r[slot] <= disp_st_pred_idx;
+          store_rob_id_r[slot] <= i_disp_st_rob_id;
+          store_index_r[slot] <= ssit_entry(held_index(i_disp_st_pc));
+        end
+      end
 
-    if (disp_st_fire) begin
-      pred_valid_nxt[i_disp_stq_idx] = disp_st_pred_valid;
-      addressed_nxt[i_disp_stq_idx]  = 1'b0;
-      resolved_nxt[i_disp_stq_idx]   = 1'b0;
+    end else begin : g_empty
+      // Slots past STQ_SLOTS keep no chain and read as resolved
+      assign pred_valid_r[slot] = 1'b0;
+      assign resolved_r[slot] = 1'b1;
+      assign relink_r[slot] = 1'b0;
+      assign store_set_r[slot] = '0;
+      assign pred_idx_r[slot] = '0;
+      assign store_rob_id_r[slot] = '0;
+      assign store_index_r[slot] = '0;
     end
   end
 
@@ -414,8 +449,9 @@ module gl_mdp
   // Only the flush cycle is read, while every squashed slot still holds its
   // predecessor. The slots can be dispatched again from the next cycle.
   always_comb begin
+    slot_squashed = '0;
     successor_squashed = '0;
-    for (int slot = 0; slot < STQ_DEPTH; slot++) begin
+    for (int slot = 0; slot < STQ_SLOTS; slot++) begin
       slot_squashed[slot] = squashed_by(i_flush_valid, i_flush_rob_id, i_flush_inclusive,
                                         i_rob_head, store_rob_id_r[slot]);
       if (slot_squashed[slot] && pred_valid_r[slot]) begin
@@ -430,7 +466,7 @@ module gl_mdp
   always_comb begin
     relink_pick = 1'b0;
     relink_idx  = '0;
-    for (int slot = STQ_DEPTH - 1; slot >= 0; slot--) begin
+    for (int slot = STQ_SLOTS - 1; slot >= 0; slot--) begin
       if (relink_ready[slot]) begin
         relink_pick = 1'b1;
         relink_idx  = STQ_IDX_WIDTH'(slot);
@@ -457,34 +493,9 @@ module gl_mdp
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pred_valid_r <= '0;
-      addressed_r  <= '0;
-      resolved_r   <= '1;
-      relink_r     <= '0;
-      for (int slot = 0; slot < STQ_DEPTH; slot++) begin
-        store_set_r[slot] <= '0;
-      end
-    end else begin
-      pred_valid_r <= pred_valid_nxt;
-      addressed_r  <= addressed_nxt;
-      resolved_r   <= resolved_nxt;
-      relink_r     <= relink_nxt;
-      if (disp_st_fire) begin
-        store_set_r[i_disp_stq_idx] <= disp_st_set;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (disp_st_fire) begin
-      pred_idx_r[i_disp_stq_idx] <= disp_st_pred_idx;
-      store_rob_id_r[i_disp_stq_idx] <= i_disp_st_rob_id;
-    end
-  end
-
   // LFST clears, relink, then the dispatched store
+  assign disp_st_lfst_write = disp_st_fire && disp_st_set.valid && slot_held(i_disp_stq_idx);
+
   always_comb begin
     for (int entry = 0; entry < LFST_DEPTH; entry++) begin
       lfst_valid_nxt[entry] = lfst_live[entry] && !squashed_by(
@@ -493,8 +504,8 @@ module gl_mdp
     if (relink_write) begin
       lfst_valid_nxt[lfst_entry(relink_set.ssid)] = 1'b1;
     end
-    if (disp_st_fire && disp_st_set.valid) begin
-      lfst_valid_nxt[lfst_entry(disp_st_set.ssid)] = 1'b1;
+    if (disp_st_lfst_write) begin
+      lfst_valid_nxt[disp_st_entry] = 1'b1;
     end
   end
 
@@ -511,9 +522,9 @@ module gl_mdp
       lfst_idx_r[lfst_entry(relink_set.ssid)] <= relink_idx;
       lfst_rob_id_r[lfst_entry(relink_set.ssid)] <= store_rob_id_r[relink_idx];
     end
-    if (disp_st_fire && disp_st_set.valid) begin
-      lfst_idx_r[lfst_entry(disp_st_set.ssid)] <= i_disp_stq_idx;
-      lfst_rob_id_r[lfst_entry(disp_st_set.ssid)] <= i_disp_st_rob_id;
+    if (disp_st_lfst_write) begin
+      lfst_idx_r[disp_st_entry] <= held_slot(i_disp_stq_idx);
+      lfst_rob_id_r[disp_st_entry] <= i_disp_st_rob_id;
     end
   end
 
@@ -521,16 +532,12 @@ module gl_mdp
   // These are flops and not behind the RAM wrapper, because a report can arrive
   // in the cycle that dispatches a new instruction into its slot, and training
   // must read the index from before that write.
-  logic [SSIT_HELD_WIDTH-1:0] store_index_r[STQ_DEPTH];
   logic [SSIT_HELD_WIDTH-1:0] load_index_r[LOAD_BANKS][LOAD_BANK_DEPTH];
   logic [LOAD_BANKS-1:0] load_bank_we;
   logic [LOAD_BANK_ADDR_WIDTH-1:0] load_bank_waddr[LOAD_BANKS];
   logic [SSIT_HELD_WIDTH-1:0] load_bank_wdata[LOAD_BANKS];
 
   always_ff @(posedge i_clk) begin
-    if (disp_st_fire) begin
-      store_index_r[i_disp_stq_idx] <= ssit_entry(held_index(i_disp_st_pc));
-    end
     if (train_accept) begin
       store_index_read_r <= ssit_index_t'(store_index_r[i_violation_stq_idx]);
     end
@@ -567,7 +574,9 @@ module gl_mdp
 
   // Training sequence
   // A violation that arrives while training is in progress is dropped.
-  assign train_accept = i_violation_valid && (train_state_r == TRAIN_IDLE);
+  assign train_accept = i_violation_valid && (train_state_r == TRAIN_IDLE) && slot_held(
+      i_violation_stq_idx
+  );
   assign train_store_index = (train_state_r == TRAIN_READ_STORE) ?
       store_index_read_r : train_store_index_r;
 
@@ -703,6 +712,9 @@ module gl_mdp
       ((SSIT_DEPTH & (SSIT_DEPTH - 1)) != 0)) begin : g_bad_ssit_depth
     $error("gl_mdp: SSIT_DEPTH must be a power of two from %0d to %0d", SSIT_ROW_IDS, SSIT_ENTRIES);
   end
+  if ((STQ_SLOTS < 2) || (STQ_SLOTS > STQ_DEPTH)) begin : g_bad_stq_slots
+    $error("gl_mdp: STQ_SLOTS must be from 2 to %0d", STQ_DEPTH);
+  end
   if ((LFST_DEPTH < 2) || (LFST_DEPTH > LFST_ENTRIES) ||
       ((LFST_DEPTH & (LFST_DEPTH - 1)) != 0)) begin : g_bad_lfst_depth
     $error("gl_mdp: LFST_DEPTH must be a power of two from 2 to %0d", LFST_ENTRIES);
@@ -764,6 +776,14 @@ module gl_mdp
   a_disp_load_slots_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     &i_disp_ld_valid |-> i_disp_ldq_idx[0][0] != i_disp_ldq_idx[1][0]);
+  a_slots_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_disp_st_valid || slot_held(
+      i_disp_stq_idx
+  )) && (!i_st_addr_wake_valid || slot_held(
+      i_st_addr_wake_idx
+  )) && (!i_violation_valid || slot_held(
+      i_violation_stq_idx
+  )));
   a_pred_not_self :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     disp_st_fire && disp_st_pred_valid |-> disp_st_pred_idx != i_disp_stq_idx);

@@ -417,6 +417,19 @@ set-resolved, which needs no help from the enable. When the bit is set again, a 
 cycle waits on the LFST as it stands, which has followed every store in the meantime. In a build without
 ``MDP_EN`` there is no gl_mdp, loads never wait, and violations still flush and are counted.
 
+Reduced sizes
+~~~~~~~~~~~~~
+
+gl_mdp has three size parameters for layouts that cannot take the whole unit: ``SSIT_DEPTH`` (a power
+of two from 8 to 1,024), ``LFST_DEPTH`` (a power of two from 2 to 64) and ``STQ_SLOTS`` (2 to 48). They
+default to the sizes above, and the ports stay the same. With a smaller SSIT the index is the low bits of
+the hash above, and the id rows keep their macros, of which only the first ``SSIT_DEPTH`` / 8 rows are
+used. With a smaller LFST new SSIDs wrap at ``LFST_DEPTH``. With fewer STQ slots only the slots below
+``STQ_SLOTS`` keep a chain, the others always read as set-resolved, and a store dispatched into one of
+them writes no LFST entry and a violation that names one is not trained, so the STQ beside it must use
+only the lower slots. ``make test`` simulates the default sizes only. ``make unit-mdp-reduced`` runs the
+unit testbench at the size of the reduced layout, with its model built at the same size.
+
 Atomics
 -------
 

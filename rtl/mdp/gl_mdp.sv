@@ -169,9 +169,9 @@ module gl_mdp
   logic valid_read;
 
   // Held entries
-  // Below the package sizes we keep the low bits of the PC hash and of every id
-  // read from the rows. The upper index and id bits are then constant zero, and
-  // synthesis drops the state behind them.
+  // Below the package sizes we keep the low bits of the PC hash, of every id
+  // read from the rows and of every STQ slot that the LFST records. The upper
+  // bits are then constant zero, and synthesis drops the state behind them.
   function automatic ssit_index_t held_index(input vaddr_t pc);
     return ssit_index(pc) & ssit_index_t'(SSIT_DEPTH - 1);
   endfunction

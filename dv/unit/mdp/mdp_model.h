@@ -6,19 +6,24 @@
 
 namespace mdp {
 
-// A bench built at a reduced SSIT_DEPTH or LFST_DEPTH of gl_mdp passes the same sizes here
+// A bench built at a reduced size of gl_mdp passes the same sizes here
 #ifndef MDP_SSIT_DEPTH
 #define MDP_SSIT_DEPTH 1024
 #endif
 #ifndef MDP_LFST_DEPTH
 #define MDP_LFST_DEPTH 64
 #endif
+#ifndef MDP_STQ_SLOTS
+#define MDP_STQ_SLOTS 48
+#endif
 
 constexpr unsigned kLoadLanes = 2;
 constexpr unsigned kSsitEntries = MDP_SSIT_DEPTH;
 constexpr unsigned kRowIds = 8;
 constexpr unsigned kLfstEntries = MDP_LFST_DEPTH;
-constexpr unsigned kStqDepth = 48;
+// The STQ slots that the bench uses, and the slots of the port
+constexpr unsigned kStqDepth = MDP_STQ_SLOTS;
+constexpr unsigned kStqPortSlots = 48;
 constexpr unsigned kLdqDepth = 64;
 constexpr unsigned kDecTags = 32;
 

@@ -99,6 +99,9 @@ class Bench {
              ", model " + std::to_string(expected.resolved[slot]));
       }
     }
+    for (unsigned slot = mdp::kStqDepth; slot < mdp::kStqPortSlots; slot++) {
+      if (!((dut_->o_st_set >> (7 + slot)) & 1)) fail("slot " + std::to_string(slot) + " past STQ_SLOTS not resolved");
+    }
     if (out.set_wake_valid != expected.set_wake_valid) {
       fail("set wake is " + std::to_string(out.set_wake_valid) + ", model " + std::to_string(expected.set_wake_valid));
     } else if (out.set_wake_valid && out.set_wake_idx != expected.set_wake_idx) {

@@ -390,7 +390,9 @@ module gl_mdp
   // Store chains
   // A predecessor is dropped once it is seen resolved, because its slot may be
   // reused after that. A squashed slot is made resolved and loses its
-  // predecessor, so that an idle slot never points into a reused one.
+  // predecessor, so that an idle slot never points into a reused one. Commit
+  // needs no term, since a store commits in order and a cycle after its
+  // address at the earliest, when it is already set-resolved.
   for (genvar slot = 0; slot < STQ_DEPTH; slot++) begin : g_chain
     if (slot < STQ_SLOTS) begin : g_held
       logic dispatched;

@@ -70,7 +70,7 @@ unit-vp: cov-data-unit-vp
 unit-dc unit-mdp unit-vp: UNIT_PLUSARGS = +verilator+coverage+file+$(COV_DATA)/$@/$$t.dat
 
 # Self-checking unit and top-level tests, then the measured targets
-test: vp-model-check unit-dc unit-mdp unit-vp tb-tests
+test: vp-model-check unit-dc unit-mdp unit-mdp-reduced unit-vp tb-tests
 	@$(MAKE) --no-print-directory BUILD_DIR=$(BUILD_DIR) test-summary
 
 # The CI entry point named in the README. Lint, elab and formal leave most cores idle, so they share

@@ -88,10 +88,11 @@ ifneq ($(GL_UNIT),)
   export POST_FINAL_REPORT_TCL = $(GL_ROOT)/syn/corner_report.tcl
 
   # Reduced sizes
-  # A unit too large to lay out beside other work is given smaller top
-  # parameters here, as GL_PARAMS_<unit> = NAME=VALUE. No unit has a size
-  # parameter of its own yet, so the units that make synth puts over 40,000
-  # cells are listed instead, and make pnr reports them as not laid out.
+  # A unit too large to lay out beside other work is given smaller values of
+  # its own size parameters here, as a Tcl dict (NAME VALUE ...). A unit over
+  # 40,000 cells without such parameters is listed in GL_UNITS_TOO_LARGE, and
+  # make pnr reports it as not laid out.
+  GL_PARAMS_gl_mdp = SSIT_DEPTH 256 LFST_DEPTH 16 STQ_SLOTS 24
   export VERILOG_TOP_PARAMS = $(GL_PARAMS_$(GL_UNIT))
 endif
-export GL_UNITS_TOO_LARGE = gl_mdp gl_mshr gl_stq gl_dc gl_sbuf gl_ldq
+export GL_UNITS_TOO_LARGE = gl_mshr gl_stq gl_dc gl_sbuf gl_ldq

@@ -57,9 +57,9 @@ module gl_fifo #(
   end
 
 `ifndef SYNTHESIS
-  // Tracked entry. Simulation follows the next push whenever no entry is
-  // followed, and the formal run lets the solver pick any push.
-  logic track_pick;  // driven by the formal environment in formal runs
+  // Tracked entry. Simulation follows the next push whenever it follows none, and the formal
+  // environment drives track_pick to let the solver choose any push.
+  logic track_pick;
   logic track_start;
   logic track_out;
   logic track_valid_r;
@@ -89,7 +89,7 @@ module gl_fifo #(
     end
   end
 
-  // Slot a given number of entries past the read pointer
+  // Slot ahead of the read pointer
   function automatic logic [PTR_WIDTH-1:0] ptr_ahead(input logic [PTR_WIDTH-1:0] ptr,
                                                      input logic [COUNT_WIDTH-1:0] ahead);
     logic [COUNT_WIDTH:0] sum;

@@ -81,7 +81,7 @@ package gl_pkg;
   localparam int L1_SNP_CREDITS = 2;
   localparam int VPF_MSHR_LIMIT = 4;
 
-  // Requests that the cache proposes a victim for: each load pipe, then the store buffer
+  // Victim requesters, load pipes then store buffer
   localparam int VICTIM_REQS = LD_PIPES + 1;
   localparam int VICTIM_OWN = LD_PIPES;
 
@@ -223,7 +223,7 @@ package gl_pkg;
     SATP_SV48 = 4'd9
   } satp_mode_e;
 
-  // Why a parked load waits, and what wakes it
+  // Wait reasons of a parked load
   typedef enum logic [3:0] {
     WAIT_NONE = 4'd0,
     WAIT_REPLAY = 4'd1,
@@ -244,7 +244,7 @@ package gl_pkg;
     PMA_IO   = 2'd2
   } pma_e;
 
-  // Line states; valid, exclusive and dirty flops encode them
+  // Line states, held as valid, exclusive and dirty flops
   typedef enum logic [1:0] {
     LINE_I = 2'd0,
     LINE_S = 2'd1,
@@ -282,7 +282,7 @@ package gl_pkg;
     L2_DAT_SNP_DATA = 2'd2
   } l2_dat_op_e;
 
-  // Transaction ids on the link: MSHRs, then write-back entries, then uncached
+  // Link transaction id ranges
   localparam int L2_ID_MSHR_BASE = 0;
   localparam int L2_ID_WBB_BASE = 16;
   localparam int L2_ID_NC = 24;
@@ -393,7 +393,7 @@ package gl_pkg;
     xlen_t data;
   } dc_ls3_t;
 
-  // Forwarded bytes for a load in LS3 (STQ or store buffer)
+  // LS3 forwarded bytes (STQ or store buffer)
   typedef struct packed {
     byte_mask_t mask;
     xlen_t data;
@@ -432,7 +432,7 @@ package gl_pkg;
     dc_set_t set;
   } miss_req_t;
 
-  // Fill beat into the data banks; tags and state go with the last beat
+  // Fill beat, with tag and state on the last
   typedef struct packed {
     logic valid;
     dc_set_t set;
@@ -479,8 +479,8 @@ package gl_pkg;
     xlen_t data;
   } vt_update_t;
 
-  // Value-table allocation: a prefetch return, or a demand load's doubleword in builds without
-  // the prefetch engine
+  // Value-table allocation from a prefetch return, or from a demand load in builds without the
+  // prefetch engine
   typedef struct packed {
     logic valid;
     vaddr_t va;
@@ -508,7 +508,7 @@ package gl_pkg;
     return base << offset;
   endfunction
 
-  // An access crosses a doubleword when its last byte leaves the doubleword
+  // Doubleword crossing
   function automatic logic crosses_dw(input mem_size_e size,
                                       input logic [DW_OFFSET_WIDTH-1:0] offset);
     logic [DW_OFFSET_WIDTH:0] last;
@@ -520,13 +520,13 @@ package gl_pkg;
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
   endfunction
 
-  // A full queue puts its oldest store a whole queue before the boundary of a
-  // load dispatched then, so equal slots with different wrap bits mean older
+  // Equal slots with different wrap bits count as older, because a full queue places its oldest
+  // store a whole queue before the boundary of a load dispatched then
   function automatic logic stq_older(input stq_ptr_t a, input stq_ptr_t b);
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
-  // ROB ids are compared against the ROB head
+  // ROB age from the head
   function automatic logic rob_older(input rob_id_t a, input rob_id_t b, input rob_id_t head);
     return (a - head) < (b - head);
   endfunction

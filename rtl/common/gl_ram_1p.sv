@@ -1,6 +1,4 @@
-// One-port RAM wrapper. A read returns data in the next cycle; a write takes
-// effect at the end of its cycle. Arrays over 4,096 bits map onto ASAP7
-// fakeram_256x64 tiles when GL_ASAP7_MACROS is defined.
+// One-port RAM wrapper
 module gl_ram_1p #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 64,
@@ -19,10 +17,12 @@ module gl_ram_1p #(
 `else
   localparam bit MACROS = 1'b0;
 `endif
+  // ASAP7 fakeram_256x64 columns for arrays above MACRO_MIN_BITS
   localparam int MACRO_DEPTH = 256;
   localparam int MACRO_WIDTH = 64;
+  localparam int MACRO_MIN_BITS = 4096;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam bit USE_MACRO = MACROS && (DEPTH * WIDTH > 4096);
+  localparam bit USE_MACRO = MACROS && (DEPTH * WIDTH > MACRO_MIN_BITS);
 
   if (USE_MACRO) begin : g_macro
     if (DEPTH != MACRO_DEPTH) begin : g_bad_depth

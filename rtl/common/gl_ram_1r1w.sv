@@ -1,8 +1,4 @@
-// Register-file wrapper with one read port, one write port and a bit write mask.
-// A read returns data in the next cycle. A read of the row written at the same
-// edge returns undefined data, and the user must never depend on it. With
-// GL_ASAP7_MACROS, arrays over 4,096 bits map onto fakeregfile_128x64 tiles,
-// and MACRO_64X64 maps a 64 x 64 array onto fakeregfile_64x64.
+// Register-file wrapper with a bit write mask
 module gl_ram_1r1w #(
     parameter int DEPTH = 128,
     parameter int WIDTH = 64,
@@ -24,14 +20,18 @@ module gl_ram_1r1w #(
 `else
   localparam bit MACROS = 1'b0;
 `endif
+  // ASAP7 fakeregfile_128x64 tiles for arrays above TILE_MIN_BITS, or one fakeregfile_64x64
   localparam int TILE_DEPTH = 128;
   localparam int TILE_WIDTH = 64;
+  localparam int TILE_MIN_BITS = 4096;
+  localparam int SMALL_DEPTH = 64;
+  localparam int SMALL_WIDTH = 64;
   localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int BYTES = (WIDTH + 7) / 8;
   localparam bit USE_64X64 = MACROS && MACRO_64X64;
-  localparam bit USE_TILES = MACROS && !MACRO_64X64 && (DEPTH * WIDTH > 4096);
+  localparam bit USE_TILES = MACROS && !MACRO_64X64 && (DEPTH * WIDTH > TILE_MIN_BITS);
 
-  if (MACRO_64X64 && ((DEPTH != 64) || (WIDTH != 64))) begin : g_bad_64x64
+  if (MACRO_64X64 && ((DEPTH != SMALL_DEPTH) || (WIDTH != SMALL_WIDTH))) begin : g_bad_64x64
     $error("gl_ram_1r1w: MACRO_64X64 needs DEPTH 64 and WIDTH 64");
   end
   if (USE_TILES && (DEPTH != TILE_DEPTH)) begin : g_bad_depth
@@ -92,9 +92,10 @@ module gl_ram_1r1w #(
       end
     end
 `else
-    // Colliding read: X, or in Verilator, which has no X, a pattern that
-    // differs from the old and the new row in every byte. A one-bit top byte
-    // can only differ from the old bit.
+    // A read of the row written at the same edge is undefined, and no user may depend on it. We
+    // return X, or in Verilator, which has no X, a pattern that differs from the old and the new
+    // row in every byte so that such a dependence fails in tests. A one-bit top byte can only
+    // differ from the old bit.
     logic [WIDTH-1:0] collision_data;
 
 `ifdef VERILATOR

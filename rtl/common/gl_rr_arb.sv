@@ -44,8 +44,8 @@ module gl_rr_arb #(
     end
   end
 
-  // The mask keeps every requester from some index up, and the requesters
-  // ahead of i in the order leave room for its waits
+  // Invariants. The mask keeps every requester from some index up, and the waits of requester i
+  // leave room for those ahead of it in the order.
   logic grant_onehot;
   logic mask_ok;
   logic [N-1:0] wait_ok;

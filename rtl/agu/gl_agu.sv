@@ -1,8 +1,7 @@
-// Address generation and translation for the two load pipes and the store-address pipe.
-// LS0 picks a replay, an issue or a prefetch per pipe and adds base and offset, with the
-// low 14 bits sent early as the bank request. LS1 looks the VA up in the DTLB and checks
-// canonical form, permissions and the PMA. LS2 presents the physical address or the
-// exception to the queues and the cache, and a miss there starts or joins a walk.
+// Address generation and translation for the two load pipes and the store-address pipe. Each
+// pipe takes a replay, a new access or, in an idle load slot, a value prefetch, and adds base and
+// offset. The address is translated in a shared DTLB and checked for canonical form, permissions
+// and PMA region, and a DTLB miss starts or joins one of the walks to the L2 TLB.
 module gl_agu
   import gl_pkg::*;
   import gl_agu_pkg::*;
@@ -53,9 +52,9 @@ module gl_agu
     output vaddr_t o_ls1_va[LD_PIPES],
     output mem_size_e o_ls1_size[LD_PIPES],
 
-    // LS2 translated load; the address bits above the VA give the full tval
+    // LS2 translated load, with the upper address bits for tval
     output ls2_t o_ls2[LD_PIPES],
-    output logic [XLEN-VA_WIDTH-1:0] o_ls2_va_high[LD_PIPES],
+    output va_high_t o_ls2_va_high[LD_PIPES],
 
     // Store-address pipe
     input logic i_st_issue_valid,
@@ -71,9 +70,9 @@ module gl_agu
     input mem_size_e i_st_replay_size,
     input logic [STQ_DEPTH-1:0] i_st_lr,
     output st_ls2_t o_st_ls2,
-    output logic [XLEN-VA_WIDTH-1:0] o_st_ls2_va_high,
+    output va_high_t o_st_ls2_va_high,
 
-    // A walk returned, so TLB waiters may replay
+    // TLB waiters may replay
     output logic o_tlb_wake,
 
     // Translation control
@@ -100,20 +99,20 @@ module gl_agu
     input logic i_ptw_rsp_page_fault,
     input logic i_ptw_rsp_access_fault,
     input logic [PPN_WIDTH-1:0] i_ptw_rsp_ppn,
-    input logic [1:0] i_ptw_rsp_level,
-    input logic [7:0] i_ptw_rsp_perm
+    input logic [PTE_LEVEL_WIDTH-1:0] i_ptw_rsp_level,
+    input logic [PTE_PERM_WIDTH-1:0] i_ptw_rsp_perm
 );
 
   localparam int PORTS = LD_PIPES + 1;
   localparam int ST_PORT = LD_PIPES;
   localparam bit [PORTS-1:0] PORT_STORE = PORTS'(1) << ST_PORT;
 
-  // Bits of the effective address that index the cache
+  // Cache index bits
   localparam int EARLY_WIDTH = DC_SET_WIDTH + LINE_OFFSET_WIDTH;
 
   typedef logic [EARLY_WIDTH-1:0] early_t;
 
-  // The low bits are a short add of their own so the bank request leaves early
+  // Add the index bits on their own so that the bank request leaves LS0 early
   function automatic xlen_t effective_address(input xlen_t base, input logic [IMM_WIDTH-1:0] imm);
     logic [EARLY_WIDTH:0] low;
     logic [XLEN-EARLY_WIDTH-1:0] high;
@@ -157,8 +156,8 @@ module gl_agu
   assign sfence = active_r && i_sfence_valid;
   assign invalidate = sfence || satp_change;
 
-  // LS1 sees the translation controls of the cycle its access spent in LS0, which keeps
-  // the control inputs off the CAM path
+  // Register the translation controls beside the access leaving LS0, to keep the control
+  // inputs off the CAM path
   logic ls1_translate_r;
   logic ls1_sv39_r;
   logic [ASID_WIDTH-1:0] ls1_asid_r;
@@ -186,8 +185,8 @@ module gl_agu
     end
   end
 
-  // A last fill beat with data takes every tag port, so a load issued into it
-  // would only lose and replay; new issue is held off for that cycle instead
+  // Hold off new issue in the cycle of a last fill beat with data, because that beat takes every
+  // tag port and the load would only lose and replay
   logic fill_deny_r;
 
   always_ff @(posedge i_clk) begin
@@ -212,8 +211,8 @@ module gl_agu
     end
   end
 
-  // A prefetch loses the bank to a load of another set in the other pipe and would pass
-  // through LS3 for nothing, so it is held back a cycle instead
+  // Hold a prefetch back a cycle when a load in the other pipe takes its bank for another set,
+  // because the prefetch would lose the bank and pass through LS3 for nothing
   logic [LD_PIPES-1:0] pf_slot_free;
 
   always_comb begin
@@ -265,12 +264,15 @@ module gl_agu
         ls0_size[p] = SIZE_D;
       end
 
-      // A replay or prefetch VA has passed the canonical check, so its upper bits are rebuilt
+      // A replay or prefetch keeps only the VA, so its upper bits are rebuilt, by sign extension
+      // under translation and as zeros in Bare. This is exact for a replay, which has passed
+      // the address checks.
       if (take_issue[p]) begin
         ls0_va_high[p] = ea[XLEN-1:VA_WIDTH];
       end else begin
         ls0_va_high[p] = {VA_HIGH_WIDTH{translate && ls0_va[p][VA_WIDTH-1]}};
       end
+
       ls0_misaligned[p] = crosses_dw(ls0_size[p], ls0_va[p][DW_OFFSET_WIDTH-1:0]);
 
       o_ls0_valid[p] = take_replay[p] || take_issue[p] || take_prefetch[p];
@@ -360,13 +362,7 @@ module gl_agu
   logic [PORTS-1:0] tlb_io;
   logic [PORTS-1:0] fault_hit;
 
-  // An LR on the store-address pipe needs read permission, not write
   logic [PORTS-1:0] lookup_read;
-
-  always_comb begin
-    lookup_read = '0;
-    lookup_read[ST_PORT] = i_st_lr[st1_stq_idx_r];
-  end
   logic [PORTS-1:0] fault_access;
   paddr_t ls1_pa[PORTS];
   logic [PORTS-1:0] ls1_tlb_miss;
@@ -381,11 +377,16 @@ module gl_agu
   pte_level_e install_level;
   logic [PTE_PERM_WIDTH-1:0] install_perm;
 
-
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       lookup_vpn[p] = ls1_va_r[p][VA_WIDTH-1:PAGE_OFFSET_WIDTH];
     end
+  end
+
+  // An LR on the store-address pipe needs read permission, not write
+  always_comb begin
+    lookup_read = '0;
+    lookup_read[ST_PORT] = i_st_lr[st1_stq_idx_r];
   end
 
   gl_agu_dtlb #(
@@ -534,7 +535,7 @@ module gl_agu
     st_ls2_va_high_r <= ls1_va_high_r[ST_PORT];
   end
 
-  // LS2 misses start or join walks; prefetches never walk
+  // LS2 misses to the walks
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       miss_valid[p] = ls2_r[p].valid && ls2_r[p].tlb_miss && !ls2_r[p].prefetch;

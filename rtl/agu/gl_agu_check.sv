@@ -41,7 +41,7 @@ module gl_agu_check
   localparam exc_cause_e CAUSE_PAGE = STORE ? EXC_ST_PAGE : EXC_LD_PAGE;
   localparam exc_cause_e CAUSE_ACCESS = STORE ? EXC_ST_ACCESS : EXC_LD_ACCESS;
 
-  // Canonical form of the full effective address, from bit 38 up
+  // Canonical form
   logic [XLEN-SV39_SIGN_BIT-1:0] sign_bits;
   logic canonical;
   logic high_zero;
@@ -52,7 +52,7 @@ module gl_agu_check
        sign_bits[XLEN-SV39_SIGN_BIT-1:SV48_SIGN_OFFSET] == '1);
   assign high_zero = i_va_high == '0;
 
-  // Physical address and region; untranslated accesses zero-extend the VA
+  // Physical address and region
   logic direct_mem;
   logic direct_io;
   logic region_mem;

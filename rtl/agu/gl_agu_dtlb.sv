@@ -1,8 +1,8 @@
-// Fully associative data TLB in flops, with one lookup port per address pipe.
-// Every entry compares its VPN above its page size with each lookup, and we check the
-// permissions and the PMA region per entry in parallel, so a port only selects the
-// hitting entry's results. A walk result goes into the lowest invalid entry, else the
-// round-robin victim, and removes any entry that covers the same page.
+// Fully associative data TLB in flops, with one lookup port per address pipe. Every entry
+// compares its VPN above its page size with each lookup, and we check permissions and PMA region
+// per entry in parallel, so that a port only selects the results of the entry that hits. A walk
+// result goes into the lowest invalid entry, else the round-robin victim, and removes every entry
+// that covers the same page, so that no lookup hits twice.
 module gl_agu_dtlb
   import gl_pkg::*;
   import gl_agu_pkg::*;
@@ -68,7 +68,7 @@ module gl_agu_dtlb
   logic [ENTRIES-1:0] pte_valid_r;
   logic [INDEX_WIDTH-1:0] rr_r;
 
-  // Per-entry terms shared by every port
+  // Per-entry terms
   vpn_t low_mask[ENTRIES];
   logic [ENTRIES-1:0] asid_ok;
   logic [ENTRIES-1:0] user_ok;
@@ -90,8 +90,8 @@ module gl_agu_dtlb
     end
   end
 
-  // PMA regions, matched on the PPN bits per entry and on the in-page VPN bits per port and
-  // page size, so the region needs no physical address
+  // Match the PMA regions in two parts, the PPN bits per entry and the in-page VPN bits per port
+  // and page size, to keep the physical address off the region path
   localparam int LEVELS = 2 ** PTE_LEVEL_WIDTH;
 
   logic [ENTRIES-1:0] page_mem;
@@ -158,8 +158,7 @@ module gl_agu_dtlb
     end
   end
 
-  // Install. The victim comes from flops only (lowest invalid entry, else round robin), and
-  // entries that cover the same page are dropped, so one lookup never hits twice.
+  // Install victim and overlaps
   vpn_t install_mask;
   logic [ENTRIES-1:0] overlap;
   logic [ENTRIES-1:0] lowest_free;
@@ -200,8 +199,8 @@ module gl_agu_dtlb
     end
   end
 
-  // Valid bits. An invalidation in the install cycle wins, and the entry just written stays
-  // invalid.
+  // Valid bits. An entry installed in an invalidation cycle stays invalid, because the
+  // invalidation may cover it.
   always_comb begin
     valid_nxt = valid_r;
     if (i_flush_all) begin
@@ -228,7 +227,8 @@ module gl_agu_dtlb
     end
   end
 
-  // Entry contents; superpage PPNs are stored with the in-page bits cleared
+  // Entry contents. A superpage PPN is stored with its in-page bits cleared, because the lookup
+  // ORs the VPN bits into them.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (i_install_valid && victim_onehot[e]) begin
@@ -249,7 +249,7 @@ module gl_agu_dtlb
   end
 
 `ifndef SYNTHESIS
-  // Two valid entries that one lookup could both hit
+  // Entries that one lookup could both hit
   logic duplicate;
 
   always_comb begin

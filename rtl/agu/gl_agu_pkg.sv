@@ -14,7 +14,7 @@ package gl_agu_pkg;
   localparam int VPN_PART_WIDTH = 9;
   localparam int PTE_LEVEL_WIDTH = 2;
 
-  // Leaf levels from the L2 TLB; level 3 is an Sv48 512 GiB page
+  // Leaf levels, up to an Sv48 512 GiB page
   typedef enum logic [PTE_LEVEL_WIDTH-1:0] {
     LEVEL_4K   = 2'd0,
     LEVEL_2M   = 2'd1,
@@ -37,7 +37,7 @@ package gl_agu_pkg;
   typedef logic [PPN_WIDTH-1:0] ppn_t;
   typedef logic [VA_HIGH_WIDTH-1:0] va_high_t;
 
-  // VPN bits that lie inside a page of the given level
+  // In-page VPN bits of a level
   function automatic vpn_t page_low_mask(input pte_level_e level);
     case (level)
       LEVEL_4K: return '0;

@@ -13,9 +13,8 @@ module gl_agu_pma
     output logic   o_io
 );
 
-  // Regions are naturally aligned powers of two, so a match is a masked compare. A
-  // translated address is matched in two parts (PPN bits and in-page VA bits) that the
-  // DTLB ANDs after the hit select.
+  // Masked compare. The DTLB matches a translated address in two parts (PPN bits and in-page VA
+  // bits) selected by i_care, and ANDs them after the hit select.
   assign o_mem = ((i_pa ^ MEM_BASE) & ~MEM_MASK & i_care) == '0;
   assign o_io  = ((i_pa ^ IO_BASE) & ~IO_MASK & i_care) == '0;
 

@@ -1,11 +1,8 @@
-// DTLB miss slots and the L2 TLB request port.
-// An access that missed in LS1 merges in LS2 into a slot already walking its page, or
-// takes a free slot, and the slot sends one request and waits for its response. A
-// response is installed (or recorded as a fault for the page) in the cycle after it
-// arrives, the slot stays busy one cycle more for the accesses still in LS2, and the
-// wake goes out once every access that missed before the install has parked.
-// SFENCE.VMA and satp changes mark the walks in flight stale, so their responses only
-// wake.
+// DTLB miss slots and the request port to the L2 TLB. A miss in LS2 joins the slot that is
+// already walking its page or takes a free one, and each slot sends one request and waits for its
+// response. The response is installed in the DTLB, or kept as a fault record of the page, and the
+// waiters are woken once every access that missed before the install has parked. An SFENCE.VMA or
+// satp change marks the walks in flight stale, and their responses then only wake.
 module gl_agu_walk
   import gl_pkg::*;
   import gl_agu_pkg::*;
@@ -53,8 +50,8 @@ module gl_agu_walk
 
   localparam int SLOTS = TLB_MISS_SLOTS;
 
-  // An access that misses in LS1 in the install cycle parks in LS3, two cycles later,
-  // so the wake is sent in the third cycle after the install.
+  // Send the wake in the third cycle after the install, because an access that misses in LS1
+  // during the install parks in LS3 two cycles later
   localparam int WAKE_DELAY = 3;
 
   // Slots
@@ -120,7 +117,7 @@ module gl_agu_walk
     end
   end
 
-  // Allocation, in port order; a port whose page an earlier port wants this cycle merges
+  // Allocation in port order, merging misses to one page
   logic [SLOTS-1:0] alloc;
   vpn_t alloc_vpn[SLOTS];
 
@@ -280,7 +277,7 @@ module gl_agu_walk
     $error("walk ids must cover exactly the miss slots");
   end
 
-  // Requests accepted and not yet answered
+  // Outstanding requests
   int outstanding_r;
 
   always_ff @(posedge i_clk) begin

@@ -1,8 +1,7 @@
-// L2 link: credit counters for the request channel and the two data-channel
-// pools, a response register, and the snoop buffer. Every response is handed to
-// the MSHRs in the cycle after it arrives and its credit goes back at once. Its
-// header also goes to the MSHRs in the arrival cycle, for an early decode. The
-// response and snoop credits owed after reset are returned one pulse per cycle.
+// Link to the private L2 over the credited request, response, snoop and data channels. We count
+// the credits that the L2 grants for requests and for the two data pools, and return our own
+// response and snoop credits one pulse per cycle, beginning with those owed after reset. Responses
+// reach the MSHRs through one register and snoops through a buffer as deep as their credits.
 module gl_l2if
   import gl_pkg::*;
 (
@@ -42,7 +41,7 @@ module gl_l2if
     input l2_snp_t i_l2_snp,
     output logic o_l2_snp_credit,
 
-    // L2 data channel, with separate credits for write-back data and snoop responses
+    // L2 data channel, write-back and snoop credit pools
     output logic o_l2_dat_valid,
     output l2_dat_t o_l2_dat,
     input logic i_l2_dat_wb_credit,
@@ -103,7 +102,7 @@ module gl_l2if
     end
   end
 
-  // Response register, consumed by the MSHRs in the cycle it is presented
+  // Response register, taken without backpressure
   logic rsp_valid_r;
   l2_rsp_t rsp_r;
 
@@ -124,7 +123,7 @@ module gl_l2if
   assign o_rsp_valid = rsp_valid_r;
   assign o_rsp = rsp_r;
 
-  // The MSHRs decode the header a cycle ahead of the registered response
+  // Pass the header on in its arrival cycle so that the MSHRs can decode it a cycle early
   assign o_rsp_next_valid = i_l2_rsp_valid;
   assign o_rsp_next_op = i_l2_rsp.op;
   assign o_rsp_next_id = i_l2_rsp.id;
@@ -216,9 +215,9 @@ module gl_l2if
 `ifndef SYNTHESIS
   localparam int LINK_COUNT_WIDTH = CREDIT_WIDTH + 1;
 
-  // Credits counted from the link's own events: those the LSU may still spend
-  // on each of its channels, and those the L2 holds for responses and snoops.
-  // The counters are a bit wider than the LSU's, so a wrap shows as a mismatch.
+  // We count the credits again from the link's own events, both those the LSU may still spend and
+  // those the L2 holds. The spend counters are one bit wider than the LSU's so that a wrap shows
+  // as a mismatch.
   logic [LINK_COUNT_WIDTH-1:0] link_req_r;
   logic [LINK_COUNT_WIDTH-1:0] link_wb_r;
   logic [LINK_COUNT_WIDTH-1:0] link_snp_dat_r;

@@ -1,5 +1,7 @@
-// Gladiolus-LSU top level: load and store pipes, queues, store buffer, L1 data
-// cache with its MSHRs and L2 link, translation and the register block.
+// Top level of Gladiolus-LSU. It connects the address pipes, the load and store queues, the store
+// buffer, the L1 data cache with its MSHRs and L2 link, the predictors and the register block.
+// Besides the wiring, we merge the writebacks of head accesses into the load pipes, count the
+// events and pick the error that the register block logs.
 module gl_lsu
   import gl_pkg::*;
 #(
@@ -7,7 +9,17 @@ module gl_lsu
     parameter paddr_t PMA_MEM_MASK     = 56'h3f_ffff_ffff,
     parameter paddr_t PMA_IO_BASE      = 56'h40_0000_0000,
     parameter paddr_t PMA_IO_MASK      = 56'h00_3fff_ffff,
-    parameter int     MDP_CLEAR_PERIOD = 1 << 20
+    parameter int     MDP_CLEAR_PERIOD = 1 << 20,
+
+    // Port field widths
+    localparam int SIZE_WIDTH = $bits(mem_size_e),
+    localparam int ATOMIC_WIDTH = $bits(atomic_kind_e),
+    localparam int AMO_OP_WIDTH = $bits(amo_op_e),
+    localparam int PRIV_WIDTH = $bits(priv_e),
+    localparam int LINE_STATE_WIDTH = $bits(line_state_e),
+    localparam int L2_REQ_OP_WIDTH = $bits(l2_req_op_e),
+    localparam int L2_RSP_OP_WIDTH = $bits(l2_rsp_op_e),
+    localparam int L2_DAT_OP_WIDTH = $bits(l2_dat_op_e)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,7 +27,7 @@ module gl_lsu
     // Decode lookup
     input logic [DEC_LOADS-1:0] i_dec_ld_valid,
     input vaddr_t i_dec_ld_pc[DEC_LOADS],
-    input logic [1:0] i_dec_ld_size[DEC_LOADS],
+    input logic [SIZE_WIDTH-1:0] i_dec_ld_size[DEC_LOADS],
     input logic [DEC_LOADS-1:0] i_dec_ld_signed,
     input logic [DEC_TAG_WIDTH-1:0] i_dec_ld_tag[DEC_LOADS],
     input logic i_dec_st_valid,
@@ -34,10 +46,10 @@ module gl_lsu
     input rob_id_t i_disp_ld_rob_id[DEC_LOADS],
     input logic [DEC_LOADS-1:0] i_disp_ld_has_dest,
     input ptag_t i_disp_ld_ptag[DEC_LOADS],
-    input logic [1:0] i_disp_ld_size[DEC_LOADS],
+    input logic [SIZE_WIDTH-1:0] i_disp_ld_size[DEC_LOADS],
     input logic [DEC_LOADS-1:0] i_disp_ld_signed,
-    input logic [1:0] i_disp_ld_atomic[DEC_LOADS],
-    input logic [3:0] i_disp_ld_amo_op[DEC_LOADS],
+    input logic [ATOMIC_WIDTH-1:0] i_disp_ld_atomic[DEC_LOADS],
+    input logic [AMO_OP_WIDTH-1:0] i_disp_ld_amo_op[DEC_LOADS],
     input logic [DEC_LOADS-1:0] i_disp_ld_aq,
     input logic [DEC_LOADS-1:0] i_disp_ld_rl,
     input vaddr_t i_disp_ld_pc[DEC_LOADS],
@@ -49,9 +61,9 @@ module gl_lsu
     input logic i_disp_st_valid,
     input logic [DEC_LOADS-1:0] i_disp_st_older,
     input rob_id_t i_disp_st_rob_id,
-    input logic [1:0] i_disp_st_size,
-    input logic [1:0] i_disp_st_atomic,
-    input logic [3:0] i_disp_st_amo_op,
+    input logic [SIZE_WIDTH-1:0] i_disp_st_size,
+    input logic [ATOMIC_WIDTH-1:0] i_disp_st_atomic,
+    input logic [AMO_OP_WIDTH-1:0] i_disp_st_amo_op,
     input logic i_disp_st_aq,
     input logic i_disp_st_rl,
     input vaddr_t i_disp_st_pc,
@@ -63,7 +75,7 @@ module gl_lsu
     input logic [LDQ_IDX_WIDTH-1:0] i_ld_issue_ldq_idx[LD_PIPES],
     input xlen_t i_ld_issue_base[LD_PIPES],
     input logic [IMM_WIDTH-1:0] i_ld_issue_imm[LD_PIPES],
-    input logic [1:0] i_ld_issue_size[LD_PIPES],
+    input logic [SIZE_WIDTH-1:0] i_ld_issue_size[LD_PIPES],
 
     // Store address and store data issue
     input logic i_st_issue_valid,
@@ -71,7 +83,7 @@ module gl_lsu
     input logic [STQ_IDX_WIDTH-1:0] i_st_issue_stq_idx,
     input xlen_t i_st_issue_base,
     input logic [IMM_WIDTH-1:0] i_st_issue_imm,
-    input logic [1:0] i_st_issue_size,
+    input logic [SIZE_WIDTH-1:0] i_st_issue_size,
     input logic i_st_data_valid,
     output logic o_st_data_ready,
     input logic [STQ_IDX_WIDTH-1:0] i_st_data_stq_idx,
@@ -121,7 +133,7 @@ module gl_lsu
 
     // Translation and privilege control
     input xlen_t i_satp,
-    input logic [1:0] i_priv,
+    input logic [PRIV_WIDTH-1:0] i_priv,
     input logic i_sum,
     input logic i_mxr,
     input logic i_sfence_valid,
@@ -153,25 +165,25 @@ module gl_lsu
     input logic i_ptw_rsp_page_fault,
     input logic i_ptw_rsp_access_fault,
     input logic [PPN_WIDTH-1:0] i_ptw_rsp_ppn,
-    input logic [1:0] i_ptw_rsp_level,
-    input logic [7:0] i_ptw_rsp_perm,
+    input logic [gl_agu_pkg::PTE_LEVEL_WIDTH-1:0] i_ptw_rsp_level,
+    input logic [gl_agu_pkg::PTE_PERM_WIDTH-1:0] i_ptw_rsp_perm,
 
     // L2 request channel
     output logic o_l2_req_valid,
-    output logic [2:0] o_l2_req_op,
+    output logic [L2_REQ_OP_WIDTH-1:0] o_l2_req_op,
     output logic [L2_TXN_ID_WIDTH-1:0] o_l2_req_id,
     output paddr_t o_l2_req_addr,
     output colour_t o_l2_req_colour,
-    output logic [1:0] o_l2_req_size,
+    output logic [SIZE_WIDTH-1:0] o_l2_req_size,
     output xlen_t o_l2_req_wdata,
     output byte_mask_t o_l2_req_wmask,
     input logic i_l2_req_credit,
 
     // L2 response channel
     input logic i_l2_rsp_valid,
-    input logic [2:0] i_l2_rsp_op,
+    input logic [L2_RSP_OP_WIDTH-1:0] i_l2_rsp_op,
     input logic [L2_TXN_ID_WIDTH-1:0] i_l2_rsp_id,
-    input logic [1:0] i_l2_rsp_state,
+    input logic [LINE_STATE_WIDTH-1:0] i_l2_rsp_state,
     input logic i_l2_rsp_error,
     input logic i_l2_rsp_beat,
     input beat_data_t i_l2_rsp_data,
@@ -187,9 +199,9 @@ module gl_lsu
 
     // L2 data channel
     output logic o_l2_dat_valid,
-    output logic [1:0] o_l2_dat_op,
+    output logic [L2_DAT_OP_WIDTH-1:0] o_l2_dat_op,
     output logic [L2_TXN_ID_WIDTH-1:0] o_l2_dat_id,
-    output logic [1:0] o_l2_dat_state,
+    output logic [LINE_STATE_WIDTH-1:0] o_l2_dat_state,
     output logic o_l2_dat_beat,
     output beat_data_t o_l2_dat_data,
     input logic i_l2_dat_wb_credit,
@@ -341,7 +353,7 @@ module gl_lsu
   logic own_next_upgrade;
   dc_way_t own_next_way;
 
-  // Victims, reservations, fills and snoops between the cache and the MSHRs
+  // Between the cache and the MSHRs
   dc_set_t victim_set[VICTIM_REQS];
   logic [VICTIM_REQS-1:0] victim_valid;
   dc_way_t victim_way[VICTIM_REQS];
@@ -376,7 +388,7 @@ module gl_lsu
   logic dc_snp_rsp_has_data;
   line_data_t dc_snp_rsp_data;
 
-  // Link between the MSHRs and the channel interface
+  // MSHRs to the link
   logic link_req_valid;
   l2_req_t link_req;
   logic link_req_ready;
@@ -411,7 +423,7 @@ module gl_lsu
   exc_cause_e ld_cmpl_cause[LD_PIPES];
   exc_cause_e st_cmpl_cause;
 
-  // Accesses at the ROB head: atomics, LR/SC and I/O, with their uncached port
+  // Head accesses and the uncached port
   gl_sbuf_pkg::head_ld_t head_ld;
   gl_sbuf_pkg::head_st_t head_st;
   logic head_taken;
@@ -469,7 +481,8 @@ module gl_lsu
   logic [STQ_IDX_WIDTH-1:0] violation_stq_idx;
   logic exposed_flush;
   logic line_leave_pending;
-  // Address table, its value-table lookup and prefetch candidates
+
+  // Address table
   gl_at_pkg::at_lookup_info_t at_disp_info[DEC_LOADS];
   logic [DEC_LOADS-1:0] at_disp_fire;
   logic [LDQ_DEPTH-1:0] at_ldq_key_valid;
@@ -478,7 +491,7 @@ module gl_lsu
   gl_at_pkg::at_train_t at_train[LD_PIPES];
   vt_fill_t vt_fill;
 
-  // Value table, prefetch engine and their inputs
+  // Value table and prefetch engine
   logic [DEC_LOADS-1:0] vt_lookup_valid;
   vaddr_t vt_lookup_va[DEC_LOADS];
   logic [DEC_LOADS-1:0] vt_lookup_hit;
@@ -493,7 +506,6 @@ module gl_lsu
   logic vpf_evt_issued;
   logic [gl_vt_pkg::VPF_DROP_WIDTH-1:0] vpf_evt_dropped;
   logic [gl_vt_pkg::VPF_FILL_WIDTH-1:0] vpf_evt_filled;
-
 
   assign vt_demand_fill = vt_fill;
 
@@ -651,7 +663,7 @@ module gl_lsu
       .o_empty(ldq_empty)
   );
 
-  // The head access writes back on a pipe whose LS3 has no wakeup to resolve
+  // Head writeback on a pipe with a free slot
   assign head_wb_pipe  = wb_slot_busy[0];
   assign head_wb_taken = head_wb_valid && !(&wb_slot_busy);
 
@@ -727,7 +739,7 @@ module gl_lsu
 
   assign o_st_cmpl_cause = st_cmpl_cause;
 
-  // Store-set predictor; without it loads never wait and violations still flush
+  // Store-set predictor
   if (MDP_EN) begin : g_mdp
     gl_mdp #(
         .CLEAR_PERIOD(MDP_CLEAR_PERIOD)
@@ -766,6 +778,7 @@ module gl_lsu
         .i_rob_head(i_rob_head)
     );
   end else begin : g_no_mdp
+    // Loads never wait, and violations still flush
     assign mdp_ld_block = '0;
     assign disp_st_wait = '0;
     assign st_set = '{resolved: '1, wake_valid: 1'b0, wake_idx: '0};
@@ -1097,14 +1110,13 @@ module gl_lsu
   assign o_l2_dat_beat = l2_dat.beat;
   assign o_l2_dat_data = l2_dat.data;
 
-  // Context changes: a satp write, SFENCE.VMA or a privilege change. Only the value table and the
-  // prefetch engine listen, so a build without both keeps no copy of satp
+  // Context changes (satp, SFENCE.VMA and privilege) for the value table and prefetch engine
   logic context_change;
 
   if (AT_EN) begin : g_context
     logic context_active_r;
     xlen_t context_satp_r;
-    logic [1:0] context_priv_r;
+    logic [PRIV_WIDTH-1:0] context_priv_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -1173,8 +1185,16 @@ module gl_lsu
 
     // Without a value table these feed nothing
     logic unused_vt;
-    assign unused_vt = ^{vt_lookup_valid, vt_update, vt_update_amo, vt_demand_fill, vt_pf_fill, vt_snoop_valid,
-                         alloc_set, alloc_way};
+    assign unused_vt = ^{
+      vt_lookup_valid,
+      vt_update,
+      vt_update_amo,
+      vt_demand_fill,
+      vt_pf_fill,
+      vt_snoop_valid,
+      alloc_set,
+      alloc_way
+    };
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
       logic unused_vt_lane;
       assign unused_vt_lane = ^{vt_lookup_va[lane], vt_probe_va[lane]};
@@ -1241,8 +1261,9 @@ module gl_lsu
     for (int index = 0; index < EVENTS; index++) begin
       events[index] = '0;
     end
-    events[EVT_LOADS] = EVENT_COUNT_WIDTH'(i_commit_ld_valid[0]) +
-        EVENT_COUNT_WIDTH'(i_commit_ld_valid[1]);
+    for (int pipe = 0; pipe < LD_PIPES; pipe++) begin
+      events[EVT_LOADS] += EVENT_COUNT_WIDTH'(i_commit_ld_valid[pipe]);
+    end
     events[EVT_STORES] = EVENT_COUNT_WIDTH'(i_commit_st_valid && o_commit_st_ready);
     events[EVT_MISSES] = EVENT_COUNT_WIDTH'(o_l2_req_valid && ((l2_req.op == L2_REQ_READ_SHARED) ||
         (l2_req.op == L2_REQ_READ_UNIQUE) || (l2_req.op == L2_REQ_UPGRADE)));
@@ -1270,7 +1291,7 @@ module gl_lsu
     events[EVT_PF_FILLED]  = EVENT_COUNT_WIDTH'(vpf_evt_filled);
   end
 
-  // The store buffer's ownership error names the line; the MSHRs report the rest
+  // Logged error, store buffer first
   always_comb begin
     err_valid  = 1'b0;
     err_addr   = '0;
@@ -1315,9 +1336,12 @@ module gl_lsu
     mem_size_e dec_ld_size[DEC_LOADS];
     logic [gl_at_pkg::VT_WRITERS-1:0] vt_write_valid;
     logic [PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] vt_write_dw[gl_at_pkg::VT_WRITERS];
+
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
       assign dec_ld_size[lane] = mem_size_e'(i_dec_ld_size[lane]);
     end
+
+    // Value-table writers, committed stores then atomics
     assign vt_write_valid = {vt_update_amo.valid, vt_update.valid};
     assign vt_write_dw[0] = vt_update.dw[PAGE_OFFSET_WIDTH-DW_OFFSET_WIDTH-1:0];
     assign vt_write_dw[1] = vt_update_amo.dw[PAGE_OFFSET_WIDTH-DW_OFFSET_WIDTH-1:0];
@@ -1375,8 +1399,9 @@ module gl_lsu
 
   assign o_head_cmpl_cause = head_cmpl_cause;
 
-  // Translation is on for the head's exception value of an I/O load
-  assign translate = (satp_mode_e'(i_satp[XLEN-1-:4]) != SATP_BARE) && (priv_e'(i_priv) != PRIV_M);
+  // Translation mode for the tval of a head access
+  assign translate = (satp_mode_e'(i_satp[gl_agu_pkg::SATP_MODE_LSB+:gl_agu_pkg::SATP_MODE_WIDTH]) !=
+                      SATP_BARE) && (priv_e'(i_priv) != PRIV_M);
 
   assign o_store_path_empty = stq_empty && sbuf_empty;
 
@@ -1391,7 +1416,18 @@ module gl_lsu
   if (!AT_EN) begin : g_unused_dec
     logic unused_dec;
     assign unused_dec = ^{
-      i_dec_ld_valid, i_dec_ld_signed, at_disp_fire, at_ldq_key_valid, at_ldq_key_hold, at_train[0], at_train[1], vt_lookup_hit, mdp_ld_block, stq_vp_addr_valid, stq_vp_addr_pending, stq_vp_atomic
+      i_dec_ld_valid,
+      i_dec_ld_signed,
+      at_disp_fire,
+      at_ldq_key_valid,
+      at_ldq_key_hold,
+      at_train[0],
+      at_train[1],
+      vt_lookup_hit,
+      mdp_ld_block,
+      stq_vp_addr_valid,
+      stq_vp_addr_pending,
+      stq_vp_atomic
     };
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane
       logic unused_lane;

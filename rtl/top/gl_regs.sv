@@ -30,7 +30,18 @@ module gl_regs
     input logic [EVENT_COUNT_WIDTH-1:0] i_event[EVENTS]
 );
 
-  logic [2:0] ctrl_r;
+  // Register words and fields
+  localparam int WORD_OFFSET_WIDTH = DW_OFFSET_WIDTH;
+  localparam int WORD_WIDTH = REG_ADDR_WIDTH - WORD_OFFSET_WIDTH;
+  localparam int COUNTER_INDEX_WIDTH = $clog2(EVENTS);
+  localparam int CTRL_WIDTH = 3;
+  localparam int CTRL_VP = 0;
+  localparam int CTRL_VPF = 1;
+  localparam int CTRL_MDP = 2;
+  localparam int ERR_STATUS_VALID = 0;
+  localparam int ERR_STATUS_PROTOCOL = 1;
+
+  logic [CTRL_WIDTH-1:0] ctrl_r;
   logic err_valid_r;
   logic err_protocol_r;
   paddr_t err_addr_r;
@@ -42,16 +53,16 @@ module gl_regs
   logic take;
   logic write;
   logic err_clear;
-  logic [REG_ADDR_WIDTH-4:0] word;
-  logic [REG_ADDR_WIDTH-4:0] counter_word;
+  logic [WORD_WIDTH-1:0] word;
+  logic [WORD_WIDTH-1:0] counter_word;
 
-  // Nothing here outlives the reset itself, so the port is ready from the first cycle after it
+  // Ready from the first cycle after reset, because no state here needs longer to settle
   assign o_reg_ready = i_rst_n;
   assign take = i_reg_valid && o_reg_ready;
   assign write = take && i_reg_write;
-  assign err_clear = write && (i_reg_addr == REG_ERR_STATUS) && i_reg_wdata[0];
-  assign word = i_reg_addr[REG_ADDR_WIDTH-1:3];
-  assign counter_word = word - REG_COUNTER_BASE[REG_ADDR_WIDTH-1:3];
+  assign err_clear = write && (i_reg_addr == REG_ERR_STATUS) && i_reg_wdata[ERR_STATUS_VALID];
+  assign word = i_reg_addr[REG_ADDR_WIDTH-1:WORD_OFFSET_WIDTH];
+  assign counter_word = word - REG_COUNTER_BASE[REG_ADDR_WIDTH-1:WORD_OFFSET_WIDTH];
 
   // Control and error log
   always_ff @(posedge i_clk) begin
@@ -63,17 +74,17 @@ module gl_regs
       err_source_r <= '0;
     end else begin
       if (write && (i_reg_addr == REG_CTRL)) begin
-        ctrl_r <= i_reg_wdata[2:0];
+        ctrl_r <= i_reg_wdata[CTRL_WIDTH-1:0];
       end
 
       if (err_clear) begin
         err_valid_r <= 1'b0;
       end
-      if (write && (i_reg_addr == REG_ERR_STATUS) && i_reg_wdata[1]) begin
+      if (write && (i_reg_addr == REG_ERR_STATUS) && i_reg_wdata[ERR_STATUS_PROTOCOL]) begin
         err_protocol_r <= 1'b0;
       end
 
-      // The first error is kept until software clears it; one in the clearing cycle is kept
+      // First error until cleared, including one in the clearing cycle
       if (i_err_valid && (!err_valid_r || err_clear)) begin
         err_valid_r  <= 1'b1;
         err_addr_r   <= i_err_addr;
@@ -85,8 +96,8 @@ module gl_regs
     end
   end
 
-  // Counters. Events are registered before the add, because several of them
-  // come late in the cycle from the allocator and the prefetch engine.
+  // Counters. The events are registered before the add, because several of them come late in
+  // the cycle from the allocator and the prefetch engine.
   logic [EVENT_COUNT_WIDTH-1:0] event_r[EVENTS];
 
   for (genvar event_index = 0; event_index < EVENTS; event_index++) begin : g_counter
@@ -102,7 +113,7 @@ module gl_regs
       if (!i_rst_n) begin
         counter_r[event_index] <= '0;
       end else if (write && (i_reg_addr >= REG_COUNTER_BASE) &&
-                   (counter_word == (REG_ADDR_WIDTH - 3)'(event_index))) begin
+                   (counter_word == WORD_WIDTH'(event_index))) begin
         counter_r[event_index] <= i_reg_wdata;
       end else begin
         counter_r[event_index] <= counter_r[event_index] + XLEN'(event_r[event_index]);
@@ -120,8 +131,8 @@ module gl_regs
       REG_ERR_INFO: rdata_nxt = XLEN'(err_source_r);
       REG_BUILD: rdata_nxt = XLEN'({MDP_EN, VPF_EN, VP_EN});
       default: begin
-        if ((i_reg_addr >= REG_COUNTER_BASE) && (counter_word < (REG_ADDR_WIDTH - 3)'(EVENTS))) begin
-          rdata_nxt = counter_r[counter_word[$clog2(EVENTS)-1:0]];
+        if ((i_reg_addr >= REG_COUNTER_BASE) && (counter_word < WORD_WIDTH'(EVENTS))) begin
+          rdata_nxt = counter_r[counter_word[COUNTER_INDEX_WIDTH-1:0]];
         end
       end
     endcase
@@ -139,16 +150,17 @@ module gl_regs
 
   assign o_reg_rvalid = rvalid_r;
   assign o_reg_rdata = rdata_r;
-  assign o_vp_enable = ctrl_r[0] && VP_EN;
-  assign o_vpf_enable = ctrl_r[1] && VPF_EN;
-  assign o_mdp_enable = ctrl_r[2] && MDP_EN;
+  assign o_vp_enable = ctrl_r[CTRL_VP] && VP_EN;
+  assign o_vpf_enable = ctrl_r[CTRL_VPF] && VPF_EN;
+  assign o_mdp_enable = ctrl_r[CTRL_MDP] && MDP_EN;
   assign o_err_irq = err_valid_r || err_protocol_r;
 
 `ifndef SYNTHESIS
   a_aligned_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_valid |-> i_reg_addr[2:0] == 3'd0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_reg_valid |-> i_reg_addr[WORD_OFFSET_WIDTH-1:0] == '0);
 
-  // No transfer is taken in reset, and every read taken outside it is answered in the next cycle
+  // Reset and read handshake
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_reg_ready);
   a_ready_out_of_reset :

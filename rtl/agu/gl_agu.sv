@@ -239,7 +239,7 @@ module gl_agu
     end
   end
 
-  assign o_ld_issue_ready = {LD_PIPES{active_r && !fill_deny_r}} & ~i_replay_valid;
+  assign o_ld_issue_ready = {LD_PIPES{i_rst_n && active_r && !fill_deny_r}} & ~i_replay_valid;
   assign o_replay_ready = {LD_PIPES{active_r}};
   assign o_pf_ready = |pf_slot_free;
 
@@ -298,7 +298,7 @@ module gl_agu
   assign take_st_replay = active_r && i_st_replay_valid;
   assign take_st_issue = active_r && !i_st_replay_valid && i_st_issue_valid;
   assign st0_valid = take_st_replay || take_st_issue;
-  assign o_st_issue_ready = active_r && !i_st_replay_valid;
+  assign o_st_issue_ready = i_rst_n && active_r && !i_st_replay_valid;
   assign o_st_replay_ready = active_r;
   assign st0_ea = effective_address(i_st_issue_base, i_st_issue_imm);
   assign st0_va = take_st_replay ? i_st_replay_va : st0_ea[VA_WIDTH-1:0];
@@ -575,6 +575,8 @@ module gl_agu
   assert property (@(posedge i_clk) !active_r |->
       o_ld_issue_ready == '0 && o_replay_ready == '0 && !o_pf_ready && !o_st_issue_ready &&
       !o_st_replay_ready);
+  a_no_core_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_ld_issue_ready == '0 && !o_st_issue_ready);
   a_mode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       satp_mode inside {SATP_BARE, SATP_SV39, SATP_SV48} && i_priv inside {PRIV_U, PRIV_S, PRIV_M});

@@ -284,8 +284,8 @@ package gl_pkg;
 
   // Link transaction id ranges
   localparam int L2_ID_MSHR_BASE = 0;
-  localparam int L2_ID_WBB_BASE = 16;
-  localparam int L2_ID_NC = 24;
+  localparam int L2_ID_WBB_BASE = L2_ID_MSHR_BASE + MSHR_NUM;
+  localparam int L2_ID_NC = L2_ID_WBB_BASE + WBB_NUM;
 
   typedef struct packed {
     l2_req_op_e op;

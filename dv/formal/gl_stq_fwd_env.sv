@@ -1,12 +1,14 @@
 // Formal environment of gl_stq_fwd. With QUEUE_MODEL at 0 every input is free
 // in every cycle. With QUEUE_MODEL at 1 the head and the wrap bits come from a
 // model of the STQ's pointers, a store is ready only in a live slot, and a load
-// in LS1 has its boundary at most a whole queue after the head.
+// in LS1 has its boundary at most a whole queue after the head. ENTRIES sets
+// the ring size that gl_stq uses at a reduced size.
 module gl_stq_fwd_env
   import gl_pkg::*;
   import gl_stq_pkg::*;
 #(
-    parameter bit QUEUE_MODEL = 1'b0
+    parameter bit QUEUE_MODEL = 1'b0,
+    parameter int ENTRIES = STQ_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,7 +43,9 @@ module gl_stq_fwd_env
       .i_rst_n(i_rst_n)
   );
 
-  gl_stq_fwd u_fwd (
+  gl_stq_fwd #(
+      .ENTRIES(ENTRIES)
+  ) u_fwd (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_head(head),
@@ -69,13 +73,25 @@ module gl_stq_fwd_env
     stq_ptr_t tail_r;
     stq_vec_t wrap_r;
 
+    function automatic stq_ptr_t ring_next(input stq_ptr_t ptr);
+      stq_ptr_t next;
+      if (ptr.idx == STQ_IDX_WIDTH'(ENTRIES - 1)) begin
+        next.idx  = '0;
+        next.wrap = ~ptr.wrap;
+      end else begin
+        next.idx  = ptr.idx + 1'b1;
+        next.wrap = ptr.wrap;
+      end
+      return next;
+    endfunction
+
     // Positions on the ring of both wrap halves, and distances from the head
     function automatic logic [POS_WIDTH-1:0] distance(input stq_ptr_t from, input stq_ptr_t to);
       logic [POS_WIDTH-1:0] from_pos;
       logic [POS_WIDTH-1:0] to_pos;
-      from_pos = POS_WIDTH'(from.idx) + (from.wrap ? POS_WIDTH'(STQ_DEPTH) : '0);
-      to_pos   = POS_WIDTH'(to.idx) + (to.wrap ? POS_WIDTH'(STQ_DEPTH) : '0);
-      return (to_pos >= from_pos) ? (to_pos - from_pos) : (to_pos + POS_WIDTH'(2 * STQ_DEPTH) - from_pos);
+      from_pos = POS_WIDTH'(from.idx) + (from.wrap ? POS_WIDTH'(ENTRIES) : '0);
+      to_pos   = POS_WIDTH'(to.idx) + (to.wrap ? POS_WIDTH'(ENTRIES) : '0);
+      return (to_pos >= from_pos) ? (to_pos - from_pos) : (to_pos + POS_WIDTH'(2 * ENTRIES) - from_pos);
     endfunction
 
     logic [POS_WIDTH-1:0] count;
@@ -86,15 +102,15 @@ module gl_stq_fwd_env
 
     assign count = distance(head_r, tail_r);
     assign commit_fire = i_commit && (count != '0);
-    assign dispatch_fire = i_dispatch && !i_squash && (count < POS_WIDTH'(STQ_DEPTH));
+    assign dispatch_fire = i_dispatch && !i_squash && (count < POS_WIDTH'(ENTRIES));
 
     always_comb begin
       for (int entry = 0; entry < STQ_DEPTH; entry++) begin
         logic [POS_WIDTH-1:0] offset;
         offset = (STQ_IDX_WIDTH'(entry) >= head_r.idx) ?
             POS_WIDTH'(entry) - POS_WIDTH'(head_r.idx) :
-            POS_WIDTH'(entry) + POS_WIDTH'(STQ_DEPTH) - POS_WIDTH'(head_r.idx);
-        live[entry] = (offset < count);
+            POS_WIDTH'(entry) + POS_WIDTH'(ENTRIES) - POS_WIDTH'(head_r.idx);
+        live[entry] = (entry < ENTRIES) && (offset < count);
         wrap_expected[entry] = (STQ_IDX_WIDTH'(entry) >= head_r.idx) ? head_r.wrap : !head_r.wrap;
       end
     end
@@ -105,18 +121,18 @@ module gl_stq_fwd_env
         tail_r <= '0;
       end else begin
         if (commit_fire) begin
-          head_r <= stq_ptr_inc(head_r);
+          head_r <= ring_next(head_r);
         end
         if (i_squash) begin
           tail_r <= i_squash_tail;
         end else if (dispatch_fire) begin
-          tail_r <= stq_ptr_inc(tail_r);
+          tail_r <= ring_next(tail_r);
         end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      for (int entry = 0; entry < STQ_DEPTH; entry++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
         if (dispatch_fire && (tail_r.idx == STQ_IDX_WIDTH'(entry))) begin
           wrap_r[entry] <= tail_r.wrap;
         end
@@ -131,9 +147,9 @@ module gl_stq_fwd_env
 
     assign boundary_distance = distance(head_r, i_ls1_stq_ptr);
     assign squash_distance = distance(head_r, i_squash_tail);
-    assign boundary_ok = (i_ls1_stq_ptr.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) &&
-        (boundary_distance <= POS_WIDTH'(STQ_DEPTH));
-    assign squash_ok = (i_squash_tail.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) &&
+    assign boundary_ok = (i_ls1_stq_ptr.idx < STQ_IDX_WIDTH'(ENTRIES)) &&
+        (boundary_distance <= POS_WIDTH'(ENTRIES));
+    assign squash_ok = (i_squash_tail.idx < STQ_IDX_WIDTH'(ENTRIES)) &&
         (squash_distance <= count) && (squash_distance >= POS_WIDTH'(commit_fire));
 
     assign head = head_r;
@@ -145,8 +161,8 @@ module gl_stq_fwd_env
         f_boundary : assume (!i_ls1_valid || boundary_ok);
         f_squash_tail : assume (!i_squash || squash_ok);
         f_queue_pointers :
-        assert ((head_r.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) &&
-                (tail_r.idx < STQ_IDX_WIDTH'(STQ_DEPTH)) && (count <= POS_WIDTH'(STQ_DEPTH)));
+        assert ((head_r.idx < STQ_IDX_WIDTH'(ENTRIES)) &&
+                (tail_r.idx < STQ_IDX_WIDTH'(ENTRIES)) && (count <= POS_WIDTH'(ENTRIES)));
         f_queue_wrap : assert (((wrap_r ^ wrap_expected) & live) == '0);
       end
     end

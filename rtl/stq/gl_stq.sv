@@ -1,19 +1,14 @@
-// Store queue. Stores are dispatched in order into a 48-slot ring, receive
-// their address from the store pipe and their data from the data port in any
-// order, complete once both are in, forward to younger loads through one
-// gl_stq_fwd per load pipe, and leave from the head into the store buffer at
-// commit. An entry's address field holds the virtual address until the store
-// is translated and the physical address afterwards, and its data is shifted
-// into place within the doubleword as soon as both are known. An atomic keeps
-// its entry until commit but never commits into the store buffer, because it
-// runs at the ROB head, and younger loads that overlap it wait until it has run.
-// An atomic is translated only while no older atomic waits for the head
-// engine, so that one register can keep the virtual address of the atomic
-// that the engine takes next, for the exception value of its access.
+// Store queue. Stores enter a ring in program order, collect their address
+// from the store pipe and their data from the data port in any order, forward
+// to younger loads through one gl_stq_fwd per load pipe, and leave from the
+// head into the store buffer at commit. Atomics keep their entry until commit
+// but run at the ROB head in the store buffer's head engine instead.
 module gl_stq
   import gl_pkg::*;
   import gl_stq_pkg::*;
-(
+#(
+    parameter int ENTRIES = STQ_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -104,6 +99,11 @@ module gl_stq
   localparam int VA_HIGH_WIDTH = XLEN - VA_WIDTH;
   localparam int CMPL_FIELD_WIDTH = ROB_ID_WIDTH + 1 + EXC_CAUSE_WIDTH + VA_HIGH_WIDTH;
 
+  // A reduced ENTRIES keeps the package-wide vectors and ports. Slots at or
+  // above it hold no flops and read as empty.
+  localparam int MIN_ENTRIES = 2;
+  localparam stq_vec_t HELD_MASK = stq_vec_t'({ENTRIES{1'b1}});
+
   // Entry state
   stq_vec_t valid_r;
   stq_vec_t wrap_r;
@@ -145,6 +145,18 @@ module gl_stq
   assign empty = (head_r == tail_r);
   assign full  = (head_r.idx == tail_r.idx) && (head_r.wrap != tail_r.wrap);
 
+  function automatic stq_ptr_t ring_next(input stq_ptr_t ptr);
+    stq_ptr_t next;
+    if (ptr.idx == STQ_IDX_WIDTH'(ENTRIES - 1)) begin
+      next.idx  = '0;
+      next.wrap = ~ptr.wrap;
+    end else begin
+      next.idx  = ptr.idx + 1'b1;
+      next.wrap = ptr.wrap;
+    end
+    return next;
+  endfunction
+
   // Flush squash
   function automatic logic flushed(input rob_id_t rob_id);
     return i_flush_valid && (rob_older(i_flush_rob_id, rob_id, i_rob_head) ||
@@ -164,7 +176,7 @@ module gl_stq
     // squashed slot whose predecessor survives (or which is the head).
     for (int entry = 0; entry < STQ_DEPTH; entry++) begin
       squash_start[entry] = squash[entry] &&
-          ((STQ_IDX_WIDTH'(entry) == head_r.idx) || !squash[(entry + STQ_DEPTH - 1) % STQ_DEPTH]);
+          ((STQ_IDX_WIDTH'(entry) == head_r.idx) || !squash[(entry == 0) ? ENTRIES - 1 : entry - 1]);
     end
   end
 
@@ -181,8 +193,8 @@ module gl_stq
   assign disp_fire = i_disp_valid && o_disp_ready && !i_flush_valid;
   assign disp_onehot = disp_fire ? stq_decode(tail_r.idx) : '0;
 
-  // Address arrival. Payload is written even into a slot squashed in the same
-  // cycle, which keeps the flush compare off the write enables; dispatch
+  // Address arrival. The payload is written even into a slot squashed in the
+  // same cycle, which keeps the flush compare off the write enables. Dispatch
   // initialises the slot again before it is used.
   logic [STQ_IDX_WIDTH-1:0] ls2_idx;
   logic ls2_write;
@@ -288,8 +300,9 @@ module gl_stq
       !(data_write_en && (data_idx == ls2_idx));
   assign placed_old_data = data_r[ls2_idx] << (BYTE_BITS * i_st_ls2.pa[DW_OFFSET_WIDTH-1:0]);
 
-  // Replay after a TLB miss. The oldest-free pick is registered as a one-hot
-  // vector and its fields are read into the output register a cycle later.
+  // Replay after a TLB miss. The lowest-numbered requester is registered as a
+  // one-hot vector and its fields are read into the output register a cycle
+  // later.
   logic replay_sel_valid_r;
   stq_vec_t replay_sel_r;
   logic replay_valid_r;
@@ -456,16 +469,20 @@ module gl_stq
     o_sbuf_write.size = size_r[head_idx];
   end
 
-  // Entry control
+  // Entry control. At a reduced ENTRIES the next state of the empty slots is
+  // computed but never stored.
+  /* verilator lint_off UNUSEDSIGNAL */
   stq_vec_t valid_nxt;
   stq_vec_t addr_valid_nxt;
   stq_vec_t data_valid_nxt;
   stq_vec_t exc_nxt;
   stq_vec_t tlb_wait_nxt;
   stq_vec_t order_wait_nxt;
-  stq_vec_t order_wake;
   stq_vec_t replay_req_nxt;
   stq_vec_t cmpl_done_nxt;
+  stq_vec_t performed_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  stq_vec_t order_wake;
   stq_vec_t commit_onehot;
   stq_vec_t wake_onehot;
   stq_vec_t accept_onehot;
@@ -492,64 +509,89 @@ module gl_stq
     cmpl_done_nxt = (cmpl_done_r | cmpl_pick) & ~disp_onehot;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      performed_r <= '0;
-    end else begin
-      performed_r <= (performed_r | ((i_head_done && atomic_vec[head_idx]) ? stq_decode(head_idx) :
-                                     '0)) & ~disp_onehot;
+  assign performed_nxt = (performed_r | ((i_head_done && atomic_vec[head_idx]) ? stq_decode(
+      head_idx
+  ) : '0)) & ~disp_onehot;
+
+  // Entry flops, held slots only
+  for (genvar entry = 0; entry < STQ_DEPTH; entry++) begin : g_entry
+    if (entry < ENTRIES) begin : g_held
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          valid_r[entry] <= 1'b0;
+          addr_valid_r[entry] <= 1'b0;
+          data_valid_r[entry] <= 1'b0;
+          exc_r[entry] <= 1'b0;
+          tlb_wait_r[entry] <= 1'b0;
+          order_wait_r[entry] <= 1'b0;
+          replay_req_r[entry] <= 1'b0;
+          cmpl_done_r[entry] <= 1'b0;
+          performed_r[entry] <= 1'b0;
+        end else begin
+          valid_r[entry] <= valid_nxt[entry];
+          addr_valid_r[entry] <= addr_valid_nxt[entry];
+          data_valid_r[entry] <= data_valid_nxt[entry];
+          exc_r[entry] <= exc_nxt[entry];
+          tlb_wait_r[entry] <= tlb_wait_nxt[entry];
+          order_wait_r[entry] <= order_wait_nxt[entry];
+          replay_req_r[entry] <= replay_req_nxt[entry];
+          cmpl_done_r[entry] <= cmpl_done_nxt[entry];
+          performed_r[entry] <= performed_nxt[entry];
+        end
+      end
+
+      // Payload
+      always_ff @(posedge i_clk) begin
+        if (disp_onehot[entry]) begin
+          wrap_r[entry]   <= tail_r.wrap;
+          rob_id_r[entry] <= i_disp.rob_id;
+          size_r[entry]   <= i_disp.size;
+          atomic_r[entry] <= i_disp.atomic;
+          amo_op_r[entry] <= i_disp.amo_op;
+        end
+        if (ls2_onehot[entry]) begin
+          // Virtual address until the store is translated
+          addr_r[entry] <= ls2_known ? i_st_ls2.pa : PA_WIDTH'(i_st_ls2.va);
+          colour_r[entry] <= i_st_ls2.va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
+          mask_r[entry] <= ls2_mask;
+          io_r[entry] <= i_st_ls2.io;
+          cause_r[entry] <= ls2_cause;
+          va_high_r[entry] <= i_st_ls2_va_high;
+        end
+        if (data_onehot[entry]) begin
+          data_r[entry] <= data_write;
+        end else if (place_old_data && ls2_onehot[entry]) begin
+          data_r[entry] <= placed_old_data;
+        end
+      end
+    end else begin : g_empty
+      assign valid_r[entry] = 1'b0;
+      assign addr_valid_r[entry] = 1'b0;
+      assign data_valid_r[entry] = 1'b0;
+      assign exc_r[entry] = 1'b0;
+      assign tlb_wait_r[entry] = 1'b0;
+      assign order_wait_r[entry] = 1'b0;
+      assign replay_req_r[entry] = 1'b0;
+      assign cmpl_done_r[entry] = 1'b0;
+      assign performed_r[entry] = 1'b0;
+      assign wrap_r[entry] = 1'b0;
+      assign rob_id_r[entry] = '0;
+      assign size_r[entry] = SIZE_B;
+      assign atomic_r[entry] = ATOMIC_NONE;
+      assign amo_op_r[entry] = AMO_SWAP;
+      assign addr_r[entry] = '0;
+      assign colour_r[entry] = '0;
+      assign mask_r[entry] = '0;
+      assign io_r[entry] = 1'b0;
+      assign cause_r[entry] = EXC_NONE;
+      assign va_high_r[entry] = '0;
+      assign data_r[entry] = '0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-      addr_valid_r <= '0;
-      data_valid_r <= '0;
-      exc_r <= '0;
-      tlb_wait_r <= '0;
-      order_wait_r <= '0;
-      replay_req_r <= '0;
-      cmpl_done_r <= '0;
-    end else begin
-      valid_r <= valid_nxt;
-      addr_valid_r <= addr_valid_nxt;
-      data_valid_r <= data_valid_nxt;
-      exc_r <= exc_nxt;
-      tlb_wait_r <= tlb_wait_nxt;
-      order_wait_r <= order_wait_nxt;
-      replay_req_r <= replay_req_nxt;
-      cmpl_done_r <= cmpl_done_nxt;
-    end
-  end
-
-  // Entry payload
-  always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < STQ_DEPTH; entry++) begin
-      if (disp_onehot[entry]) begin
-        wrap_r[entry]   <= tail_r.wrap;
-        rob_id_r[entry] <= i_disp.rob_id;
-        size_r[entry]   <= i_disp.size;
-        atomic_r[entry] <= i_disp.atomic;
-        amo_op_r[entry] <= i_disp.amo_op;
-      end
-      if (ls2_onehot[entry]) begin
-        addr_r[entry] <= ls2_known ? i_st_ls2.pa : PA_WIDTH'(i_st_ls2.va);
-        colour_r[entry] <= i_st_ls2.va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
-        mask_r[entry] <= ls2_mask;
-        io_r[entry] <= i_st_ls2.io;
-        cause_r[entry] <= ls2_cause;
-        va_high_r[entry] <= i_st_ls2_va_high;
-      end
-      if (data_onehot[entry]) begin
-        data_r[entry] <= data_write;
-      end else if (place_old_data && ls2_onehot[entry]) begin
-        data_r[entry] <= placed_old_data;
-      end
-    end
-  end
-
-  // Effective address of the atomic that the head engine takes next
+  // Effective address of the next head atomic, for the exception value. An
+  // atomic behind an untaken older one is not translated, so one register is
+  // enough.
   always_ff @(posedge i_clk) begin
     if (ls2_ok && ls2_atomic) begin
       atomic_va_r <= {i_st_ls2_va_high, i_st_ls2.va};
@@ -578,11 +620,11 @@ module gl_stq
   stq_ptr_t tail_nxt;
 
   always_comb begin
-    head_nxt = commit_fire ? stq_ptr_inc(head_r) : head_r;
+    head_nxt = commit_fire ? ring_next(head_r) : head_r;
     if (squash_any) begin
       tail_nxt = '{wrap: wrap_r[squash_start_idx], idx: squash_start_idx};
     end else if (disp_fire) begin
-      tail_nxt = stq_ptr_inc(tail_r);
+      tail_nxt = ring_next(tail_r);
     end else begin
       tail_nxt = tail_r;
     end
@@ -685,7 +727,9 @@ module gl_stq
 
   // A prefetch slot has no place in store order, so it never forwards
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_fwd
-    gl_stq_fwd u_fwd (
+    gl_stq_fwd #(
+        .ENTRIES(ENTRIES)
+    ) u_fwd (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_head(head_r),
@@ -714,7 +758,7 @@ module gl_stq
   // Valid slots are exactly the ring between head and tail
   stq_vec_t ring;
 
-  assign ring = full ? '1 : stq_range(head_r, tail_r);
+  assign ring = full ? HELD_MASK : (stq_range(head_r, tail_r) & HELD_MASK);
 
   a_ring_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == ring);
@@ -764,6 +808,14 @@ module gl_stq
     end
   end
 
+  // Inputs name held slots only
+  a_address_index_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_st_ls2.valid |-> i_st_ls2.stq_idx < STQ_IDX_WIDTH'(ENTRIES));
+  a_data_index_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_valid |-> i_data_stq_idx < STQ_IDX_WIDTH'(ENTRIES));
+
   a_one_atomic_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       atomic_blocking & addr_valid_r
@@ -772,5 +824,9 @@ module gl_stq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_taken |-> atomic_va_idx_r == head_idx);
 `endif
+
+  if (ENTRIES < MIN_ENTRIES || ENTRIES > STQ_DEPTH) begin : g_entries_check
+    $fatal(1, "gl_stq: ENTRIES must lie between %0d and STQ_DEPTH", MIN_ENTRIES);
+  end
 
 endmodule

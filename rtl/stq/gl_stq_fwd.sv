@@ -7,7 +7,9 @@
 module gl_stq_fwd
   import gl_pkg::*;
   import gl_stq_pkg::*;
-(
+#(
+    parameter int ENTRIES = STQ_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -36,6 +38,7 @@ module gl_stq_fwd
 );
 
   localparam int BYTE_BITS = 8;
+  localparam stq_vec_t HELD_MASK = stq_vec_t'({ENTRIES{1'b1}});
 
   // LS1 candidates
   byte_mask_t ls1_mask;
@@ -48,7 +51,7 @@ module gl_stq_fwd
     ls1_older = stq_range(i_head, i_ls1_stq_ptr);
     ls1_low   = ~stq_at_or_above(i_ls1_stq_ptr.idx);
     for (int entry = 0; entry < STQ_DEPTH; entry++) begin
-      ls1_cand[entry] = i_ls1_valid && i_entry_ready[entry] && ls1_older[entry] &&
+      ls1_cand[entry] = i_ls1_valid && HELD_MASK[entry] && i_entry_ready[entry] && ls1_older[entry] &&
           (i_entry_page_dw[entry] == i_ls1_offset[PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH]) &&
           ((i_entry_mask[entry] & ls1_mask) != '0);
     end
@@ -181,7 +184,7 @@ module gl_stq_fwd
       if (STQ_IDX_WIDTH'(entry) < boundary_r.idx) begin
         back_distance[entry] = DISTANCE_WIDTH'(boundary_r.idx) - DISTANCE_WIDTH'(entry);
       end else begin
-        back_distance[entry] = DISTANCE_WIDTH'(boundary_r.idx) + DISTANCE_WIDTH'(STQ_DEPTH) -
+        back_distance[entry] = DISTANCE_WIDTH'(boundary_r.idx) + DISTANCE_WIDTH'(ENTRIES) -
             DISTANCE_WIDTH'(entry);
       end
     end

@@ -1,18 +1,16 @@
-// Committed store buffer of 16 lines with byte masks. A committed store is
-// staged for one cycle and then coalesces into the line holding its physical
-// line or takes a free one. Every line is looked up on the write-side tag
-// copy, asks the MSHRs for ownership when the cache lacks it, and once owned
-// in E or M stays pinned in its way while gl_sbuf_drain writes its doublewords.
-// From the moment a line gets ownership, gl_sbuf_hold keeps snoops to it away
-// for a few cycles, so that its first writes land.
-// A line leaves one cycle after its last byte is written, so a load that read
-// the bank just before that write still finds the byte here. I/O stores skip
-// the lines and queue for their WriteNC, and gl_sbuf_amo runs the accesses at
-// the ROB head on the drain's ports while the lines are empty.
+// Committed store buffer. A committed store waits one cycle in an input stage
+// and then coalesces into the line that holds its physical line or takes a
+// free one. Each line looks up the write-side tag copy, asks the MSHRs for
+// ownership when the cache lacks it, and once owned in E or M stays pinned in
+// its way while gl_sbuf_drain writes its doublewords. I/O stores skip the lines
+// and queue for their WriteNC, and gl_sbuf_amo runs the accesses at the ROB
+// head on the drain's ports while the lines are empty.
 module gl_sbuf
   import gl_pkg::*;
   import gl_sbuf_pkg::*;
-(
+#(
+    parameter int LINES = SBUF_LINES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -132,7 +130,13 @@ module gl_sbuf
     output logic o_empty
 );
 
-  localparam int URGENT_LINES = 12;
+  // A reduced LINES keeps the package-wide vectors and ports. Lines at or
+  // above it hold no flops and read as empty.
+  localparam int MIN_LINES = 2;
+  localparam sbuf_vec_t HELD_MASK = sbuf_vec_t'({LINES{1'b1}});
+
+  // Urgent drain at three quarters full
+  localparam int URGENT_LINES = LINES - LINES / 4;
   localparam int AGE_LIMIT = 64;
   localparam int AGE_WIDTH = $clog2(AGE_LIMIT + 2);
   localparam int COUNT_WIDTH = $clog2(SBUF_LINES + 1);
@@ -179,7 +183,7 @@ module gl_sbuf
 
   // A store is taken while a line and an I/O slot are free for it and for a
   // store still in the stage, whatever kind either one is
-  assign free_lines = ~valid_r;
+  assign free_lines = ~valid_r & HELD_MASK;
   assign free_one = (free_lines != '0);
   assign free_two = ((free_lines & (free_lines - 1'b1)) != '0);
   assign io_room_one = io_count < IO_COUNT_WIDTH'(IO_STORES);
@@ -458,19 +462,21 @@ module gl_sbuf
   // tries in the cycle between is checked by the cache like any other.
   sbuf_vec_t refused_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      refused_r <= '0;
-    end else begin
-      refused_r <= refused_valid ? (SBUF_LINES'(1) << refused_line) : '0;
-    end
-  end
+  // Bits of the empty lines are left unread at a reduced LINES
+  /* verilator lint_off UNUSEDSIGNAL */
+  sbuf_vec_t refused_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Drain state per line
+  assign refused_nxt = refused_valid ? (SBUF_LINES'(1) << refused_line) : '0;
+
+  // Drain state per line. At a reduced LINES the next state of the empty lines
+  // is computed but never stored.
+  /* verilator lint_off UNUSEDSIGNAL */
   drain_state_e state_nxt[SBUF_LINES];
   sbuf_vec_t upgrade_nxt;
   sbuf_vec_t stale_nxt;
   sbuf_vec_t valid_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
   sbuf_vec_t discard;
   sbuf_vec_t written_onehot;
   logic rsp_stale;
@@ -530,40 +536,15 @@ module gl_sbuf
         default: state_nxt[line] = DRAIN_IDLE;
       endcase
 
-      // A line with no bytes left leaves unless a store joins it now
+      // A line with no bytes left leaves unless a store joins it now. That is
+      // one cycle after its last write, so a load that read the bank just
+      // before the write still finds the bytes here.
       valid_nxt[line] = target[line] || (valid_r[line] && mask_any[line]);
       if (!valid_nxt[line]) begin
         state_nxt[line] = DRAIN_IDLE;
       end
       if (alloc_onehot[line]) begin
         state_nxt[line] = DRAIN_IDLE;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r   <= '0;
-      upgrade_r <= '0;
-      stale_r   <= '0;
-      for (int line = 0; line < SBUF_LINES; line++) begin
-        state_r[line] <= DRAIN_IDLE;
-      end
-    end else begin
-      valid_r   <= valid_nxt;
-      upgrade_r <= upgrade_nxt;
-      stale_r   <= stale_nxt;
-      state_r   <= state_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int line = 0; line < SBUF_LINES; line++) begin
-      if (line_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line))) begin
-        way_r[line] <= i_drain_lookup_rsp_way;
-      end
-      if (own_accept && (own_line_r == SBUF_ID_WIDTH'(line))) begin
-        mshr_r[line] <= i_own_mshr_id;
       end
     end
   end
@@ -586,46 +567,92 @@ module gl_sbuf
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int line = 0; line < SBUF_LINES; line++) begin
-        mask_r[line] <= '0;
-      end
-    end else begin
-      mask_r <= mask_nxt;
-    end
-  end
+  // Allocation order. older_r[i][j] is set when line i came before line j.
+  sbuf_vec_t older_nxt[SBUF_LINES];
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
-      if (alloc_onehot[line]) begin
-        line_addr_r[line] <= stage_line;
-        colour_r[line] <= stage_r.colour;
-      end
-      for (int b = 0; b < LINE_BYTES; b++) begin
-        if (target[line] && stage_bytes[b]) begin
-          data_r[line][b*BYTE_BITS+:BYTE_BITS] <= stage_data[b*BYTE_BITS+:BYTE_BITS];
+      older_nxt[line] = alloc_onehot[line] ? '0 : older_r[line];
+      for (int other = 0; other < SBUF_LINES; other++) begin
+        if (alloc_onehot[other] && (line != other)) begin
+          older_nxt[line][other] = 1'b1;
         end
       end
+      older_nxt[line] = older_nxt[line] & HELD_MASK;
     end
   end
 
-  // Allocation order; older_r[i][j] is set when line i came before line j
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int line = 0; line < SBUF_LINES; line++) begin
-        older_r[line] <= '0;
+  // Age since allocation or the last write
+  logic [AGE_WIDTH-1:0] age_nxt[SBUF_LINES];
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      age_nxt[line] = age_r[line];
+      if (alloc_onehot[line] || written_onehot[line]) begin
+        age_nxt[line] = '0;
+      end else if (valid_r[line] && (age_r[line] <= AGE_WIDTH'(AGE_LIMIT))) begin
+        age_nxt[line] = age_r[line] + 1'b1;
       end
-    end else begin
-      for (int line = 0; line < SBUF_LINES; line++) begin
-        for (int other = 0; other < SBUF_LINES; other++) begin
-          if (alloc_onehot[other] && (line != other)) begin
-            older_r[line][other] <= 1'b1;
-          end else if (alloc_onehot[line]) begin
-            older_r[line][other] <= 1'b0;
+    end
+  end
+
+  // Line flops, held lines only
+  for (genvar line = 0; line < SBUF_LINES; line++) begin : g_line
+    if (line < LINES) begin : g_held
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          valid_r[line] <= 1'b0;
+          upgrade_r[line] <= 1'b0;
+          stale_r[line] <= 1'b0;
+          refused_r[line] <= 1'b0;
+          state_r[line] <= DRAIN_IDLE;
+          mask_r[line] <= '0;
+          older_r[line] <= '0;
+          age_r[line] <= '0;
+        end else begin
+          valid_r[line] <= valid_nxt[line];
+          upgrade_r[line] <= upgrade_nxt[line];
+          stale_r[line] <= stale_nxt[line];
+          refused_r[line] <= refused_nxt[line];
+          state_r[line] <= state_nxt[line];
+          mask_r[line] <= mask_nxt[line];
+          older_r[line] <= older_nxt[line];
+          age_r[line] <= age_nxt[line];
+        end
+      end
+
+      // Payload
+      always_ff @(posedge i_clk) begin
+        if (line_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line))) begin
+          way_r[line] <= i_drain_lookup_rsp_way;
+        end
+        if (own_accept && (own_line_r == SBUF_ID_WIDTH'(line))) begin
+          mshr_r[line] <= i_own_mshr_id;
+        end
+        if (alloc_onehot[line]) begin
+          line_addr_r[line] <= stage_line;
+          colour_r[line] <= stage_r.colour;
+        end
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (target[line] && stage_bytes[b]) begin
+            data_r[line][b*BYTE_BITS+:BYTE_BITS] <= stage_data[b*BYTE_BITS+:BYTE_BITS];
           end
         end
       end
+    end else begin : g_empty
+      assign valid_r[line] = 1'b0;
+      assign upgrade_r[line] = 1'b0;
+      assign stale_r[line] = 1'b0;
+      assign refused_r[line] = 1'b0;
+      assign state_r[line] = DRAIN_IDLE;
+      assign mask_r[line] = '0;
+      assign older_r[line] = '0;
+      assign age_r[line] = '0;
+      assign way_r[line] = '0;
+      assign mshr_r[line] = '0;
+      assign line_addr_r[line] = '0;
+      assign colour_r[line] = '0;
+      assign data_r[line] = '0;
     end
   end
 
@@ -645,18 +672,8 @@ module gl_sbuf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       urgent_r <= 1'b0;
-      for (int line = 0; line < SBUF_LINES; line++) begin
-        age_r[line] <= '0;
-      end
     end else begin
       urgent_r <= (occupancy >= COUNT_WIDTH'(URGENT_LINES)) || (overdue != '0);
-      for (int line = 0; line < SBUF_LINES; line++) begin
-        if (alloc_onehot[line] || written_onehot[line]) begin
-          age_r[line] <= '0;
-        end else if (valid_r[line] && (age_r[line] <= AGE_WIDTH'(AGE_LIMIT))) begin
-          age_r[line] <= age_r[line] + 1'b1;
-        end
-      end
     end
   end
 
@@ -672,9 +689,9 @@ module gl_sbuf
 
   always_comb begin
     for (int line = 0; line < SBUF_LINES; line++) begin
-      hold_start[line] = (fill_hit[line] && !i_fill_done.error) ||
-          (line_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line)) && !rsp_stale && rsp_owned);
-      hold_keep[line] = valid_nxt[line] && !alloc_onehot[line] &&
+      hold_start[line] = HELD_MASK[line] && ((fill_hit[line] && !i_fill_done.error) ||
+          (line_rsp_valid && (rsp_line == SBUF_ID_WIDTH'(line)) && !rsp_stale && rsp_owned));
+      hold_keep[line] = HELD_MASK[line] && valid_nxt[line] && !alloc_onehot[line] &&
           !left_line[line] && (state_nxt[line] inside {DRAIN_IDLE, DRAIN_LOOKUP, DRAIN_READY}) &&
           !((state_r[line] != DRAIN_IDLE) && (state_nxt[line] == DRAIN_IDLE));
     end
@@ -1015,5 +1032,9 @@ module gl_sbuf
     end
   end
 `endif
+
+  if (LINES < MIN_LINES || LINES > SBUF_LINES) begin : g_lines_check
+    $fatal(1, "gl_sbuf: LINES must lie between %0d and SBUF_LINES", MIN_LINES);
+  end
 
 endmodule

@@ -33,6 +33,13 @@ which is the store buffer's own ready. Committed stores are never flushed. A flu
 the flushed range like LDQ entries and moves the tail back, and store dispatch stays closed for two cycles
 after it (``interface.rst``).
 
+The queue size is the ``ENTRIES`` parameter of ``gl_stq``. It defaults to the 48 of ``STQ_DEPTH`` and
+may be set anywhere from 2 to 48, so that ``make pnr`` can lay the unit out alone at a reduced size. The
+ring then wraps at ``ENTRIES``, the slots above it hold no flops and read as empty, and the ports keep
+their 48-slot widths. The load queue and ``gl_lsu`` count STQ positions over 48 slots, so the LSU always
+builds the full queue, and no simulation runs a smaller one. ``make formal`` proves the forwarding
+properties at 12 entries as well (``gl_stq_fwd:youngest_small`` and ``gl_stq_fwd:older_small``).
+
 Forwarding
 ----------
 
@@ -107,6 +114,12 @@ Store buffer
 The store buffer holds 16 lines of 64 bytes with a byte mask each. A line also holds its physical line
 address, the colour of its first store, its drain state and the number of cycles since it was allocated
 or last written.
+
+The line count is the ``LINES`` parameter of ``gl_sbuf``. It defaults to the 16 of ``SBUF_LINES`` and
+may be set anywhere from 2 to 16 for a reduced layout of the unit alone. Lines at or above it hold no
+flops and are never allocated, the ports keep their 16-line widths, and the urgent threshold of the drain
+becomes three quarters of ``LINES``, rounded up (12 at 16 lines). The head engine and the I/O store
+queue do not depend on it. No simulation runs the store buffer with fewer than 16 lines.
 
 Coalescing
 ~~~~~~~~~~

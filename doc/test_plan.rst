@@ -1816,6 +1816,12 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
      - 3
      - pass
      - 286 s
+   * - ``gl_stq_fwd:youngest_small``, ``gl_stq_fwd:older_small``
+     - The two properties above with the ring at 12 entries, the reduced size of ``gl_stq``'s ``ENTRIES``
+       parameter, where the ring wraps at 12 and the slots above it are never ready.
+     - 3
+     - pass
+     - 14 s, 8 s
    * - ``gl_ldq_order:store``
      - A store search flags every load that took data, and the operation in LS3 unless it still had a
        store-set dependence in LS2, whose doubleword matches and whose bytes overlap the store's when the
@@ -1903,7 +1909,8 @@ At a load of about 8 the runs before the load queue's and the allocator's took 9
 The allocator's eight runs were timed again once it registered the ownership request, with
 ``make formal ONLY=gl_mshr_alloc`` (two at a time) at a load average of about 11, and took 124 seconds in
 all. Without the two helper invariants of the registered request, ``gl_mshr_alloc:lines`` timed out at
-600 seconds.
+600 seconds. The two runs at 12 entries were timed with ``make formal
+ONLY=gl_stq_fwd:youngest_small,gl_stq_fwd:older_small FORMAL_JOBS=1`` beside other jobs.
 ``make ci`` runs ``make formal`` after ``make test``.
 SymbiYosys, Yosys and the solvers are expected on ``PATH`` like the other Yosys tools, so ``.ci/run``
 installs nothing for it, and ``dv/formal/run.sh`` fails when Yices or Bitwuzla is missing.
@@ -1927,12 +1934,12 @@ The environments assume the following:
        a line that the snoop pipe changes or that is evicted in that cycle, and a fill never lands on
        a line being evicted and always grants S, E or M. These are the guarantees of ``gl_dc``'s drain
        hold and of the neighbouring units' own assertions.
-   * - ``gl_stq_fwd:older``
+   * - ``gl_stq_fwd:older``, ``gl_stq_fwd:older_small``
      - The head and the wrap bits come from a model of the STQ's pointers. A commit advances the head of
        a queue that is not empty, a dispatch writes the tail slot's wrap bit in a queue that is not full,
        and a flush moves the tail back to any slot from the head on. A store is ready only in a live slot,
-       and a load in LS1 has its boundary on one of the 48 slots, at most a whole queue after the head
-       (``spec_ordering.rst``).
+       and a load in LS1 has its boundary on one of the 48 slots (12 in ``older_small``), at most a whole
+       queue after the head (``spec_ordering.rst``).
    * - ``gl_ldq_order``
      - STQ positions name one of the 48 slots.
    * - ``gl_mshr_alloc``
@@ -1944,7 +1951,7 @@ The environments assume the following:
        request on the port if it was not taken, else the line shown next), and after a request that
        takes a new MSHR the line shown next is another line, because the store buffer keeps one line per
        address. The write-back buffer, victims, snoops and installs are free in every cycle.
-   * - ``gl_fifo``, ``gl_rr_arb``, ``gl_dc_arb``, ``gl_stq_fwd:youngest``
+   * - ``gl_fifo``, ``gl_rr_arb``, ``gl_dc_arb``, ``gl_stq_fwd:youngest``, ``gl_stq_fwd:youngest_small``
      - None beyond reset.
 
 Each property was also run against a broken copy of its unit, made by hand in a scratch folder and not

@@ -1818,7 +1818,7 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
      - 286 s
    * - ``gl_stq_fwd:youngest_small``, ``gl_stq_fwd:older_small``
      - The two properties above with the ring at 12 entries, the reduced size of ``gl_stq``'s ``ENTRIES``
-       parameter, where the ring wraps at 12 and the slots above it are never ready.
+       parameter, where the ring wraps at 12 and the forwarding ignores the slots above it.
      - 3
      - pass
      - 14 s, 8 s
@@ -1964,7 +1964,8 @@ snoop credits on arrival, returning one response credit too many or an extra one
 write-back buffer sending requests before the data or twice, acknowledging after beat 0, or sending the
 low half twice; the line state keeping dirty through a snoop downgrade, or proposing a victim when
 every way is blocked; and the forwarding ignoring the wrapped part of the age range or misplacing the
-boundary.
+boundary. At 12 entries, ``gl_stq_fwd:youngest_small`` failed on a forwarding that searches the slots
+above the held ones, and ``gl_stq_fwd:older_small`` on one that takes every slot below the head as older.
 
 The new properties were checked the same way, with SymbiYosys in ``bmc`` mode on copies in a scratch
 folder that were not kept, and each broken copy failed: the flush request moving to a younger load

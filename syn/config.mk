@@ -93,6 +93,8 @@ ifneq ($(GL_UNIT),)
   # 40,000 cells without such parameters is listed in GL_UNITS_TOO_LARGE, and
   # make pnr reports it as not laid out.
   GL_PARAMS_gl_mdp = SSIT_DEPTH 256 LFST_DEPTH 16 STQ_SLOTS 24
+  GL_PARAMS_gl_stq = ENTRIES 12
+  GL_PARAMS_gl_sbuf = LINES 2
   export VERILOG_TOP_PARAMS = $(GL_PARAMS_$(GL_UNIT))
 endif
-export GL_UNITS_TOO_LARGE = gl_mshr gl_stq gl_dc gl_sbuf gl_ldq
+export GL_UNITS_TOO_LARGE = gl_mshr gl_dc gl_ldq

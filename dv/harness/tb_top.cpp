@@ -625,8 +625,9 @@ void read_link(const Vgl_lsu &dut, LsuToL2 &l2, LsuToTlb &tlb) {
   tlb.req_vpn = dut.o_ptw_req_vpn;
 }
 
-// Every ready and valid output must be low while the LSU is in reset
-std::string reset_violation(const Vgl_lsu &dut) {
+// Every ready output must be low in every reset cycle, and every valid output and credit from the
+// first reset edge on
+std::string reset_violation(const Vgl_lsu &dut, bool first_cycle) {
   std::string names;
   auto check = [&names](uint64_t value, const char *name) {
     if (value) names += std::string(names.empty() ? "" : ", ") + name;
@@ -638,6 +639,7 @@ std::string reset_violation(const Vgl_lsu &dut) {
   check(dut.o_st_data_ready, "o_st_data_ready");
   check(dut.o_commit_st_ready, "o_commit_st_ready");
   check(dut.o_reg_ready, "o_reg_ready");
+  if (first_cycle) return names;
   check(dut.o_pred_valid, "o_pred_valid");
   check(dut.o_wakeup_valid, "o_wakeup_valid");
   check(dut.o_wb_valid, "o_wb_valid");
@@ -2759,10 +2761,10 @@ int main(int argc, char **argv) {
       else io_starts--;
     }
 
-    // Reset: every ready and valid is low from the second reset cycle on, and the register access
-    // that is offered throughout is taken in the first cycle its ready is high
-    if (in_reset && cycle > reset_begin) {
-      std::string loud = reset_violation(*dut);
+    // Reset: every ready is low in every reset cycle and every valid from the second on, and the
+    // register access that is offered throughout is taken in the first cycle its ready is high
+    if (in_reset) {
+      std::string loud = reset_violation(*dut, cycle == reset_begin);
       if (!loud.empty()) failures.fail(cycle, "reset", "high during reset: " + loud);
     }
     // The outputs of the first power-on cycle come from the random initial state

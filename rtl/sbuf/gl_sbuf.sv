@@ -188,7 +188,7 @@ module gl_sbuf
   assign free_two = ((free_lines & (free_lines - 1'b1)) != '0);
   assign io_room_one = io_count < IO_COUNT_WIDTH'(IO_STORES);
   assign io_room_two = io_count < IO_COUNT_WIDTH'(IO_STORES - 1);
-  assign o_write_ready = ready_r &&
+  assign o_write_ready = i_rst_n && ready_r &&
       (stage_valid_r ? (free_two && io_room_two) : (free_one && io_room_one));
 
   always_ff @(posedge i_clk) begin

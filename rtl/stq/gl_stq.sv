@@ -187,7 +187,7 @@ module gl_stq
   logic disp_fire;
   stq_vec_t disp_onehot;
 
-  assign o_disp_ready = ready_r && !full && (hold_r == '0);
+  assign o_disp_ready = i_rst_n && ready_r && !full && (hold_r == '0);
   assign o_disp_idx = tail_r.idx;
   assign o_tail = tail_r;
   assign disp_fire = i_disp_valid && o_disp_ready && !i_flush_valid;
@@ -273,7 +273,7 @@ module gl_stq
   logic data_placed;
   xlen_t data_write;
 
-  assign o_data_ready = ready_r;
+  assign o_data_ready = i_rst_n && ready_r;
   assign data_idx = i_data_stq_idx;
   assign data_write_en = i_data_valid && ready_r && valid_r[data_idx];
   assign data_accept = data_write_en && !squash[data_idx];

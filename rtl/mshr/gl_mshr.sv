@@ -1,15 +1,15 @@
-// Miss handling: 16 MSHRs, the write-back buffer, snoop resolution and the
-// uncached port. The allocator takes load misses in LS4 and store-buffer
-// ownership requests, reserves the victim way and sends ReadShared, ReadUnique
-// or Upgrade.
-// GrantData beats go to the cache as fills, completion is broadcast by MSHR id
-// in the cycle after the last beat, and the MSHR is freed at the end of that
-// cycle. Requests to the L2 are picked in the order GrantAck, WriteBack,
-// uncached, new reads.
+// Miss handling of the data cache. The allocator gives every missing line one
+// MSHR, which reserves the victim way, sends ReadShared, ReadUnique or Upgrade
+// and hands the GrantData beats to the cache as fills. Completion goes out by
+// MSHR id in the cycle after the last beat, and dirty victims leave through the
+// write-back buffer, against which snoops are also resolved.
 module gl_mshr
   import gl_pkg::*;
   import gl_mshr_pkg::*;
-(
+#(
+    parameter int MSHRS = MSHR_NUM,
+    parameter int WBB_ENTRIES = WBB_NUM
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -200,7 +200,10 @@ module gl_mshr
   wbb_new_t wbb_new;
   logic [MSHR_NUM-1:0] merge[LD_PIPES];
 
-  gl_mshr_alloc u_alloc (
+  gl_mshr_alloc #(
+      .MSHRS(MSHRS),
+      .WBB_ENTRIES(WBB_ENTRIES)
+  ) u_alloc (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ls2(i_ls2),
@@ -369,8 +372,7 @@ module gl_mshr
   assign o_fill = fill_r;
   assign o_fill_no_data = fill_no_data_r;
 
-  // Completion: tags are written in the fill cycle, fill_done follows and the
-  // MSHR is freed in that same cycle
+  // Completion
   fill_done_t done1_r;
 
   always_ff @(posedge i_clk) begin
@@ -419,7 +421,9 @@ module gl_mshr
   line_data_t snoop_wbb_data;
   logic snoop_wbb_taken;
 
-  gl_mshr_wbb u_wbb (
+  gl_mshr_wbb #(
+      .ENTRIES(WBB_ENTRIES)
+  ) u_wbb (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_new(wbb_new),
@@ -499,8 +503,8 @@ module gl_mshr
       .o_line_lost(snoop_line_lost)
   );
 
-  // Snoop against MSHRs: the L2 sends none between a grant and its GrantAck,
-  // and a SnpInvalid that found the line ends any Upgrade waiting on it
+  // The L2 sends no snoop between a grant and its GrantAck. A SnpInvalid that
+  // found the line ends any Upgrade still waiting on it.
   logic [MSHR_NUM-1:0] snoop_line_match;
   logic [MSHR_NUM-1:0] snoop_in_grant;
 
@@ -562,7 +566,8 @@ module gl_mshr
     o_nc_rsp_data  <= i_rsp.data[XLEN-1:0];
   end
 
-  // Request channel: GrantAck, WriteBack, uncached, then reads round-robin
+  // Requests to the L2 in the order GrantAck, WriteBack, uncached, then reads
+  // round-robin
   logic [MSHR_NUM-1:0] read_pending;
   logic [MSHR_NUM-1:0] read_grant;
   mshr_id_t read_id;
@@ -577,16 +582,19 @@ module gl_mshr
     end
   end
 
+  logic [MSHRS-1:0] read_grant_held;
+
   gl_rr_arb #(
-      .N(MSHR_NUM)
+      .N(MSHRS)
   ) u_read_arb (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_req(read_pending),
+      .i_req(read_pending[MSHRS-1:0]),
       .i_advance(read_taken),
-      .o_grant(read_grant)
+      .o_grant(read_grant_held)
   );
 
+  assign read_grant = MSHR_NUM'(read_grant_held);
   assign read_id = mshr_first(read_grant);
   assign ack_id = mshr_first(ack_pending_r);
   assign req_taken = o_req_valid && i_req_ready;
@@ -628,7 +636,7 @@ module gl_mshr
     end
   end
 
-  // Data channel: snoop responses never wait behind write-back beats
+  // Snoop responses go ahead of write-back beats
   assign o_dat_valid = snoop_dat_valid || wbb_beat_valid;
   assign snoop_dat_taken = snoop_dat_valid && i_dat_ready;
   assign wbb_beat_taken = !snoop_dat_valid && wbb_beat_valid && i_dat_ready;
@@ -645,78 +653,113 @@ module gl_mshr
     end
   end
 
-  // MSHR state
+  // MSHR state. An entry from MSHRS up holds no flops and reads as free and
+  // idle, so a reduced build keeps the ports of the full one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-      imprecise_r <= '0;
-      atomic_r <= '0;
-      error_r <= '0;
-      lost_r <= '0;
-      wbb_wait_r <= '0;
-      ack_pending_r <= '0;
       busy_count_r <= '0;
-      for (int k = 0; k < MSHR_NUM; k++) begin
-        phase_r[k] <= MSHR_SEND;
-        count_r[k] <= '0;
-      end
     end else begin
       busy_count_r <= busy_count_r + (MSHR_ID_WIDTH + 1)'(alloc_new.valid) -
           (MSHR_ID_WIDTH + 1)'(fill_done_r.valid);
-
-      for (int k = 0; k < MSHR_NUM; k++) begin
-        count_r[k] <= count_r[k] + SECONDARY_WIDTH'(merge[0][k]) + SECONDARY_WIDTH'(merge[1][k]);
-        if (wbb_wait_r[k] && i_victim_data_valid && (wbb_id_r[k] == i_victim_data_wbb_id)) begin
-          wbb_wait_r[k] <= 1'b0;
-        end
-        if (upgrade_lost[k]) begin
-          lost_r[k] <= 1'b1;
-        end
-      end
-
-      if (alloc_new.valid) begin
-        valid_r[alloc_new.id] <= 1'b1;
-        phase_r[alloc_new.id] <= MSHR_SEND;
-        count_r[alloc_new.id] <= alloc_new.count;
-        imprecise_r[alloc_new.id] <= alloc_new.own && !i_own_atomic;
-        atomic_r[alloc_new.id] <= alloc_new.own && i_own_atomic;
-        error_r[alloc_new.id] <= 1'b0;
-        lost_r[alloc_new.id] <= 1'b0;
-        wbb_wait_r[alloc_new.id] <= alloc_new.writeback;
-      end
-
-      if (read_taken) begin
-        phase_r[read_id] <= MSHR_WAIT;
-      end
-
-      if (beat0_take) begin
-        phase_r[rsp_id] <= MSHR_FILL;
-        error_r[rsp_id] <= i_rsp.error;
-      end
-      if (last_take) begin
-        phase_r[rsp_id] <= MSHR_DONE;
-      end
-
-      if (ack_taken) begin
-        ack_pending_r[ack_id] <= 1'b0;
-      end
-      if (done1_r.valid) begin
-        ack_pending_r[done1_r.mshr_id] <= 1'b1;
-      end
-
-      if (fill_done_r.valid) begin
-        valid_r[fill_done_r.mshr_id] <= 1'b0;
-      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (alloc_new.valid) begin
-      line_r[alloc_new.id] <= alloc_new.line;
-      colour_r[alloc_new.id] <= alloc_new.colour;
-      way_r[alloc_new.id] <= alloc_new.way;
-      op_r[alloc_new.id] <= alloc_new.op;
-      wbb_id_r[alloc_new.id] <= alloc_new.wbb_id;
+  for (genvar k = 0; k < MSHR_NUM; k++) begin : g_entry
+    if (k < MSHRS) begin : g_held
+      logic alloc_here;
+      logic read_here;
+      logic rsp_here;
+      logic ack_here;
+      logic done1_here;
+      logic free_here;
+
+      assign alloc_here = alloc_new.valid && (alloc_new.id == mshr_id_t'(k));
+      assign read_here  = read_taken && (read_id == mshr_id_t'(k));
+      assign rsp_here   = (rsp_id == mshr_id_t'(k));
+      assign ack_here   = ack_taken && (ack_id == mshr_id_t'(k));
+      assign done1_here = done1_r.valid && (done1_r.mshr_id == mshr_id_t'(k));
+      assign free_here  = fill_done_r.valid && (fill_done_r.mshr_id == mshr_id_t'(k));
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          valid_r[k] <= 1'b0;
+          phase_r[k] <= MSHR_SEND;
+          count_r[k] <= '0;
+          imprecise_r[k] <= 1'b0;
+          atomic_r[k] <= 1'b0;
+          error_r[k] <= 1'b0;
+          lost_r[k] <= 1'b0;
+          wbb_wait_r[k] <= 1'b0;
+          ack_pending_r[k] <= 1'b0;
+        end else begin
+          count_r[k] <= count_r[k] + SECONDARY_WIDTH'(merge[0][k]) + SECONDARY_WIDTH'(merge[1][k]);
+          if (wbb_wait_r[k] && i_victim_data_valid && (wbb_id_r[k] == i_victim_data_wbb_id)) begin
+            wbb_wait_r[k] <= 1'b0;
+          end
+          if (upgrade_lost[k]) begin
+            lost_r[k] <= 1'b1;
+          end
+
+          if (alloc_here) begin
+            valid_r[k] <= 1'b1;
+            phase_r[k] <= MSHR_SEND;
+            count_r[k] <= alloc_new.count;
+            imprecise_r[k] <= alloc_new.own && !i_own_atomic;
+            atomic_r[k] <= alloc_new.own && i_own_atomic;
+            error_r[k] <= 1'b0;
+            lost_r[k] <= 1'b0;
+            wbb_wait_r[k] <= alloc_new.writeback;
+          end
+
+          if (read_here) begin
+            phase_r[k] <= MSHR_WAIT;
+          end
+
+          if (beat0_take && rsp_here) begin
+            phase_r[k] <= MSHR_FILL;
+            error_r[k] <= i_rsp.error;
+          end
+          if (last_take && rsp_here) begin
+            phase_r[k] <= MSHR_DONE;
+          end
+
+          if (ack_here) begin
+            ack_pending_r[k] <= 1'b0;
+          end
+          if (done1_here) begin
+            ack_pending_r[k] <= 1'b1;
+          end
+
+          if (free_here) begin
+            valid_r[k] <= 1'b0;
+          end
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (alloc_here) begin
+          line_r[k] <= alloc_new.line;
+          colour_r[k] <= alloc_new.colour;
+          way_r[k] <= alloc_new.way;
+          op_r[k] <= alloc_new.op;
+          wbb_id_r[k] <= alloc_new.wbb_id;
+        end
+      end
+    end else begin : g_empty
+      assign valid_r[k] = 1'b0;
+      assign phase_r[k] = MSHR_SEND;
+      assign count_r[k] = '0;
+      assign imprecise_r[k] = 1'b0;
+      assign atomic_r[k] = 1'b0;
+      assign error_r[k] = 1'b0;
+      assign lost_r[k] = 1'b0;
+      assign wbb_wait_r[k] = 1'b0;
+      assign ack_pending_r[k] = 1'b0;
+      assign line_r[k] = '0;
+      assign colour_r[k] = '0;
+      assign way_r[k] = '0;
+      assign op_r[k] = L2_REQ_READ_SHARED;
+      assign wbb_id_r[k] = '0;
     end
   end
 
@@ -890,5 +933,13 @@ module gl_mshr
       fill_done_r.valid && fill_done_r.error
   ));
 `endif
+
+  // Size
+  if ((MSHRS < 2) || (MSHRS > MSHR_NUM)) begin : g_mshrs_check
+    $error("gl_mshr: MSHRS must be from 2 to MSHR_NUM");
+  end
+  if ((WBB_ENTRIES < 1) || (WBB_ENTRIES > WBB_NUM)) begin : g_wbb_entries_check
+    $error("gl_mshr: WBB_ENTRIES must be from 1 to WBB_NUM");
+  end
 
 endmodule

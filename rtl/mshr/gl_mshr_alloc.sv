@@ -9,7 +9,10 @@
 module gl_mshr_alloc
   import gl_pkg::*;
   import gl_mshr_pkg::*;
-(
+#(
+    parameter int MSHRS = MSHR_NUM,
+    parameter int WBB_ENTRIES = WBB_NUM
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -84,10 +87,6 @@ module gl_mshr_alloc
     output logic o_stale_done_valid,
     input  logic i_stale_done_taken
 );
-
-  if (LD_PIPES != 2) begin : g_pipes_check
-    $error("gl_mshr_alloc: the allocator is written for two load pipes");
-  end
 
   // LS2 to LS3
   line_addr_t ls3_line_r[LD_PIPES];
@@ -211,10 +210,19 @@ module gl_mshr_alloc
   logic prefetch_room;
   logic wake_pending;
 
-  assign free_any = (~i_mshr_valid != '0);
-  assign new_id = mshr_first(~i_mshr_valid);
-  assign wbb_free_any = (~i_wbb_valid != '0);
-  assign wbb_new_id = wbb_first(~i_wbb_valid);
+  // Entries that a reduced build leaves out are never free
+  localparam logic [MSHR_NUM-1:0] MSHR_HELD = {MSHR_NUM{1'b1}} >> (MSHR_NUM - MSHRS);
+  localparam logic [WBB_NUM-1:0] WBB_HELD = {WBB_NUM{1'b1}} >> (WBB_NUM - WBB_ENTRIES);
+
+  logic [MSHR_NUM-1:0] mshr_free;
+  logic [ WBB_NUM-1:0] wbb_free;
+
+  assign mshr_free = ~i_mshr_valid & MSHR_HELD;
+  assign wbb_free = ~i_wbb_valid & WBB_HELD;
+  assign free_any = (mshr_free != '0);
+  assign new_id = mshr_first(mshr_free);
+  assign wbb_free_any = (wbb_free != '0);
+  assign wbb_new_id = wbb_first(wbb_free);
   assign prefetch_room = (i_busy_count < (MSHR_ID_WIDTH + 1)'(VPF_MSHR_LIMIT));
   assign wake_pending = (i_busy_count != '0) || (i_wbb_valid != '0);
 
@@ -276,51 +284,51 @@ module gl_mshr_alloc
   localparam int OWN_NEXT = 1;
   localparam int OWN_CANDIDATES = 2;
 
-  line_addr_t cand_line[OWN_CANDIDATES];
-  colour_t cand_colour[OWN_CANDIDATES];
-  logic [OWN_CANDIDATES-1:0] cand_upgrade;
-  dc_way_t cand_way[OWN_CANDIDATES];
-  dc_set_t cand_set[OWN_CANDIDATES];
-  logic [MSHR_NUM-1:0] cand_line_match[OWN_CANDIDATES];
-  logic [MSHR_NUM-1:0] cand_way_match[OWN_CANDIDATES];
-  logic [WBB_NUM-1:0] cand_wbb[OWN_CANDIDATES];
-  logic [WBB_NUM-1:0] cand_wbb_maybe[OWN_CANDIDATES];
-  logic [OWN_HISTORY-1:0] cand_line_seen[OWN_CANDIDATES];
-  logic [LD_PIPES-1:0] cand_ls3_line_eq[OWN_CANDIDATES];
-  logic [LD_PIPES-1:0] cand_ls4_line_eq[OWN_CANDIDATES];
+  line_addr_t candidate_line[OWN_CANDIDATES];
+  colour_t candidate_colour[OWN_CANDIDATES];
+  logic [OWN_CANDIDATES-1:0] candidate_upgrade;
+  dc_way_t candidate_way[OWN_CANDIDATES];
+  dc_set_t candidate_set[OWN_CANDIDATES];
+  logic [MSHR_NUM-1:0] candidate_line_match[OWN_CANDIDATES];
+  logic [MSHR_NUM-1:0] candidate_way_match[OWN_CANDIDATES];
+  logic [WBB_NUM-1:0] candidate_wbb[OWN_CANDIDATES];
+  logic [WBB_NUM-1:0] candidate_wbb_maybe[OWN_CANDIDATES];
+  logic [OWN_HISTORY-1:0] candidate_line_seen[OWN_CANDIDATES];
+  logic [LD_PIPES-1:0] candidate_ls3_line_eq[OWN_CANDIDATES];
+  logic [LD_PIPES-1:0] candidate_ls4_line_eq[OWN_CANDIDATES];
 
   always_comb begin
-    cand_line[OWN_PORT] = i_own_line;
-    cand_colour[OWN_PORT] = i_own_colour;
-    cand_upgrade[OWN_PORT] = i_own_upgrade;
-    cand_way[OWN_PORT] = i_own_way;
-    cand_line[OWN_NEXT] = i_own_next_line;
-    cand_colour[OWN_NEXT] = i_own_next_colour;
-    cand_upgrade[OWN_NEXT] = i_own_next_upgrade;
-    cand_way[OWN_NEXT] = i_own_next_way;
+    candidate_line[OWN_PORT] = i_own_line;
+    candidate_colour[OWN_PORT] = i_own_colour;
+    candidate_upgrade[OWN_PORT] = i_own_upgrade;
+    candidate_way[OWN_PORT] = i_own_way;
+    candidate_line[OWN_NEXT] = i_own_next_line;
+    candidate_colour[OWN_NEXT] = i_own_next_colour;
+    candidate_upgrade[OWN_NEXT] = i_own_next_upgrade;
+    candidate_way[OWN_NEXT] = i_own_next_way;
     for (int c = 0; c < OWN_CANDIDATES; c++) begin
-      cand_set[c] = set_of(cand_line[c][SET_LINE_BITS-1:0], cand_colour[c]);
+      candidate_set[c] = set_of(candidate_line[c][SET_LINE_BITS-1:0], candidate_colour[c]);
       for (int k = 0; k < MSHR_NUM; k++) begin
-        cand_line_match[c][k] = i_mshr_valid[k] && (i_mshr_line[k] == cand_line[c]);
-        cand_way_match[c][k] = i_mshr_valid[k] &&
-            (set_of(i_mshr_line[k][SET_LINE_BITS-1:0], i_mshr_colour[k]) == cand_set[c]) &&
-            (i_mshr_way[k] == cand_way[c]);
+        candidate_line_match[c][k] = i_mshr_valid[k] && (i_mshr_line[k] == candidate_line[c]);
+        candidate_way_match[c][k] = i_mshr_valid[k] &&
+            (set_of(i_mshr_line[k][SET_LINE_BITS-1:0], i_mshr_colour[k]) == candidate_set[c]) &&
+            (i_mshr_way[k] == candidate_way[c]);
       end
       for (int j = 0; j < WBB_NUM; j++) begin
-        cand_wbb[c][j] = i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == cand_line[c]);
-        cand_wbb_maybe[c][j] = i_wbb_valid[j] && !i_wbb_known[j] && (i_wbb_set[j] == cand_set[c]);
+        candidate_wbb[c][j] = i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == candidate_line[c]);
+        candidate_wbb_maybe[c][j] = i_wbb_valid[j] && !i_wbb_known[j] && (i_wbb_set[j] == candidate_set[c]);
       end
 
       // Matched against the history as it stands after this cycle's push
       for (int h = 1; h < OWN_HISTORY; h++) begin
-        cand_line_seen[c][h] = (line_seen_r[line_push?h-1 : h] == cand_line[c]);
+        candidate_line_seen[c][h] = (line_seen_r[line_push?h-1 : h] == candidate_line[c]);
       end
-      cand_line_seen[c][0] = line_push ? (line_push_line == cand_line[c]) :
-          (line_seen_r[0] == cand_line[c]);
+      candidate_line_seen[c][0] = line_push ? (line_push_line == candidate_line[c]) :
+          (line_seen_r[0] == candidate_line[c]);
 
       for (int p = 0; p < LD_PIPES; p++) begin
-        cand_ls3_line_eq[c][p] = (ls3_line_r[p] == cand_line[c]);
-        cand_ls4_line_eq[c][p] = (ls4_line_r[p] == cand_line[c]);
+        candidate_ls3_line_eq[c][p] = (ls3_line_r[p] == candidate_line[c]);
+        candidate_ls4_line_eq[c][p] = (ls4_line_r[p] == candidate_line[c]);
       end
     end
   end
@@ -355,17 +363,17 @@ module gl_mshr_alloc
   // The LS3 match becomes the LS4 match, and the LS4 match is kept for the
   // pipe that allocates in this cycle
   always_ff @(posedge i_clk) begin
-    req_line_r <= cand_line[own_source];
-    req_colour_r <= cand_colour[own_source];
-    req_upgrade_r <= cand_upgrade[own_source];
-    req_way_r <= cand_way[own_source];
-    req_line_match_r <= cand_line_match[own_source];
-    req_way_match_r <= cand_way_match[own_source];
-    req_wbb_r <= cand_wbb[own_source];
-    req_wbb_maybe_r <= cand_wbb_maybe[own_source];
-    req_line_seen_r <= cand_line_seen[own_source];
-    req_ls4_line_eq_r <= cand_ls3_line_eq[own_source];
-    req_prev_line_eq_r <= cand_ls4_line_eq[own_source];
+    req_line_r <= candidate_line[own_source];
+    req_colour_r <= candidate_colour[own_source];
+    req_upgrade_r <= candidate_upgrade[own_source];
+    req_way_r <= candidate_way[own_source];
+    req_line_match_r <= candidate_line_match[own_source];
+    req_way_match_r <= candidate_way_match[own_source];
+    req_wbb_r <= candidate_wbb[own_source];
+    req_wbb_maybe_r <= candidate_wbb_maybe[own_source];
+    req_line_seen_r <= candidate_line_seen[own_source];
+    req_ls4_line_eq_r <= candidate_ls3_line_eq[own_source];
+    req_prev_line_eq_r <= candidate_ls4_line_eq[own_source];
   end
 
   // Decision for the registered request
@@ -524,7 +532,7 @@ module gl_mshr_alloc
     for (int p = 0; p < LD_PIPES; p++) begin
       o_victim_set[p] = ls3_set[p];
     end
-    o_victim_set[VICTIM_OWN] = own_propose_next ? cand_set[OWN_NEXT] : cand_set[OWN_PORT];
+    o_victim_set[VICTIM_OWN] = own_propose_next ? candidate_set[OWN_NEXT] : candidate_set[OWN_PORT];
   end
 
   assign victim_dirty = (victim_state == LINE_M);
@@ -555,7 +563,8 @@ module gl_mshr_alloc
     end
   end
 
-  // Secondary slots; pipe 1 needs two when pipe 0 merges into the same MSHR
+  // Secondary slots, of which pipe 1 needs two when pipe 0 merges into the
+  // same MSHR
   logic [LD_PIPES-1:0] slots_ok;
   logic merge0;
 
@@ -934,11 +943,25 @@ module gl_mshr_alloc
   a_wbb_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wbb_new.valid |-> !i_wbb_valid[o_wbb_new.id]);
+  a_alloc_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_new.valid |-> (int'(o_new.id) < MSHRS) && (!o_wbb_new.valid || (int'(o_wbb_new.id) < WBB_ENTRIES)));
   a_set_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_spaced);
   a_victim_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) victim_checked);
 `endif
 `endif
+
+  // Pipes and size
+  if (LD_PIPES != 2) begin : g_pipes_check
+    $error("gl_mshr_alloc: the allocator is written for two load pipes");
+  end
+  if ((MSHRS < 2) || (MSHRS > MSHR_NUM)) begin : g_mshrs_check
+    $error("gl_mshr_alloc: MSHRS must be from 2 to MSHR_NUM");
+  end
+  if ((WBB_ENTRIES < 1) || (WBB_ENTRIES > WBB_NUM)) begin : g_wbb_entries_check
+    $error("gl_mshr_alloc: WBB_ENTRIES must be from 1 to WBB_NUM");
+  end
 
 endmodule

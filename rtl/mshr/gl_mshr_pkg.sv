@@ -38,7 +38,7 @@ package gl_mshr_pkg;
     logic [SECONDARY_WIDTH-1:0] count;
   } mshr_new_t;
 
-  // A new write-back buffer entry; the victim's tag arrives later with its data
+  // A new write-back buffer entry, whose tag arrives later with the victim data
   typedef struct packed {
     logic valid;
     wbb_id_t id;
@@ -55,7 +55,7 @@ package gl_mshr_pkg;
     return DC_TAG_WIDTH'(line >> SET_LINE_BITS);
   endfunction
 
-  // Lowest set bit; also encodes a one-hot vector
+  // Index of the lowest set bit, which also encodes a one-hot vector
   function automatic mshr_id_t mshr_first(input logic [MSHR_NUM-1:0] vec);
     mshr_id_t index;
     index = '0;

@@ -6,7 +6,9 @@
 module gl_mshr_wbb
   import gl_pkg::*;
   import gl_mshr_pkg::*;
-(
+#(
+    parameter int ENTRIES = WBB_NUM
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -62,21 +64,36 @@ module gl_mshr_wbb
   logic [WBB_NUM-1:0] beat0_sent_r;
   logic [WBB_NUM-1:0] beat1_sent_r;
   logic [WBB_NUM-1:0] snooped_r;
-  dc_set_t set_r[WBB_NUM];
-  dc_tag_t tag_r[WBB_NUM];
-  line_data_t data_r[WBB_NUM];
+  dc_set_t set_r[ENTRIES];
+  dc_tag_t tag_r[ENTRIES];
+  line_data_t data_r[ENTRIES];
+  dc_set_t set[WBB_NUM];
   line_addr_t line[WBB_NUM];
 
-  always_comb begin
-    for (int j = 0; j < WBB_NUM; j++) begin
-      line[j] = {tag_r[j], set_r[j][SET_LINE_BITS-1:0]};
+  // Entries from ENTRIES up hold nothing
+  localparam int ENTRY_WIDTH = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+
+  // A reduced build reads only the id bits that name its entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ENTRY_WIDTH-1:0] held_id(input wbb_id_t id);
+    return ENTRY_WIDTH'(id);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar j = 0; j < WBB_NUM; j++) begin : g_line
+    if (j < ENTRIES) begin : g_held
+      assign set[j]  = set_r[j];
+      assign line[j] = {tag_r[j], set_r[j][SET_LINE_BITS-1:0]};
+    end else begin : g_empty
+      assign set[j]  = '0;
+      assign line[j] = '0;
     end
   end
 
   assign o_valid = valid_r;
   assign o_known = data_valid_r;
   assign o_line  = line;
-  assign o_set   = set_r;
+  assign o_set   = set;
 
   // WriteBack request once the line is in
   logic [WBB_NUM-1:0] req_pending;
@@ -85,7 +102,7 @@ module gl_mshr_wbb
   assign o_req_valid = (req_pending != '0);
   assign o_req_id = wbb_first(req_pending);
   assign o_req_line = line[o_req_id];
-  assign o_req_colour = set_r[o_req_id][DC_SET_WIDTH-1-:COLOUR_WIDTH];
+  assign o_req_colour = set[o_req_id][DC_SET_WIDTH-1-:COLOUR_WIDTH];
 
   // Beats follow the accepted request
   logic [WBB_NUM-1:0] beat_pending;
@@ -94,8 +111,11 @@ module gl_mshr_wbb
   assign o_beat_valid = (beat_pending != '0);
   assign o_beat_id = wbb_first(beat_pending);
   assign o_beat = beat0_sent_r[o_beat_id];
-  assign o_beat_data = o_beat ? data_r[o_beat_id][L2_DATA_WIDTH+:L2_DATA_WIDTH] :
-      data_r[o_beat_id][L2_DATA_WIDTH-1:0];
+  assign o_beat_data = o_beat ? data_r[held_id(
+      o_beat_id
+  )][L2_DATA_WIDTH+:L2_DATA_WIDTH] : data_r[held_id(
+      o_beat_id
+  )][L2_DATA_WIDTH-1:0];
 
   // WriteBackAck
   logic ack_expected;
@@ -106,71 +126,94 @@ module gl_mshr_wbb
   assign o_err_valid = o_freed && i_ack_error;
   assign o_err_addr = line_base(line[i_ack_id]);
 
-  // Snoop check; an entry still waiting for its tag holds snoops to its set.
-  // Once a snoop has taken the entry's data, the L2 holds the latest copy and a
-  // later snoop of the line looks in the cache instead.
+  // An entry still waiting for its tag holds snoops to its set. Once a snoop
+  // has taken the entry's data, the L2 holds the latest copy and a later snoop
+  // of the line looks in the cache instead.
   logic [WBB_NUM-1:0] snoop_match;
   logic [WBB_NUM-1:0] snoop_set_match;
 
   always_comb begin
     for (int j = 0; j < WBB_NUM; j++) begin
       snoop_match[j] = valid_r[j] && data_valid_r[j] && (line[j] == i_snoop_line);
-      snoop_set_match[j] = valid_r[j] && !data_valid_r[j] && (set_r[j] == i_snoop_set);
+      snoop_set_match[j] = valid_r[j] && !data_valid_r[j] && (set[j] == i_snoop_set);
     end
   end
 
   assign o_snoop_hit = (snoop_match != '0);
   assign o_snoop_pending = (snoop_set_match != '0);
   assign o_snoop_answered = ((snoop_match & snooped_r) != '0);
-  assign o_snoop_data = data_r[wbb_first(snoop_match)];
+  assign o_snoop_data = data_r[held_id(wbb_first(snoop_match))];
 
-  // Entry state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-      data_valid_r <= '0;
-      req_sent_r <= '0;
-      beat0_sent_r <= '0;
-      beat1_sent_r <= '0;
-      snooped_r <= '0;
-    end else begin
-      if (i_snoop_taken) begin
-        snooped_r <= snooped_r | snoop_match;
-      end
-      if (i_new.valid) begin
-        valid_r[i_new.id] <= 1'b1;
-        data_valid_r[i_new.id] <= 1'b0;
-        req_sent_r[i_new.id] <= 1'b0;
-        beat0_sent_r[i_new.id] <= 1'b0;
-        beat1_sent_r[i_new.id] <= 1'b0;
-        snooped_r[i_new.id] <= 1'b0;
-      end
-      if (i_victim_data_valid) begin
-        data_valid_r[i_victim_data_wbb_id] <= 1'b1;
-      end
-      if (o_req_valid && i_req_taken) begin
-        req_sent_r[o_req_id] <= 1'b1;
-      end
-      if (o_beat_valid && i_beat_taken) begin
-        if (o_beat) begin
-          beat1_sent_r[o_beat_id] <= 1'b1;
+  // Entry state. An entry from ENTRIES up holds no flops and reads as free.
+  for (genvar j = 0; j < WBB_NUM; j++) begin : g_entry
+    if (j < ENTRIES) begin : g_held
+      logic new_here;
+      logic data_here;
+      logic req_here;
+      logic beat_here;
+      logic freed_here;
+
+      assign new_here   = i_new.valid && (i_new.id == wbb_id_t'(j));
+      assign data_here  = i_victim_data_valid && (i_victim_data_wbb_id == wbb_id_t'(j));
+      assign req_here   = o_req_valid && i_req_taken && (o_req_id == wbb_id_t'(j));
+      assign beat_here  = o_beat_valid && i_beat_taken && (o_beat_id == wbb_id_t'(j));
+      assign freed_here = o_freed && (i_ack_id == wbb_id_t'(j));
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          valid_r[j] <= 1'b0;
+          data_valid_r[j] <= 1'b0;
+          req_sent_r[j] <= 1'b0;
+          beat0_sent_r[j] <= 1'b0;
+          beat1_sent_r[j] <= 1'b0;
+          snooped_r[j] <= 1'b0;
         end else begin
-          beat0_sent_r[o_beat_id] <= 1'b1;
+          if (i_snoop_taken && snoop_match[j]) begin
+            snooped_r[j] <= 1'b1;
+          end
+          if (new_here) begin
+            valid_r[j] <= 1'b1;
+            data_valid_r[j] <= 1'b0;
+            req_sent_r[j] <= 1'b0;
+            beat0_sent_r[j] <= 1'b0;
+            beat1_sent_r[j] <= 1'b0;
+            snooped_r[j] <= 1'b0;
+          end
+          if (data_here) begin
+            data_valid_r[j] <= 1'b1;
+          end
+          if (req_here) begin
+            req_sent_r[j] <= 1'b1;
+          end
+          if (beat_here) begin
+            if (o_beat) begin
+              beat1_sent_r[j] <= 1'b1;
+            end else begin
+              beat0_sent_r[j] <= 1'b1;
+            end
+          end
+          if (freed_here) begin
+            valid_r[j] <= 1'b0;
+          end
         end
       end
-      if (o_freed) begin
-        valid_r[i_ack_id] <= 1'b0;
-      end
+    end else begin : g_empty
+      assign valid_r[j] = 1'b0;
+      assign data_valid_r[j] = 1'b0;
+      assign req_sent_r[j] = 1'b0;
+      assign beat0_sent_r[j] = 1'b0;
+      assign beat1_sent_r[j] = 1'b0;
+      assign snooped_r[j] = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_new.valid) begin
-      set_r[i_new.id] <= i_new.set;
+      set_r[held_id(i_new.id)] <= i_new.set;
     end
     if (i_victim_data_valid) begin
-      tag_r[i_victim_data_wbb_id]  <= i_victim_data_tag;
-      data_r[i_victim_data_wbb_id] <= i_victim_data;
+      tag_r[held_id(i_victim_data_wbb_id)]  <= i_victim_data_tag;
+      data_r[held_id(i_victim_data_wbb_id)] <= i_victim_data;
     end
   end
 
@@ -245,13 +288,15 @@ module gl_mshr_wbb
 
   assign track_beat_data = track_beats_r[0] ? track_data_r[L2_DATA_WIDTH+:L2_DATA_WIDTH] :
       track_data_r[L2_DATA_WIDTH-1:0];
-  assign track_held = !track_valid_r || (valid_r[track_id_r] && (set_r[track_id_r] == track_set_r) &&
+  assign track_held = !track_valid_r || (valid_r[track_id_r] && (set[track_id_r] == track_set_r) &&
       (data_valid_r[track_id_r] == track_known_r) && (req_sent_r[track_id_r] == track_req_r) &&
       ({beat1_sent_r[track_id_r], beat0_sent_r[track_id_r]} ==
        {track_beats_r[1], track_beats_r != '0}) && (track_beats_r != 2'd3) &&
       ((track_beats_r == '0) || track_req_r) && (!track_req_r || track_known_r) &&
       (!track_known_r || ((line[track_id_r] == track_line_r) &&
-                          (data_r[track_id_r] == track_data_r))));
+                          (data_r[held_id(
+      track_id_r
+  )] == track_data_r))));
   assign track_request_once = !track_req_taken ||
       (track_known_r && !track_req_r && (o_req_line == track_line_r));
   assign track_beats_in_order = !track_beat_taken ||
@@ -303,5 +348,10 @@ module gl_mshr_wbb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) track_offered);
 `endif
 `endif
+
+  // Size
+  if ((ENTRIES < 1) || (ENTRIES > WBB_NUM)) begin : g_entries_check
+    $error("gl_mshr_wbb: ENTRIES must be from 1 to WBB_NUM");
+  end
 
 endmodule

@@ -1,17 +1,20 @@
-// L1 data cache: 64 KiB, 4 ways, 64-byte lines, indexed by VA[13:6] with the
-// colour VA[13:12] above the page offset. Data sits in eight one-port banks on
-// VA[5:3] and tags in three one-port copies, while line state and PLRU live in
-// flops. Each cycle the arbiter shares the banks between a fill beat, the line
-// engine (evictions and snoop data), two loads and the store-buffer drain.
+// The L1 data cache holds 64 KiB in 4 ways of 64-byte lines, indexed by VA[13:6]
+// with the colour VA[13:12] above the page offset. Data sits in eight one-port
+// banks on VA[5:3] and tags in three one-port copies, while line state and PLRU
+// live in flops. Each cycle the arbiter shares the banks between a fill beat, the
+// line engine (evictions and snoop data), two loads and the store-buffer drain.
 module gl_dc
   import gl_pkg::*;
   import gl_dc_pkg::*;
-(
+#(
+    parameter int SETS = DC_SETS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Load pipes: LS0 bank request, LS2 physical address, LS3 result. A load
-    // from the fill takes no bank; the port defaults low where nothing sends one
+    // Load pipes with the LS0 bank request, LS2 physical address and LS3
+    // result. A load from the fill takes no bank, and the port defaults low
+    // where nothing sends one.
     input dc_ls0_req_t i_ls0_req[LD_PIPES],
     input logic [LD_PIPES-1:0] i_ls0_from_fill = '0,
     input logic [LD_PIPES-1:0] i_ls0_prefetch = '0,
@@ -46,8 +49,7 @@ module gl_dc
     input dc_set_t i_pin_set[SBUF_LINES],
     input dc_way_t i_pin_way[SBUF_LINES],
 
-    // Victim proposal: sets in LS3, checked victims in LS4; allocation from the
-    // MSHR allocator
+    // Victim sets in LS3, checked victims in LS4 and the allocation
     input dc_set_t i_victim_set[VICTIM_REQS],
     output logic [VICTIM_REQS-1:0] o_victim_valid,
     output dc_way_t o_victim_way[VICTIM_REQS],
@@ -67,7 +69,8 @@ module gl_dc
     input dc_set_t i_mshr_way_set[MSHR_NUM],
     input dc_way_t i_mshr_way_way[MSHR_NUM],
 
-    // Fill beats; a data-less fill (Grant to an Upgrade) only sets the state
+    // Fill beats, of which a data-less one (Grant to an Upgrade) only sets the
+    // state
     input fill_t i_fill,
     input logic  i_fill_no_data,
 
@@ -159,7 +162,7 @@ module gl_dc
   assign lookup_read = snp_accept || o_drain_lookup_grant;
   assign lookup_set  = snp_accept ? snp_set : line_set(i_drain_lookup_line, i_drain_lookup_colour);
 
-  // Drain bank access; a write needs E or M and no snoop on the set
+  // Drain bank access, where a write needs E or M and no snoop on the set
   logic drain_owned;
   logic drain_hold;
   logic drain_read;
@@ -197,7 +200,9 @@ module gl_dc
   // Arrays
   dc_tag_t tag_rdata[TAG_COPIES][DC_WAYS];
 
-  gl_dc_data u_data (
+  gl_dc_data #(
+      .SETS(SETS)
+  ) u_data (
       .i_clk(i_clk),
       .i_fill_write(fill_data),
       .i_fill_set(i_fill.set),
@@ -218,7 +223,9 @@ module gl_dc
       .o_rdata(data_rdata)
   );
 
-  gl_dc_tags u_tags (
+  gl_dc_tags #(
+      .SETS(SETS)
+  ) u_tags (
       .i_clk(i_clk),
       .i_tag_write(tag_write),
       .i_fill_set(i_fill.set),
@@ -266,7 +273,7 @@ module gl_dc
     );
   end
 
-  // Drain lookup: tags out in c+1, state from the flops in c+2
+  // Drain lookup, with tags out in c+1 and state from the flops in c+2
   logic lookup1_valid_r;
   dc_set_t lookup1_set_r;
   dc_tag_t lookup1_tag_r;
@@ -380,7 +387,9 @@ module gl_dc
   );
 
   // Line state and replacement
-  gl_dc_state u_state (
+  gl_dc_state #(
+      .SETS(SETS)
+  ) u_state (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load_set(load_state_set),
@@ -435,6 +444,42 @@ module gl_dc
   a_snoop_lookup_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     snp_accept |-> !o_drain_lookup_grant && !tag_write);
+
+  // A build with fewer sets than DC_SETS is for layout only. Its arrays drop
+  // the set bits between the colour and the held low bits, so every access
+  // that sets one of them fails here.
+  localparam int ROW_LOW_WIDTH = $clog2(SETS) - COLOUR_WIDTH;
+  localparam dc_set_t DROPPED_BITS = dc_set_t'((1 << SET_LOW_WIDTH) - (1 << ROW_LOW_WIDTH));
+
+  function automatic logic set_held(input logic valid, input dc_set_t set);
+    return !valid || ((set & DROPPED_BITS) == '0);
+  endfunction
+
+  logic [LD_PIPES-1:0] load_set_held;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      load_set_held[p] = set_held(array_req[p].valid, array_req[p].set);
+    end
+  end
+
+  a_set_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_held(
+      i_fill.valid, i_fill.set
+  ) && set_held(
+      i_alloc_valid, i_alloc_set
+  ) && set_held(
+      i_drain_bank_valid, i_drain_bank_set
+  ) && set_held(
+      lookup_read, lookup_set
+  ) && (load_set_held == '1));
 `endif
+
+  // Size
+  if ((SETS < (1 << COLOUR_WIDTH)) || (SETS > DC_SETS) || (SETS != (1 << $clog2(
+          SETS
+      )))) begin : g_sets_check
+    $error("gl_dc: SETS must be a power of two from 2**COLOUR_WIDTH to DC_SETS");
+  end
 
 endmodule

@@ -1,10 +1,8 @@
-// Bank and tag-port arbitration of the data cache, decided combinationally in the
-// cycle the macros are addressed. A fill beat takes its half of the banks and the
-// last beat every tag port; the line engine reads one way of either half where
-// the fill leaves that way free; loads take free banks, pipe 0 first, and keep
-// their own tag copy even without a bank; the drain gets what is left, or goes
-// ahead of loads when urgent, and always goes ahead of a value prefetch. On the write-side tag copy a snoop lookup goes
-// before the engine's tag read and the drain lookup.
+// Bank and tag-port arbitration of the data cache, decided combinationally in
+// the cycle the macros are addressed. A fill beat takes its half of the banks,
+// and the line engine reads one way where the fill leaves it free. Loads then
+// take free banks, pipe 0 first, and always keep their own tag copy, while the
+// drain gets what is left unless it is urgent or meets a value prefetch.
 module gl_dc_arb
   import gl_pkg::*;
   import gl_dc_pkg::*;

@@ -1,11 +1,13 @@
-// Data array of the cache: eight banks on VA[5:3], each one 256x64 one-port
+// Data array of the cache in eight banks on VA[5:3], each one 256x64 one-port
 // macro per way. The arbiter hands out banks and macros without overlap, so
 // each macro here only picks its one user: fill, line engine, a load pipe or
 // the drain, in that order.
 module gl_dc_data
   import gl_pkg::*;
   import gl_dc_pkg::*;
-(
+#(
+    parameter int SETS = DC_SETS
+) (
     input logic i_clk,
 
     // Fill beat
@@ -35,6 +37,9 @@ module gl_dc_data
     // Macro outputs, valid in the cycle after the read
     output xlen_t o_rdata[DC_BANKS][DC_WAYS]
 );
+
+  // A build with fewer sets leaves the upper rows of every macro unused
+  localparam int ROW_LOW_WIDTH = $clog2(SETS) - COLOUR_WIDTH;
 
   for (genvar b = 0; b < DC_BANKS; b++) begin : g_bank
     localparam logic BANK_HALF = 1'(b / HALF_BANKS);
@@ -89,7 +94,7 @@ module gl_dc_data
           .i_clk(i_clk),
           .i_ce(ce),
           .i_we(we),
-          .i_addr(addr),
+          .i_addr(set_row(addr, ROW_LOW_WIDTH)),
           .i_wdata(wdata),
           .o_rdata(o_rdata[b][w])
       );

@@ -1,11 +1,9 @@
-// One load pipe through the cache. The tag copy and bank read in LS0 come out in
-// LS1 and are registered; LS2 compares the four tags with the physical address,
-// takes the line state from the flops and selects the hit way's doubleword into
-// the LS3 result. A last fill beat into the load's set after its tag read marks
-// the result as a fill race, because the tags it compared may be stale. A load
-// that read its tags without its bank is granted only if it misses. A load
-// sent to meet a fill beat skips the arrays: it takes its doubleword from the
-// beat in LS0 and hits in LS2 when its physical line is the one being filled.
+// One load pipe through the cache. The tags and bank read in LS0 are registered
+// in LS1, and LS2 compares the four tags with the physical address and selects
+// the hit way's doubleword for the LS3 result. A last fill beat into the load's
+// set after its tag read marks the result as a fill race, because the compared
+// tags may be stale. A load sent to meet a fill beat takes its doubleword from
+// the beat instead of the arrays.
 module gl_dc_load
   import gl_pkg::*;
   import gl_dc_pkg::*;
@@ -32,8 +30,8 @@ module gl_dc_load
     input dc_tag_t i_tag_rdata [ DC_WAYS],
     input xlen_t   i_data_rdata[DC_BANKS][DC_WAYS],
 
-    // LS2 address and line state; the queue index, size and I/O fields are not
-    // needed here
+    // LS2 address and line state, of which the queue index, size and I/O
+    // fields are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input ls2_t i_ls2,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -56,6 +56,14 @@ package gl_dc_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Array row of a set in a build with fewer sets than DC_SETS. The colour
+  // stays on top of the low_width lowest set bits, and the set bits between
+  // them are dropped.
+  function automatic dc_set_t set_row(input dc_set_t set, input int low_width);
+    return (dc_set_t'(set[DC_SET_WIDTH-1-:COLOUR_WIDTH]) << low_width) |
+        (set & ((dc_set_t'(1) << low_width) - dc_set_t'(1)));
+  endfunction
+
   function automatic line_state_e way_state(input set_state_t state, input dc_way_t way);
     if (!state.valid[way]) begin
       return LINE_I;

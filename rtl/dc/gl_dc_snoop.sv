@@ -1,7 +1,7 @@
 // Snoop lookups and the line engine that reads evicted and snooped lines. A
 // snoop reads the write-side tags and samples the set's state flops in the cycle
 // it is accepted, compares in the next cycle and changes the line state at the
-// end of that cycle. Evictions queue up from allocation; the engine then reads
+// end of that cycle. Evictions queue up from allocation, and the engine reads
 // one line at a time (tag, and both data halves when dirty) and delivers it with
 // the snoop response, the victim data or line_left two cycles after its last read.
 module gl_dc_snoop
@@ -218,7 +218,8 @@ module gl_dc_snoop
   assign evict_head_valid = queue_valid_r[queue_head_r];
   assign evict_head = queue_r[queue_head_r];
 
-  // Engine: the op in progress, else the snoop, else the oldest eviction
+  // The engine takes the op in progress, else the snoop, else the oldest
+  // eviction
   logic active_valid_r;
   line_op_t active_r;
   logic done_tag_r;
@@ -276,7 +277,7 @@ module gl_dc_snoop
     end
   end
 
-  // Capture stage: macro outputs of the reads made in the previous cycle
+  // Macro outputs of the reads made in the previous cycle
   logic capture_tag_r;
   half_mask_t capture_half_r;
   dc_way_t capture_way_r;

@@ -6,7 +6,9 @@
 module gl_dc_state
   import gl_pkg::*;
   import gl_dc_pkg::*;
-(
+#(
+    parameter int SETS = DC_SETS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -55,20 +57,26 @@ module gl_dc_state
     input line_ref_t i_touch[LD_PIPES]
 );
 
-  set_state_t state_r[DC_SETS];
-  set_state_t state_nxt[DC_SETS];
-  plru_t plru_r[DC_SETS];
-  plru_t plru_nxt[DC_SETS];
+  localparam int ROW_WIDTH = $clog2(SETS);
+
+  function automatic logic [ROW_WIDTH-1:0] row_of(input dc_set_t set);
+    return ROW_WIDTH'(set_row(set, ROW_WIDTH - COLOUR_WIDTH));
+  endfunction
+
+  set_state_t state_r[SETS];
+  set_state_t state_nxt[SETS];
+  plru_t plru_r[SETS];
+  plru_t plru_nxt[SETS];
 
   // Read ports
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_load_read
-    assign o_load_state[p] = state_r[i_load_set[p]];
+    assign o_load_state[p] = state_r[row_of(i_load_set[p])];
   end
 
-  assign o_snoop_state  = state_r[i_snoop_set];
-  assign o_lookup_state = state_r[i_lookup_set];
-  assign o_drain_owned  = state_r[i_drain_set].excl[i_drain_way];
-  assign o_evict_state  = way_state(state_r[i_evict.set], i_evict.way);
+  assign o_snoop_state  = state_r[row_of(i_snoop_set)];
+  assign o_lookup_state = state_r[row_of(i_lookup_set)];
+  assign o_drain_owned  = state_r[row_of(i_drain_set)].excl[i_drain_way];
+  assign o_evict_state  = way_state(state_r[row_of(i_evict.set)], i_evict.way);
 
   // Victim proposal in LS3
   way_mask_t propose_blocked[VICTIM_REQS];
@@ -89,12 +97,12 @@ module gl_dc_state
           propose_blocked[r][i_mshr_way_way[i]] = 1'b1;
         end
       end
-      propose_free[r]  = ~state_r[i_victim_set[r]].valid & ~propose_blocked[r];
+      propose_free[r]  = ~state_r[row_of(i_victim_set[r])].valid & ~propose_blocked[r];
       propose_valid[r] = (propose_blocked[r] != '1);
       if (propose_free[r] != '0) begin
         propose_way[r] = way_first(propose_free[r]);
       end else begin
-        propose_way[r] = plru_pick(plru_r[i_victim_set[r]], ~propose_blocked[r]);
+        propose_way[r] = plru_pick(plru_r[row_of(i_victim_set[r])], ~propose_blocked[r]);
       end
     end
   end
@@ -143,23 +151,23 @@ module gl_dc_state
           !same_line(lookup_hit_r, victim_set_r[r], victim_way_r[r]) &&
           !same_line(i_fill, victim_set_r[r], victim_way_r[r]);
       o_victim_way[r] = victim_way_r[r];
-      o_victim_state[r] = way_state(state_r[victim_set_r[r]], victim_way_r[r]);
+      o_victim_state[r] = way_state(state_r[row_of(victim_set_r[r])], victim_way_r[r]);
     end
   end
 
   // Updates, later sources win: eviction, snoop, drain, fill
   always_comb begin
-    for (int s = 0; s < DC_SETS; s++) begin
+    for (int s = 0; s < SETS; s++) begin
       state_nxt[s] = state_r[s];
       plru_nxt[s]  = plru_r[s];
 
-      if (i_evict.valid && i_evict.set == dc_set_t'(s)) begin
+      if (i_evict.valid && row_of(i_evict.set) == ROW_WIDTH'(s)) begin
         state_nxt[s].valid[i_evict.way] = 1'b0;
         state_nxt[s].excl[i_evict.way]  = 1'b0;
         state_nxt[s].dirty[i_evict.way] = 1'b0;
       end
 
-      if (i_snoop_change.valid && i_snoop_change.set == dc_set_t'(s)) begin
+      if (i_snoop_change.valid && row_of(i_snoop_change.set) == ROW_WIDTH'(s)) begin
         if (i_snoop_invalidate) begin
           state_nxt[s].valid[i_snoop_change.way] = 1'b0;
         end
@@ -167,11 +175,11 @@ module gl_dc_state
         state_nxt[s].dirty[i_snoop_change.way] = 1'b0;
       end
 
-      if (i_drain_dirty.valid && i_drain_dirty.set == dc_set_t'(s)) begin
+      if (i_drain_dirty.valid && row_of(i_drain_dirty.set) == ROW_WIDTH'(s)) begin
         state_nxt[s].dirty[i_drain_dirty.way] = 1'b1;
       end
 
-      if (i_fill.valid && i_fill.set == dc_set_t'(s)) begin
+      if (i_fill.valid && row_of(i_fill.set) == ROW_WIDTH'(s)) begin
         state_nxt[s].valid[i_fill.way] = 1'b1;
         state_nxt[s].excl[i_fill.way] = (i_fill_state == LINE_E) || (i_fill_state == LINE_M);
         state_nxt[s].dirty[i_fill.way] = (i_fill_state == LINE_M);
@@ -179,7 +187,7 @@ module gl_dc_state
       end
 
       for (int p = 0; p < LD_PIPES; p++) begin
-        if (i_touch[p].valid && i_touch[p].set == dc_set_t'(s)) begin
+        if (i_touch[p].valid && row_of(i_touch[p].set) == ROW_WIDTH'(s)) begin
           plru_nxt[s] = plru_touch(plru_nxt[s], i_touch[p].way);
         end
       end
@@ -218,8 +226,9 @@ module gl_dc_state
   always_comb begin
     fill_duplicate = 1'b0;
     for (int w = 0; w < DC_WAYS; w++) begin
-      if (dc_way_t'(w) != i_fill.way && state_r[i_fill.set].valid[w] &&
-          shadow_tag[i_fill.set][w] == i_fill_tag) begin
+      if (dc_way_t'(w) != i_fill.way && state_r[row_of(
+              i_fill.set
+          )].valid[w] && shadow_tag[i_fill.set][w] == i_fill_tag) begin
         fill_duplicate = 1'b1;
       end
     end
@@ -230,7 +239,7 @@ module gl_dc_state
       end
     end
     state_broken = 1'b0;
-    for (int s = 0; s < DC_SETS; s++) begin
+    for (int s = 0; s < SETS; s++) begin
       if (!state_consistent(state_r[s])) begin
         state_broken = 1'b1;
       end
@@ -253,7 +262,7 @@ module gl_dc_state
 
   always_comb begin
     if (i_rst_n) begin
-      f_state_encoding : assert (state_consistent(state_r[formal_set]));
+      f_state_encoding : assert (state_consistent(state_r[row_of(formal_set)]));
       f_victim_unblocked : assert (victim_blocked == '0);
     end
   end
@@ -263,11 +272,14 @@ module gl_dc_state
   a_state_encoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !state_broken);
   a_drain_dirty_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_drain_dirty.valid |-> state_r[i_drain_dirty.set].excl[i_drain_dirty.way]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_dirty.valid |-> state_r[row_of(
+      i_drain_dirty.set
+  )].excl[i_drain_dirty.way]);
   a_dataless_fill_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill.valid && i_fill_no_data |-> state_r[i_fill.set].valid[i_fill.way]);
+    i_fill.valid && i_fill_no_data |-> state_r[row_of(
+      i_fill.set
+  )].valid[i_fill.way]);
   a_fill_state_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill.valid |-> i_fill_state != LINE_I);
   a_evict_not_pinned :
@@ -283,5 +295,10 @@ module gl_dc_state
   assert property (@(posedge i_clk) disable iff (!i_rst_n) victim_blocked == '0);
 `endif
 `endif
+
+  // Size
+  if ((SETS < (1 << COLOUR_WIDTH)) || (SETS > DC_SETS) || (SETS != (1 << ROW_WIDTH))) begin : g_sets_check
+    $error("gl_dc_state: SETS must be a power of two from 2**COLOUR_WIDTH to DC_SETS");
+  end
 
 endmodule

@@ -1,10 +1,12 @@
-// Tag arrays of the cache: three copies of 4 ways x 256 x 44 bits in one-port
-// macros. Copies 0 and 1 serve the load pipes; copy 2 serves snoop and drain
+// Tag arrays of the cache, three copies of 4 ways x 256 x 44 bits in one-port
+// macros. Copies 0 and 1 serve the load pipes, and copy 2 serves snoop and drain
 // lookups and the line engine. A last fill beat writes its way in all copies.
 module gl_dc_tags
   import gl_pkg::*;
   import gl_dc_pkg::*;
-(
+#(
+    parameter int SETS = DC_SETS
+) (
     input logic i_clk,
 
     // Last fill beat
@@ -27,6 +29,9 @@ module gl_dc_tags
     // Macro outputs, valid in the cycle after the read
     output dc_tag_t o_rdata[TAG_COPIES][DC_WAYS]
 );
+
+  // A build with fewer sets leaves the upper rows of every macro unused
+  localparam int ROW_LOW_WIDTH = $clog2(SETS) - COLOUR_WIDTH;
 
   for (genvar c = 0; c < TAG_COPIES; c++) begin : g_copy
     for (genvar w = 0; w < DC_WAYS; w++) begin : g_way
@@ -72,7 +77,7 @@ module gl_dc_tags
           .i_clk(i_clk),
           .i_ce(ce),
           .i_we(we),
-          .i_addr(addr),
+          .i_addr(set_row(addr, ROW_LOW_WIDTH)),
           .i_wdata(i_fill_tag),
           .o_rdata(o_rdata[c][w])
       );

@@ -33,6 +33,13 @@ Geometry
 Because the state and PLRU bits are flops, snoops, E to M transitions and reset need no SRAM write and no
 sweep. Tags are written only by the last beat of a fill, which writes all three copies in one cycle.
 
+gl_dc has a parameter ``SETS`` (a power of two from 4 to 256, 256 by default) that exists only for the
+reduced layout of ``make pnr``. It shrinks the line state and PLRU flops to ``SETS`` sets, while the tag
+and data macros keep their 256 rows and leave the upper ones unused. The row index of a reduced cache is
+the colour above the lowest bits of PA[11:6], so sets that differ only in the dropped bits share a row,
+while a snoop by colour still reads a row of its own colour. No test simulates the cache below 256 sets,
+and the assertion ``a_set_held`` fails any access that sets a dropped bit.
+
 Bank arbitration
 ----------------
 
@@ -228,6 +235,11 @@ MSHRs
 An MSHR holds one line address and colour, its request type (ReadShared, ReadUnique or Upgrade) and its
 reserved way. Up to 8 loads can merge into it. The store buffer's ownership wait and a prefetch also wait
 on it but do not count against that limit.
+
+gl_mshr has two parameters for the reduced layout of ``make pnr``, ``MSHRS`` (2 to 16) and ``WBB_ENTRIES``
+(1 to 8), which default to the full counts. The entries above them have no flops, look free and idle to
+every search and are never handed out by the allocator, so the ports keep their full widths. No test
+simulates gl_mshr below the full counts.
 
 Allocation
 ~~~~~~~~~~

@@ -95,6 +95,8 @@ ifneq ($(GL_UNIT),)
   GL_PARAMS_gl_mdp = SSIT_DEPTH 256 LFST_DEPTH 16 STQ_SLOTS 24
   GL_PARAMS_gl_stq = ENTRIES 12
   GL_PARAMS_gl_sbuf = LINES 2
+  GL_PARAMS_gl_mshr = MSHRS 2 WBB_ENTRIES 1
+  GL_PARAMS_gl_dc = SETS 8
   export VERILOG_TOP_PARAMS = $(GL_PARAMS_$(GL_UNIT))
 endif
-export GL_UNITS_TOO_LARGE = gl_mshr gl_dc gl_ldq
+export GL_UNITS_TOO_LARGE = gl_ldq

@@ -102,10 +102,10 @@ module gl_vt
     end
   endfunction
 
-  // Lookups and probes. The macro samples the row at the edge that ends P2, and its data is
-  // undefined if the write bus takes the same row at that edge, so such a lookup misses.
+  // Lookups and probes
   logic [DEC_LOADS-1:0] read_enable;
   vt_index_t read_row[DEC_LOADS];
+  vt_set_t read_set[DEC_LOADS];
 
   always_comb begin
     for (int l = 0; l < DEC_LOADS; l++) begin
@@ -113,9 +113,9 @@ module gl_vt
       logic [VT_WAYS-1:0] ways;
       set = i_lookup_va[l][VT_TAG_LSB-1:VT_SET_LSB];
       ways = way_hits(i_lookup_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]);
+      read_set[l] = set;
       read_row[l] = entry_index(set, lowest_way(ways));
       read_enable[l] = i_lookup_valid[l] && (ways != '0);
-      o_lookup_hit[l] = read_enable[l] && !i_clear && !(write_enable && (write_row == read_row[l]));
       o_probe_hit[l] = (way_hits(i_probe_va[l][VA_WIDTH-1:DW_OFFSET_WIDTH]) != '0);
     end
   end
@@ -353,6 +353,25 @@ module gl_vt
     write_data = fill_clean ? fill.data : update.data;
     for (int b = 0; b < DW_BYTES; b++) begin
       write_bits[b*BYTE_BITS+:BYTE_BITS] = {BYTE_BITS{fill_clean || update.mask[b]}};
+    end
+  end
+
+  // Lookup hits
+  // The macro samples the row at the edge that ends P2, and its data is undefined if the write bus
+  // takes the same row at that edge. A fill offered to the lookup's set, or an update of its row,
+  // makes the lookup miss whether or not it takes the bus, because whether a fill is written and
+  // which way it takes settle too late in the cycle for the lookup's hit.
+  logic fill_offered;
+
+  assign fill_offered = i_pf_fill.valid || (i_demand_fill.valid && i_demand_enable);
+
+  always_comb begin
+    for (int l = 0; l < DEC_LOADS; l++) begin
+      logic fill_meets;
+      logic update_meets;
+      fill_meets = fill_offered && (alloc_set == read_set[l]);
+      update_meets = (update_ways != '0) && (entry_index(update_set, update_way) == read_row[l]);
+      o_lookup_hit[l] = read_enable[l] && !i_clear && !fill_meets && !update_meets;
     end
   end
 

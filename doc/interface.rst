@@ -113,9 +113,10 @@ predicted.
    * - A lookup and an address-table update that writes the lookup's entry in its decode cycle (D)
      - The lookup is answered from the written entry, and the load that the update trained no longer
        counts as an older instance.
-   * - A lookup and a value-table write (a store entering the store buffer, an atomic's write or a
-       fill) to the value-table entry it hits, in its P2 cycle (D+2)
-     - The lookup makes no prediction. A lookup one cycle later sees the written value.
+   * - A lookup and a value-table write in its P2 cycle (D+2): a store entering the store buffer or an
+       atomic's write to the entry it hits, or a fill offered to its set
+     - The lookup makes no prediction, also when the fill is not written or takes another way. A lookup
+       one cycle later sees the written value.
    * - A lookup and a clear of the value table in its P2 cycle. The clear comes in the cycle in which
        ``i_sfence_valid`` is high or ``i_satp`` or ``i_priv`` first differs from its value in the cycle
        before.

@@ -545,11 +545,13 @@ candidate is already covered.
 The macro samples its read row at the edge that ends P2, so a lookup sees the writes of every cycle
 before P2, as a table in flops read in P2 would. Its read data is undefined when the same row is written
 at that edge, and the RAM wrapper's simulation model returns X there (a garbage pattern in Verilator).
-We therefore compare each lane's read row with the write bus's row in P2, and a lookup whose row is
-written in its P2 cycle, by an update or an allocation, misses and makes no prediction. For example, if
-a prefetch fill replaces set 5, way 2 (row 22) in the P2 cycle of a lookup whose tag matches the old
-entry in that way, the row is written at the edge that ends P2 and the lookup reports a miss. A lookup of
-the same address one cycle later compares against the new entry's tag and, on a hit, reads the new data.
+A lookup therefore misses and makes no prediction when, in its P2 cycle, an update hits its row or a
+fill is offered to its set. The fill is taken at the set rather than the row, and whether or not it is
+written, because the demand fill arrives late in the cycle from the load queue, and its write and its
+way settle too late for the lookup's hit. For example, if a prefetch fill is offered to set 5 in the P2
+cycle of a lookup whose tag matches the entry in set 5, way 2 (row 22), the lookup reports a miss,
+whichever way the fill replaces. A lookup of the same address one cycle later compares against the
+tags as the fill left them and, on a hit, reads that entry's data.
 
 Allocation
 ~~~~~~~~~~

@@ -559,3 +559,66 @@ DR-24 at the same time. The table gives what was built and the tests that cover 
 The 8-bit address check held. For power-of-two strides up to 256 it passes no wrong count, and a false
 pass only raises the prefetch distance by one step. The two-entry write-through buffer holds every write
 of the cycle of a U0 read, so U1 never trains on stale data.
+
+Seventh round: unit layouts and the release audit
+--------------------------------------------------
+
+The unit layouts of ``make pnr`` timed the two late predictor paths with wires for the first time, and
+both missed. A feature audit against the requirements, a pass over the interface for requests that meet,
+and a style pass over every RTL file found the other cases below. Each row was fixed and rerun as given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-31
+     - The predicted value left gl_at 88.8 ps late at WC after global routing. The byte select shifted
+       the macro's doubleword by the offset, and the sign bit came from the shifted value, so the sign
+       fill waited for the shift.
+     - high
+     - The offset, size and sign are decoded in D+2 into one-hot byte selects, a sign-bit select and a
+       fill mask. In D+3 every result byte is one AND-OR over the macro's bytes, and the sign bit is
+       picked beside it.
+     - ``make unit-vp``, and the 51 ``vp_*`` tests with every kernel's coverage unchanged
+       (``make tb-tests``). ``make pnr UNITS=gl_at``.
+   * - DR-32
+     - The value table's lookup hit left gl_vt 98.5 ps late at WC after clock-tree synthesis. The demand
+       fill arrives late from the load queue, and the hit waited for the fill's way choice and a compare
+       of its row with the lookup's row.
+     - high
+     - A fill offered to the lookup's set makes the lookup miss, whether or not it is written, and an
+       update still counts only on the lookup's row (``spec_predictor.rst``).
+     - ``make unit-vp``, and the ``vp_*`` and ``vt_*`` tests at 100% accuracy, the largest coverage change
+       being ``vp_stride_nest_d72`` from 64.63% to 64.04% (``make tb-tests``). ``make pnr UNITS=gl_vt``.
+   * - DR-33
+     - The AGU's issue readies, the STQ's dispatch and data readies and the store buffer's commit ready
+       followed registered state, so they were high in the first cycle of a reset that came during
+       traffic, against the interface's reset rule. The harness checked readies only from the second
+       reset cycle.
+     - medium
+     - Each of these readies is gated with ``i_rst_n``, as the load queue's already was, and the harness
+       checks every ready in every reset cycle (valids from the second).
+     - ``dir_random_reset``, ``reg_reset_directed``, ``reg_reset_short``, ``reg_reset_one_cycle`` and
+       ``dir_random_reset_walk_mid`` (``make tb-tests``). The AGU's assertion ``a_no_core_ready_in_reset``
+       fails on the RTL before the fix.
+   * - DR-34
+     - ``dir_random_wb_error`` ran its random traffic over 64 lines, which never evict, so it injected no
+       write-back error and checked nothing of its own.
+     - medium
+     - The test runs over 320 lines, polls the error log and must log at least one error.
+     - ``dir_random_wb_error`` and ``audit_errlog_wback`` (``make tb-tests``).
+   * - DR-35
+     - No document decided six cases of requests that meet: a walk response against SFENCE.VMA or a satp
+       change, the cycle of a value-table clear, two prefetch candidates for one doubleword, an issue
+       for a squashed load, inputs without a ready during reset, and both pipes merging into a nearly
+       full MSHR.
+     - medium
+     - Each outcome was read off the RTL and written once in ``interface.rst`` or the unit chapter. None
+       of them was unsafe.
+     - ``iface_merge_limit``, ``iface_merge_limit_flush`` and ``iface_pair_same_dw`` (``make tb-tests``).
+       The walk-response and clear cases have no test, because the harness cannot place them.

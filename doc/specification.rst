@@ -328,9 +328,14 @@ Open points
 
 An eviction raises its line-left event 3 or 4 cycles after the line's state flops are cleared
 (``spec_cache.rst``), and the LR reservation in gl_sbuf_amo is cleared by that event only. An SC that
-writes in between is refused by the line-state check of its write and asks for ownership again. We
-expect the event to clear the reservation before that ownership can return, but this has not been
-shown, and no test or model places an SC write in that window. The value table does not have this
+writes in between is refused by the line-state check of its write and asks for ownership again. The
+event clears the reservation before the line can be in E or M again, by this count. A refill of the
+line needs a miss or an ownership request that finds the line gone, which is at least the cycle after
+the clear, then the registered allocation (one cycle), the request on the link (one), the L2's answer
+no sooner than the next cycle, and two data beats, so the line is back no earlier than 5 cycles after
+the clear, and an SC that writes it passes its merge step later still. The margin over the event's 4
+cycles is therefore about one cycle, and it rests on this count alone. No test, assertion or model
+places an SC write in the window. The value table does not have this
 window, because it watches the allocation (``spec_predictor.rst``).
 
 Registers

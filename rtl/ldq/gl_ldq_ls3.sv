@@ -1,9 +1,7 @@
-// LS3 stage of one load pipe. We register the op and its entry fields at the
-// end of LS2, then merge the forwarded bytes (STQ over store buffer over
-// cache), align them by VA[2:0] and extend them by size. The load writes back
-// and completes, completes with an exception, or parks with one wait reason,
-// in the priority order of the outcome chain below. A miss goes on to LS4,
-// where the allocator's outcome decides how it parks.
+// LS3 of one load pipe. The forwarded bytes are merged over the cache data
+// (STQ first, then the store buffer), aligned and extended, and the load then
+// writes back, completes with an exception or parks with one wait reason. A
+// miss goes on to LS4, where the allocator's outcome decides how it parks.
 module gl_ldq_ls3
   import gl_pkg::*;
   import gl_ldq_pkg::*;
@@ -205,7 +203,7 @@ module gl_ldq_ls3
     end
   end
 
-  // Miss request; a flush in this cycle does not hold it back
+  // Miss request, sent even when a flush squashes the load now
   assign o_miss.valid = valid_r && !killed_r && want_miss;
   assign o_miss.prefetch = 1'b0;
   assign o_miss.line = dw_r[DW_ADDR_WIDTH-1:DW_LINE_SHIFT];

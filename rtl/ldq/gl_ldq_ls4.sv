@@ -1,6 +1,4 @@
-// LS4 of both load pipes: a miss from LS3 parks with the allocator's outcome.
-// We drop the outcome of a load squashed since LS3, whose slot may already hold
-// a new load; an MSHR it allocated still fills, like a prefetch.
+// LS4 of both load pipes, where a miss parks with the allocator's outcome
 module gl_ldq_ls4
   import gl_pkg::*;
   import gl_ldq_pkg::*;
@@ -39,6 +37,8 @@ module gl_ldq_ls4
     idx_r <= i_ls3_idx;
   end
 
+  // A load squashed since LS3 is dropped, because its slot may already hold a
+  // new load. An MSHR that it allocated still fills, like a prefetch.
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       o_park[p] = valid_r[p] && !i_squash[idx_r[p]];

@@ -1,7 +1,10 @@
 [tasks]
-store
-flush
-exposed
+store full store_check
+flush full flush_check
+exposed full exposed_check
+store_8 reduced store_check
+flush_8 reduced flush_check
+exposed_8 reduced exposed_check
 
 [options]
 mode prove
@@ -11,12 +14,13 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL gl_pkg.sv gl_ldq_pkg.sv gl_ldq_order.sv gl_formal_reset.sv gl_ldq_order_env.sv --top gl_ldq_order_env
+full: read_slang -U SYNTHESIS -D FORMAL gl_pkg.sv gl_ldq_pkg.sv gl_ldq_order.sv gl_formal_reset.sv gl_ldq_order_env.sv --top gl_ldq_order_env
+reduced: read_slang -U SYNTHESIS -D FORMAL -G ENTRIES=8 gl_pkg.sv gl_ldq_pkg.sv gl_ldq_order.sv gl_formal_reset.sv gl_ldq_order_env.sv --top gl_ldq_order_env
 prep -top gl_ldq_order_env
 memory_map
-store: chformal -remove gl_ldq_order_env/u_order.f_flush_oldest gl_ldq_order_env/u_order.f_flush_moves_older gl_ldq_order_env/u_order.f_exposed_kept gl_ldq_order_env/u_order.f_exposed_flagged
-flush: chformal -remove gl_ldq_order_env/u_order.f_store_flagged gl_ldq_order_env/u_order.f_exposed_kept gl_ldq_order_env/u_order.f_exposed_flagged
-exposed: chformal -remove gl_ldq_order_env/u_order.f_store_flagged gl_ldq_order_env/u_order.f_flush_oldest gl_ldq_order_env/u_order.f_flush_moves_older
+store_check: chformal -remove gl_ldq_order_env/u_order.f_flush_oldest gl_ldq_order_env/u_order.f_flush_moves_older gl_ldq_order_env/u_order.f_exposed_kept gl_ldq_order_env/u_order.f_exposed_flagged
+flush_check: chformal -remove gl_ldq_order_env/u_order.f_store_flagged gl_ldq_order_env/u_order.f_exposed_kept gl_ldq_order_env/u_order.f_exposed_flagged
+exposed_check: chformal -remove gl_ldq_order_env/u_order.f_store_flagged gl_ldq_order_env/u_order.f_flush_oldest gl_ldq_order_env/u_order.f_flush_moves_older
 
 [files]
 ../../rtl/common/gl_pkg.sv

@@ -1,9 +1,12 @@
 // Formal environment of gl_ldq_order. STQ positions name real slots, and the
-// solver picks the cycle from which the exposed-load window runs.
+// solver picks the cycle from which the exposed-load window runs. Slots from
+// ENTRIES up are left free, so a reduced check also sees what they carry.
 module gl_ldq_order_env
   import gl_pkg::*;
   import gl_ldq_pkg::*;
-(
+#(
+    parameter int ENTRIES = LDQ_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
     input st_search_t i_st_search,
@@ -42,7 +45,9 @@ module gl_ldq_order_env
       .i_rst_n(i_rst_n)
   );
 
-  gl_ldq_order u_order (
+  gl_ldq_order #(
+      .ENTRIES(ENTRIES)
+  ) u_order (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_st_search(i_st_search),

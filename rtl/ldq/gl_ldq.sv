@@ -1,14 +1,15 @@
-// Load queue: 64 entries in program order between a head and a tail pointer.
-// Each entry follows its load from dispatch through the load pipe, parks with
-// one wait reason when LS3 cannot finish it, and is replayed by the LSU itself
-// until it completes. LS3 merges, aligns and writes back the data and checks a
-// used prediction, LS4 parks a miss with the allocator's outcome, and the
-// ordering checks ask the core for flushes.
+// Load queue: loads in program order between a head and a tail pointer. Each
+// entry follows its load from dispatch through the load pipe, parks with one
+// wait reason when LS3 cannot finish it, and is replayed by the queue until it
+// completes. LS3 checks a used prediction against the data, and the ordering
+// checks ask the core for a flush when a load took its data too early.
 module gl_ldq
   import gl_pkg::*;
   import gl_ldq_pkg::*;
   import gl_at_pkg::*;
-(
+#(
+    parameter int ENTRIES = LDQ_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -100,7 +101,8 @@ module gl_ldq
     input logic i_head_done_valid,
     input logic [LDQ_IDX_WIDTH-1:0] i_head_done_idx,
     output logic [LD_PIPES-1:0] o_wb_slot_busy,
-    // Address table: lookup info at dispatch, keys, training, value-table fill
+
+    // Predictor keys, training and value-table fill
     input at_lookup_info_t i_disp_at[DEC_LOADS],
     output logic [LDQ_DEPTH-1:0] o_at_key_valid,
     output pc_key_t o_at_key[LDQ_DEPTH],
@@ -111,26 +113,42 @@ module gl_ldq
     output logic o_empty
 );
 
-  // Queue pointers
-  ldq_ptr_t head_r;
-  ldq_ptr_t tail_r;
-  ldq_ptr_t head_nxt;
-  ldq_ptr_t tail_nxt;
-  logic [LDQ_IDX_WIDTH:0] count_nxt;
+  localparam int ENTRY_IDX_WIDTH = $clog2(ENTRIES);
+  localparam int PTR_WIDTH = ENTRY_IDX_WIDTH + 1;
+  localparam logic [LDQ_DEPTH-1:0] HELD = held_entries(ENTRIES);
+
+  // Smallest size, two dispatch groups
+  localparam int MIN_ENTRIES = 2 * DEC_LOADS;
+
+  // Queue pointers, with the wrap bit above the slot
+  logic [PTR_WIDTH-1:0] head_r;
+  logic [PTR_WIDTH-1:0] tail_r;
+  logic [PTR_WIDTH-1:0] head_nxt;
+  logic [PTR_WIDTH-1:0] tail_nxt;
+  logic [PTR_WIDTH-1:0] count_nxt;
+  ldq_idx_t head_idx;
   logic disp_ready_r;
   logic [DEC_LOADS-1:0] disp_fire;
   ldq_idx_t disp_slot[DEC_LOADS];
-  logic [LDQ_IDX_WIDTH:0] disp_count;
-  logic [LDQ_IDX_WIDTH:0] commit_count;
+  ldq_idx_t commit_slot[LD_PIPES];
+  logic [PTR_WIDTH-1:0] disp_count;
+  logic [PTR_WIDTH-1:0] commit_count;
 
   // Entries
   logic [LDQ_DEPTH-1:0] valid_r;
+  logic [LDQ_DEPTH-1:0] valid_nxt;
   entry_state_e state_r[LDQ_DEPTH];
+  entry_state_e state_nxt[LDQ_DEPTH];
   logic [LDQ_DEPTH-1:0] exec_r;
+  logic [LDQ_DEPTH-1:0] exec_nxt;
   ldq_info_t info_r[LDQ_DEPTH];
+  ldq_info_t info_nxt[LDQ_DEPTH];
   stq_ptr_t stq_ptr_r[LDQ_DEPTH];
+  stq_ptr_t stq_ptr_nxt[LDQ_DEPTH];
   vaddr_t va_r[LDQ_DEPTH];
+  vaddr_t va_nxt[LDQ_DEPTH];
   dw_addr_t dw_r[LDQ_DEPTH];
+  dw_addr_t dw_nxt[LDQ_DEPTH];
 
   logic [LDQ_DEPTH-1:0] squash;
   logic [LDQ_DEPTH-1:0] commit_free;
@@ -143,6 +161,12 @@ module gl_ldq
   wait_reason_e wait_reason[LDQ_DEPTH];
   logic [LDQ_DEPTH-1:0] wait_fault;
 
+  // Store-set dependences
+  logic [LDQ_DEPTH-1:0] st_wait_r;
+  logic [LDQ_DEPTH-1:0] st_wait_nxt;
+  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[LDQ_DEPTH];
+  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_nxt[LDQ_DEPTH];
+
   // Pipe ops
   logic [LD_PIPES-1:0] ls0_take;
   ldq_op_t ls1_nxt[LD_PIPES];
@@ -153,6 +177,7 @@ module gl_ldq
   logic [LD_PIPES-1:0] ls2_live;
   logic [LD_PIPES-1:0] ls2_translated;
   logic [LD_PIPES-1:0] ls2_stale;
+  logic [LD_PIPES-1:0] ls2_st_wait;
   dw_addr_t ls2_dw[LD_PIPES];
   byte_mask_t ls2_mask[LD_PIPES];
   stq_ptr_t ls2_stq_ptr[LD_PIPES];
@@ -171,12 +196,23 @@ module gl_ldq
   logic line_prev_valid;
   line_addr_t line_prev_line;
 
+  // LS4 results
+  logic [LD_PIPES-1:0] ls4_park;
+  ldq_idx_t ls4_idx[LD_PIPES];
+  wait_reason_e ls4_park_reason[LD_PIPES];
+  wait_id_t ls4_park_id[LD_PIPES];
+
   // Predictor fields
   at_index_t at_index_r[LDQ_DEPTH];
+  at_index_t at_index_nxt[LDQ_DEPTH];
   at_tag_t at_tag_r[LDQ_DEPTH];
+  at_tag_t at_tag_nxt[LDQ_DEPTH];
   at_lookup_info_t at_info_r[LDQ_DEPTH];
+  at_lookup_info_t at_info_nxt[LDQ_DEPTH];
   logic [LDQ_DEPTH-1:0] pred_wrong_r;
+  logic [LDQ_DEPTH-1:0] pred_wrong_nxt;
   logic [LDQ_DEPTH-1:0] from_stq_r;
+  logic [LDQ_DEPTH-1:0] from_stq_nxt;
   logic [LD_PIPES-1:0] ls2_demand_fill;
   logic [LD_PIPES-1:0] ls3_from_stq;
   vt_fill_t ls3_vt_fill[LD_PIPES];
@@ -189,13 +225,21 @@ module gl_ldq
     end
   end
 
-  assign first_squashed = pick_oldest(squash, head_r.idx);
+  assign head_idx = ldq_idx_t'(head_r[ENTRY_IDX_WIDTH-1:0]);
+  assign first_squashed = pick_oldest(squash, head_idx);
 
-  // Dispatch
+  // Dispatch and commit slots, counted on the ring of held entries
   always_comb begin
     for (int k = 0; k < DEC_LOADS; k++) begin
+      logic [ENTRY_IDX_WIDTH-1:0] slot;
+      slot = tail_r[ENTRY_IDX_WIDTH-1:0] + ENTRY_IDX_WIDTH'(k);
       disp_fire[k] = i_disp_valid[k] && disp_ready_r && !i_flush_valid;
-      disp_slot[k] = tail_r.idx + ldq_idx_t'(k);
+      disp_slot[k] = ldq_idx_t'(slot);
+    end
+    for (int k = 0; k < LD_PIPES; k++) begin
+      logic [ENTRY_IDX_WIDTH-1:0] slot;
+      slot = head_r[ENTRY_IDX_WIDTH-1:0] + ENTRY_IDX_WIDTH'(k);
+      commit_slot[k] = ldq_idx_t'(slot);
     end
   end
 
@@ -203,32 +247,30 @@ module gl_ldq
   assign o_disp_ready = disp_ready_r && i_rst_n;
   assign o_disp_idx   = disp_slot;
 
-  // Commit
   always_comb begin
     commit_free = '0;
     for (int k = 0; k < LD_PIPES; k++) begin
-      ldq_idx_t slot;
-      slot = head_r.idx + ldq_idx_t'(k);
       if (i_commit_valid[k]) begin
-        commit_free[slot] = 1'b1;
+        commit_free[commit_slot[k]] = 1'b1;
       end
     end
   end
 
-  // Pointers; a flush moves the tail back to the first squashed slot
+  // Pointers, the tail moved back by a flush
   always_comb begin
     disp_count   = '0;
     commit_count = '0;
     for (int k = 0; k < DEC_LOADS; k++) begin
-      disp_count = disp_count + (LDQ_IDX_WIDTH + 1)'(disp_fire[k]);
+      disp_count = disp_count + PTR_WIDTH'(disp_fire[k]);
     end
     for (int k = 0; k < LD_PIPES; k++) begin
-      commit_count = commit_count + (LDQ_IDX_WIDTH + 1)'(i_commit_valid[k]);
+      commit_count = commit_count + PTR_WIDTH'(i_commit_valid[k]);
     end
     head_nxt = head_r + commit_count;
     if (first_squashed.found) begin
-      tail_nxt.idx  = first_squashed.idx;
-      tail_nxt.wrap = (first_squashed.idx >= head_r.idx) ? head_r.wrap : !head_r.wrap;
+      tail_nxt[ENTRY_IDX_WIDTH-1:0] = first_squashed.idx[ENTRY_IDX_WIDTH-1:0];
+      tail_nxt[ENTRY_IDX_WIDTH] = (first_squashed.idx >= head_idx) ?
+          head_r[ENTRY_IDX_WIDTH] : !head_r[ENTRY_IDX_WIDTH];
     end else begin
       tail_nxt = tail_r + disp_count;
     end
@@ -243,7 +285,7 @@ module gl_ldq
     end else begin
       head_r <= head_nxt;
       tail_r <= tail_nxt;
-      disp_ready_r <= count_nxt <= (LDQ_IDX_WIDTH + 1)'(LDQ_DEPTH - DEC_LOADS);
+      disp_ready_r <= count_nxt <= PTR_WIDTH'(ENTRIES - DEC_LOADS);
     end
   end
 
@@ -306,42 +348,6 @@ module gl_ldq
       ls2_dw[p] = i_ls2[p].pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
       ls2_mask[p] = size_mask(i_ls2[p].size, i_ls2[p].va[DW_OFFSET_WIDTH-1:0]);
       ls2_stq_ptr[p] = ls2_r[p].stq_ptr;
-    end
-  end
-
-  // Store-set dependences, set at dispatch and cleared when the named store is
-  // set-resolved. Atomics wait at the ROB head instead.
-  logic [LDQ_DEPTH-1:0] st_wait_r;
-  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[LDQ_DEPTH];
-  logic [LD_PIPES-1:0] ls2_st_wait;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      st_wait_r <= '0;
-    end else begin
-      for (int i = 0; i < LDQ_DEPTH; i++) begin
-        if (gl_mdp_pkg::set_resolved(i_st_set, st_wait_idx_r[i])) begin
-          st_wait_r[i] <= 1'b0;
-        end
-      end
-      for (int k = 0; k < DEC_LOADS; k++) begin
-        if (disp_fire[k]) begin
-          st_wait_r[disp_slot[k]] <= i_disp_st_wait[k] && (i_disp[k].atomic == ATOMIC_NONE);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < DEC_LOADS; k++) begin
-      if (disp_fire[k]) begin
-        st_wait_idx_r[disp_slot[k]] <= i_disp_st_wait_idx[k];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < LD_PIPES; p++) begin
       ls2_st_wait[p] = st_wait_r[ls2_r[p].idx];
     end
   end
@@ -400,11 +406,6 @@ module gl_ldq
   end
 
   // LS4: misses park with the allocator's outcome
-  logic [LD_PIPES-1:0] ls4_park;
-  ldq_idx_t ls4_idx[LD_PIPES];
-  wait_reason_e ls4_park_reason[LD_PIPES];
-  wait_id_t ls4_park_id[LD_PIPES];
-
   gl_ldq_ls4 u_ls4 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -439,70 +440,164 @@ module gl_ldq
   end
 
   // Entry state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-      exec_r  <= '0;
-      for (int i = 0; i < LDQ_DEPTH; i++) begin
-        state_r[i] <= ENTRY_ISSUE;
+  always_comb begin
+    valid_nxt = valid_r;
+    exec_nxt  = exec_r;
+    state_nxt = state_r;
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        valid_nxt[disp_slot[k]] = 1'b1;
+        exec_nxt[disp_slot[k]]  = 1'b0;
+        state_nxt[disp_slot[k]] = ENTRY_ISSUE;
       end
-    end else begin
-      for (int k = 0; k < DEC_LOADS; k++) begin
-        if (disp_fire[k]) begin
-          valid_r[disp_slot[k]] <= 1'b1;
-          exec_r[disp_slot[k]]  <= 1'b0;
-          state_r[disp_slot[k]] <= ENTRY_ISSUE;
-        end
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ls0_take[p]) begin
+        state_nxt[i_ls0_ldq_idx[p]] = ENTRY_PIPE;
       end
-      for (int p = 0; p < LD_PIPES; p++) begin
-        if (ls0_take[p]) begin
-          state_r[i_ls0_ldq_idx[p]] <= ENTRY_PIPE;
-        end
-        if (ls3_done[p]) begin
-          state_r[ls3_idx[p]] <= ENTRY_DONE;
-          exec_r[ls3_idx[p]]  <= ls3_exec[p];
-        end
-        if (ls3_park[p]) begin
-          state_r[ls3_idx[p]] <= ENTRY_PARKED;
-        end
-        if (ls4_park[p]) begin
-          state_r[ls4_idx[p]] <= ENTRY_PARKED;
-        end
+      if (ls3_done[p]) begin
+        state_nxt[ls3_idx[p]] = ENTRY_DONE;
+        exec_nxt[ls3_idx[p]]  = ls3_exec[p];
       end
-      if (i_head_done_valid) begin
-        state_r[i_head_done_idx] <= ENTRY_DONE;
-        exec_r[i_head_done_idx]  <= 1'b0;
+      if (ls3_park[p]) begin
+        state_nxt[ls3_idx[p]] = ENTRY_PARKED;
       end
-      for (int i = 0; i < LDQ_DEPTH; i++) begin
-        if (squash[i] || commit_free[i]) begin
-          valid_r[i] <= 1'b0;
-        end
+      if (ls4_park[p]) begin
+        state_nxt[ls4_idx[p]] = ENTRY_PARKED;
+      end
+    end
+    if (i_head_done_valid) begin
+      state_nxt[i_head_done_idx] = ENTRY_DONE;
+      exec_nxt[i_head_done_idx]  = 1'b0;
+    end
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      if (squash[i] || commit_free[i]) begin
+        valid_nxt[i] = 1'b0;
+      end
+    end
+  end
+
+  // Store-set dependences, set at dispatch and cleared when the named store is
+  // set-resolved. Atomics wait at the ROB head instead.
+  always_comb begin
+    st_wait_nxt = st_wait_r;
+    st_wait_idx_nxt = st_wait_idx_r;
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      if (gl_mdp_pkg::set_resolved(i_st_set, st_wait_idx_r[i])) begin
+        st_wait_nxt[i] = 1'b0;
+      end
+    end
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        st_wait_nxt[disp_slot[k]] = i_disp_st_wait[k] && (i_disp[k].atomic == ATOMIC_NONE);
+        st_wait_idx_nxt[disp_slot[k]] = i_disp_st_wait_idx[k];
       end
     end
   end
 
   // Entry payload
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    info_nxt = info_r;
+    stq_ptr_nxt = stq_ptr_r;
+    va_nxt = va_r;
+    dw_nxt = dw_r;
     for (int k = 0; k < DEC_LOADS; k++) begin
       if (disp_fire[k]) begin
-        info_r[disp_slot[k]].rob_id <= i_disp[k].rob_id;
-        info_r[disp_slot[k]].has_dest <= i_disp[k].has_dest;
-        info_r[disp_slot[k]].ptag <= i_disp[k].ptag;
-        info_r[disp_slot[k]].size <= i_disp[k].size;
-        info_r[disp_slot[k]].is_signed <= i_disp[k].is_signed;
-        info_r[disp_slot[k]].atomic <= i_disp[k].atomic;
-        info_r[disp_slot[k]].pred_used <= i_disp[k].pred_used;
-        info_r[disp_slot[k]].pred_value <= i_disp[k].pred_value;
-        stq_ptr_r[disp_slot[k]] <= i_disp_stq_ptr[k];
+        info_nxt[disp_slot[k]].rob_id = i_disp[k].rob_id;
+        info_nxt[disp_slot[k]].has_dest = i_disp[k].has_dest;
+        info_nxt[disp_slot[k]].ptag = i_disp[k].ptag;
+        info_nxt[disp_slot[k]].size = i_disp[k].size;
+        info_nxt[disp_slot[k]].is_signed = i_disp[k].is_signed;
+        info_nxt[disp_slot[k]].atomic = i_disp[k].atomic;
+        info_nxt[disp_slot[k]].pred_used = i_disp[k].pred_used;
+        info_nxt[disp_slot[k]].pred_value = i_disp[k].pred_value;
+        stq_ptr_nxt[disp_slot[k]] = i_disp_stq_ptr[k];
       end
     end
     for (int p = 0; p < LD_PIPES; p++) begin
       if (ls3_live[p]) begin
-        va_r[ls3_idx[p]] <= ls3_va[p];
+        va_nxt[ls3_idx[p]] = ls3_va[p];
       end
       if (ls3_done[p] || (ls3_park[p] && (ls3_park_reason[p] == WAIT_HEAD))) begin
-        dw_r[ls3_idx[p]] <= ls3_dw[p];
+        dw_nxt[ls3_idx[p]] = ls3_dw[p];
       end
+    end
+  end
+
+  // Predictor fields, taken at dispatch and from LS3
+  always_comb begin
+    at_index_nxt = at_index_r;
+    at_tag_nxt = at_tag_r;
+    at_info_nxt = at_info_r;
+    pred_wrong_nxt = pred_wrong_r;
+    from_stq_nxt = from_stq_r;
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        at_index_nxt[disp_slot[k]] = at_index(i_disp[k].pc);
+        at_tag_nxt[disp_slot[k]]   = at_tag(i_disp[k].pc);
+        at_info_nxt[disp_slot[k]]  = i_disp_at[k];
+      end
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ls3_done[p]) begin
+        pred_wrong_nxt[ls3_idx[p]] = o_cmpl_flush_younger[p];
+        from_stq_nxt[ls3_idx[p]]   = ls3_from_stq[p];
+      end
+    end
+  end
+
+  // Entry flops. Slots from ENTRIES up hold nothing and read as empty, so a
+  // reduced size keeps the ports and the package types.
+  for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry
+    if (i < ENTRIES) begin : g_held
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          valid_r[i] <= 1'b0;
+          exec_r[i] <= 1'b0;
+          state_r[i] <= ENTRY_ISSUE;
+          st_wait_r[i] <= 1'b0;
+        end else begin
+          valid_r[i] <= valid_nxt[i];
+          exec_r[i] <= exec_nxt[i];
+          state_r[i] <= state_nxt[i];
+          st_wait_r[i] <= st_wait_nxt[i];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        info_r[i] <= info_nxt[i];
+        stq_ptr_r[i] <= stq_ptr_nxt[i];
+        va_r[i] <= va_nxt[i];
+        dw_r[i] <= dw_nxt[i];
+        st_wait_idx_r[i] <= st_wait_idx_nxt[i];
+        at_index_r[i] <= at_index_nxt[i];
+        at_tag_r[i] <= at_tag_nxt[i];
+        at_info_r[i] <= at_info_nxt[i];
+        pred_wrong_r[i] <= pred_wrong_nxt[i];
+        from_stq_r[i] <= from_stq_nxt[i];
+      end
+    end else begin : g_empty
+      assign valid_r[i] = 1'b0;
+      assign exec_r[i] = 1'b0;
+      assign state_r[i] = ENTRY_ISSUE;
+      assign st_wait_r[i] = 1'b0;
+      assign info_r[i] = '0;
+      assign stq_ptr_r[i] = '0;
+      assign va_r[i] = '0;
+      assign dw_r[i] = '0;
+      assign st_wait_idx_r[i] = '0;
+      assign at_index_r[i] = '0;
+      assign at_tag_r[i] = '0;
+      assign at_info_r[i] = '0;
+      assign pred_wrong_r[i] = 1'b0;
+      assign from_stq_r[i] = 1'b0;
+
+      // Next state of a slot without flops goes nowhere
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_next;
+      assign unused_next = ^{valid_nxt[i], exec_nxt[i], st_wait_nxt[i], pred_wrong_nxt[i],
+                             from_stq_nxt[i]};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   end
 
@@ -518,23 +613,7 @@ module gl_ldq
     end
   end
 
-  // Predictor fields, taken at dispatch and from LS3
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < DEC_LOADS; k++) begin
-      if (disp_fire[k]) begin
-        at_index_r[disp_slot[k]] <= at_index(i_disp[k].pc);
-        at_tag_r[disp_slot[k]]   <= at_tag(i_disp[k].pc);
-        at_info_r[disp_slot[k]]  <= i_disp_at[k];
-      end
-    end
-    for (int p = 0; p < LD_PIPES; p++) begin
-      if (ls3_done[p]) begin
-        pred_wrong_r[ls3_idx[p]] <= o_cmpl_flush_younger[p];
-        from_stq_r[ls3_idx[p]]   <= ls3_from_stq[p];
-      end
-    end
-  end
-
+  // Predictor keys and the demand fill
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       ls2_demand_fill[p] = at_info_r[ls2_r[p].idx].confident &&
@@ -550,13 +629,13 @@ module gl_ldq
   // One demand fill per cycle, pipe 0 first
   assign o_vt_fill = ls3_vt_fill[0].valid ? ls3_vt_fill[0] : ls3_vt_fill[1];
 
-  // Training records of the committed loads; atomics never train
+  // Training records of committed loads, none for atomics
   at_train_t commit_train[LD_PIPES];
 
   always_comb begin
     for (int k = 0; k < LD_PIPES; k++) begin
       ldq_idx_t slot;
-      slot = head_r.idx + ldq_idx_t'(k);
+      slot = commit_slot[k];
       commit_train[k].valid = AT_EN && i_commit_valid[k] && exec_r[slot] &&
           (info_r[slot].atomic == ATOMIC_NONE);
       commit_train[k].index = at_index_r[slot];
@@ -583,7 +662,9 @@ module gl_ldq
     end
   end
 
-  gl_ldq_replay u_replay (
+  gl_ldq_replay #(
+      .ENTRIES(ENTRIES)
+  ) u_replay (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_park_valid(park_valid),
@@ -605,7 +686,7 @@ module gl_ldq
       .i_st_addr_ready(~st_wait_r),
       .o_reason(wait_reason),
       .o_fault(wait_fault),
-      .i_head(head_r.idx),
+      .i_head(head_idx),
       .i_va(va_r),
       .i_size(entry_size),
       .o_replay_valid(o_replay_valid),
@@ -616,7 +697,9 @@ module gl_ldq
       .o_replay_from_fill(o_replay_from_fill)
   );
 
-  gl_ldq_order u_order (
+  gl_ldq_order #(
+      .ENTRIES(ENTRIES)
+  ) u_order (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_st_search(i_st_search),
@@ -631,7 +714,7 @@ module gl_ldq
       .i_ls2_stq_ptr(ls2_stq_ptr),
       .o_ls2_stale(ls2_stale),
       .i_ls3_idx(ls3_idx),
-      .i_head(head_r.idx),
+      .i_head(head_idx),
       .i_valid(valid_r),
       .i_performed(performed),
       .i_exec(exec_r),
@@ -651,20 +734,18 @@ module gl_ldq
   // Accesses at the ROB head: an atomic that has not run, or an I/O load parked
   // for the head. They finish on the head port, which marks the entry done.
   always_comb begin
-    ldq_idx_t idx;
-    idx = head_r.idx;
-    o_head.waiting = valid_r[idx] &&
-        (((info_r[idx].atomic != ATOMIC_NONE) && (state_r[idx] == ENTRY_ISSUE)) ||
-         ((state_r[idx] == ENTRY_PARKED) && (wait_reason[idx] == WAIT_HEAD)));
-    o_head.idx = idx;
-    o_head.rob_id = info_r[idx].rob_id;
-    o_head.has_dest = info_r[idx].has_dest;
-    o_head.ptag = info_r[idx].ptag;
-    o_head.size = info_r[idx].size;
-    o_head.is_signed = info_r[idx].is_signed;
-    o_head.atomic = info_r[idx].atomic;
-    o_head.va = va_r[idx];
-    o_head.dw = dw_r[idx];
+    o_head.waiting = valid_r[head_idx] &&
+        (((info_r[head_idx].atomic != ATOMIC_NONE) && (state_r[head_idx] == ENTRY_ISSUE)) ||
+         ((state_r[head_idx] == ENTRY_PARKED) && (wait_reason[head_idx] == WAIT_HEAD)));
+    o_head.idx = head_idx;
+    o_head.rob_id = info_r[head_idx].rob_id;
+    o_head.has_dest = info_r[head_idx].has_dest;
+    o_head.ptag = info_r[head_idx].ptag;
+    o_head.size = info_r[head_idx].size;
+    o_head.is_signed = info_r[head_idx].is_signed;
+    o_head.atomic = info_r[head_idx].atomic;
+    o_head.va = va_r[head_idx];
+    o_head.dw = dw_r[head_idx];
   end
 
   // A pipe whose LS3 has no wakeup to resolve can carry the head's writeback
@@ -690,25 +771,30 @@ module gl_ldq
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-`ifndef SYNTHESIS
+  // Size checks
   if (LDQ_DEPTH != (1 << LDQ_IDX_WIDTH)) begin : g_depth_check
-    $error("gl_ldq: pointer arithmetic needs a power-of-two depth");
+    $error("gl_ldq: LDQ_DEPTH must be 2 ** LDQ_IDX_WIDTH");
+  end
+  if ((ENTRIES < MIN_ENTRIES) || (ENTRIES > LDQ_DEPTH) || (ENTRIES != (1 << ENTRY_IDX_WIDTH)))
+  begin : g_entries_check
+    $error("gl_ldq: ENTRIES must be a power of two from 2 * DEC_LOADS to LDQ_DEPTH");
   end
 
-  logic [LDQ_IDX_WIDTH:0] count;
-  logic [  LDQ_DEPTH-1:0] in_range;
+`ifndef SYNTHESIS
+  logic [PTR_WIDTH-1:0] count;
+  logic [LDQ_DEPTH-1:0] in_range;
   always_comb begin
     count = tail_r - head_r;
-    for (int i = 0; i < LDQ_DEPTH; i++) begin
-      ldq_idx_t age;
-      age = ldq_idx_t'(i) - head_r.idx;
+    in_range = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic [ENTRY_IDX_WIDTH-1:0] age;
+      age = ENTRY_IDX_WIDTH'(i) - head_r[ENTRY_IDX_WIDTH-1:0];
       in_range[i] = {1'b0, age} < count;
     end
   end
 
   a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count <= (LDQ_IDX_WIDTH + 1)'(LDQ_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= PTR_WIDTH'(ENTRIES));
   a_valid_matches_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == in_range);
   a_disp_only_when_ready :
@@ -723,6 +809,14 @@ module gl_ldq
   a_commit_only_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (commit_free & ~(valid_r & performed & ~squash)) == '0);
+
+  // Slots handed out name held entries only
+  a_slots_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    HELD[o_disp_idx[0]] && HELD[o_disp_idx[1]] && HELD[o_head.idx] &&
+      (!o_replay_valid[0] || HELD[o_replay_ldq_idx[0]]) &&
+      (!o_replay_valid[1] || HELD[o_replay_ldq_idx[1]]) &&
+      (!o_violation_valid || HELD[o_violation_ldq_idx]));
 
   // A load squashed in the search cycle is never reported, so gl_mdp's read of
   // the slot's SSIT index in the report cycle finds the load that violated

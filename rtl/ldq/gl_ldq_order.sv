@@ -1,14 +1,14 @@
-// Store-load and load-load ordering checks. When a store address arrives we
-// look for younger loads that overlap it and already took their data, and when
-// a line leaves the cache we look for loads that read it while an older load
-// was not yet performed. We ask the core to flush from the oldest such load,
-// one request at a time. Loads in LS2 when a store address arrives are not
-// flushed: they are marked stale and replay from LS3 instead. Each store-load
-// violation is also reported with its store and oldest load for training.
+// Store-load and load-load ordering checks. A store address is compared with
+// the younger loads that already took their data, and a line that leaves the
+// cache with the loads that read it while an older load was not yet performed.
+// We ask the core to flush from the oldest such load, one request at a time,
+// and report each store-load violation with its store and load for training.
 module gl_ldq_order
   import gl_pkg::*;
   import gl_ldq_pkg::*;
-(
+#(
+    parameter int ENTRIES = LDQ_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -51,6 +51,10 @@ module gl_ldq_order
 );
 
   localparam int DW_LINE_SHIFT = LINE_OFFSET_WIDTH - DW_OFFSET_WIDTH;
+  localparam logic [LDQ_DEPTH-1:0] HELD = held_entries(ENTRIES);
+
+  logic [LDQ_DEPTH-1:0] valid;
+  logic [LDQ_DEPTH-1:0] exec;
 
   st_search_t search_prev_r;
   logic line_prev_valid_r;
@@ -85,6 +89,10 @@ module gl_ldq_order
         stq_older(search.stq_ptr, load_stq_ptr);
   endfunction
 
+  // Slots from ENTRIES up are empty
+  assign valid = i_valid & HELD;
+  assign exec  = i_exec & HELD;
+
   // Event history and LS3 copies
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,7 +124,8 @@ module gl_ldq_order
   assign o_line_prev_line  = line_prev_line_r;
 
   // An op in LS2 now, or in LS1 when the previous search came, did its
-  // forwarding match before the store address was written
+  // forwarding match before the store address was written. It is not flushed
+  // but marked stale, and it replays from LS3.
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       o_ls2_stale[p] = i_ls2_live[p] &&
@@ -125,14 +134,14 @@ module gl_ldq_order
     end
   end
 
-  // Store-load: loads that took data, and the op in LS3 whether it finishes or
-  // not. Its outcome is left out to keep this path short; an op that parks
-  // gets a needless flush, which is rare and harmless. An op that still had a
-  // store-set dependence in LS2 always parks, and is left out because store
-  // sets make its LS3 meet the store's search often.
+  // Store-load hits, from loads that took data and from the op in LS3 whether
+  // it finishes or not. We leave the op's outcome out to keep this path short,
+  // so an op that parks gets a needless flush, which is rare and harmless. An
+  // op that still had a store-set dependence in LS2 always parks and is left
+  // out, because store sets make its LS3 meet the store's search often.
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
-      store_hits[i] = i_exec[i] && store_exposes(i_st_search, i_dw[i], i_mask[i], i_stq_ptr[i]);
+      store_hits[i] = exec[i] && store_exposes(i_st_search, i_dw[i], i_mask[i], i_stq_ptr[i]);
     end
     for (int p = 0; p < LD_PIPES; p++) begin
       logic exposed;
@@ -149,35 +158,30 @@ module gl_ldq_order
   // a leaving line in flight. For the loads it keeps, the set only shrinks over
   // time, so the accumulated set holds the one of the cycle the line left.
   always_comb begin
-    oldest_unperformed = pick_oldest(i_valid & ~i_performed, i_head);
+    oldest_unperformed = pick_oldest(valid & ~i_performed, i_head);
     boundary_age = oldest_unperformed.idx - i_head;
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       ldq_idx_t age;
       age = ldq_idx_t'(i) - i_head;
-      behind_unperformed[i] = oldest_unperformed.found && (age > boundary_age);
+      behind_unperformed[i] = HELD[i] && oldest_unperformed.found && (age > boundary_age);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      behind_unperformed_r <= '0;
-    end else begin
-      behind_unperformed_r <= behind_unperformed |
-          (i_line_leave_pending ? (behind_unperformed_r & ~i_free) : '0);
-    end
-  end
+  logic [LDQ_DEPTH-1:0] behind_unperformed_nxt;
+  assign behind_unperformed_nxt = behind_unperformed |
+      (i_line_leave_pending ? (behind_unperformed_r & ~i_free) : '0);
 
   // Load-load against the line that left in the previous cycle. Ops in LS3 now
   // that read it replay on their own.
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
-      line_hits[i] = line_prev_valid_r && behind_unperformed_r[i] && i_exec[i] &&
+      line_hits[i] = line_prev_valid_r && behind_unperformed_r[i] && exec[i] &&
           (i_dw[i][DW_ADDR_WIDTH-1:DW_LINE_SHIFT] == line_prev_line_r);
     end
   end
 
   // Oldest violation against the request already raised
-  assign violations = (store_hits | line_hits) & i_valid & ~i_free;
+  assign violations = (store_hits | line_hits) & valid & ~i_free;
   assign oldest_violation = pick_oldest(violations, i_head);
   assign violation_age = oldest_violation.idx - i_head;
   assign request_age = request_idx_r - i_head;
@@ -208,18 +212,43 @@ module gl_ldq_order
   logic exposed_r;
   ldq_pick_t oldest_store_violation;
 
+  logic [LDQ_DEPTH-1:0] store_violations_nxt;
+  assign store_violations_nxt = store_hits & valid & ~i_free;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      store_violations_r <= '0;
       exposed_r <= 1'b0;
     end else begin
-      store_violations_r <= store_hits & i_valid & ~i_free;
-      exposed_r <= (line_hits & i_valid & ~i_free) != '0;
+      exposed_r <= (line_hits & valid & ~i_free) != '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     violation_stq_idx_r <= i_st_search.stq_ptr.idx;
+  end
+
+  // Per-entry flags, none for slots from ENTRIES up
+  for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry
+    if (i < ENTRIES) begin : g_held
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          behind_unperformed_r[i] <= 1'b0;
+          store_violations_r[i]   <= 1'b0;
+        end else begin
+          behind_unperformed_r[i] <= behind_unperformed_nxt[i];
+          store_violations_r[i]   <= store_violations_nxt[i];
+        end
+      end
+    end else begin : g_empty
+      assign behind_unperformed_r[i] = 1'b0;
+      assign store_violations_r[i]   = 1'b0;
+
+      // Next state of a slot without flops goes nowhere
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_next;
+      assign unused_next = behind_unperformed_nxt[i] ^ store_violations_nxt[i];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
   end
 
   assign oldest_store_violation = pick_oldest(store_violations_r, i_head);
@@ -236,7 +265,7 @@ module gl_ldq_order
 
 `ifndef SYNTHESIS
   // Store order counted on the ring of both wrap halves. A store lies before
-  // a load's boundary when the boundary is 1 to 48 slots after it, which
+  // a load's boundary when the boundary is 1 to STQ_DEPTH slots after it, which
   // includes the store a whole queue back.
   localparam int RING_WIDTH = STQ_IDX_WIDTH + 2;
 
@@ -260,7 +289,7 @@ module gl_ldq_order
 
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
-      check_store_flags[i] = i_st_search.valid && i_exec[i] && (i_dw[i] == i_st_search.dw) &&
+      check_store_flags[i] = i_st_search.valid && exec[i] && (i_dw[i] == i_st_search.dw) &&
           ((i_mask[i] & i_st_search.mask) != '0) &&
           check_store_before(i_st_search.stq_ptr, i_stq_ptr[i]);
     end
@@ -272,7 +301,7 @@ module gl_ldq_order
         check_store_flags[i_ls3_idx[p]] = 1'b1;
       end
     end
-    store_flagged = ((check_store_flags & i_valid & ~i_free & ~violations) == '0);
+    store_flagged = ((check_store_flags & valid & ~i_free & ~violations) == '0);
   end
 
   // The request of the next cycle is no younger than any load flagged now or
@@ -319,7 +348,7 @@ module gl_ldq_order
     logic older;
     older = 1'b0;
     for (int age = 0; age < LDQ_DEPTH; age++) begin
-      unperformed_by_age[age] = i_valid[ldq_idx_t'(age)+i_head] && !i_performed[ldq_idx_t'(age)+i_head];
+      unperformed_by_age[age] = valid[ldq_idx_t'(age)+i_head] && !i_performed[ldq_idx_t'(age)+i_head];
       older_unperformed_by_age[age] = older;
       older |= unperformed_by_age[age];
     end
@@ -331,8 +360,8 @@ module gl_ldq_order
   // Exposed loads. From a chosen cycle on, while the cache reports a leaving
   // line, we keep the loads that were behind an unperformed load in that
   // cycle. A line-left event in the window flags each of them that took data
-  // from the line. Simulation opens a window whenever none is open; the formal
-  // environment picks the cycle.
+  // from the line. Simulation opens a window whenever none is open, and the
+  // formal environment picks the cycle.
   logic exposed_pick;  // driven by the formal environment in formal runs
   logic exposed_window_r;
   logic [LDQ_DEPTH-1:0] exposed_set_r;
@@ -350,10 +379,10 @@ module gl_ldq_order
       exposed_set_r <= '0;
     end else if (exposed_pick) begin
       exposed_window_r <= 1'b1;
-      exposed_set_r <= check_behind & i_valid & ~i_free;
+      exposed_set_r <= check_behind & valid & ~i_free;
     end else begin
       exposed_window_r <= exposed_window_r && i_line_leave_pending;
-      exposed_set_r <= exposed_set_r & ~i_free;
+      exposed_set_r <= exposed_set_r & HELD & ~i_free;
     end
   end
 
@@ -363,7 +392,7 @@ module gl_ldq_order
     end
     exposed_kept = !exposed_window_r || ((exposed_set_r & ~behind_unperformed_r) == '0);
     exposed_flagged = !(exposed_window_r && line_prev_valid_r) ||
-        ((exposed_set_r & exposed_line & i_exec & i_valid & ~i_free & ~violations) == '0);
+        ((exposed_set_r & exposed_line & exec & valid & ~i_free & ~violations) == '0);
   end
 
 `ifdef FORMAL

@@ -84,15 +84,27 @@ package gl_ldq_pkg;
         (rob_older(flush_rob_id, rob_id, head) || (inclusive && (rob_id == flush_rob_id)));
   endfunction
 
+  // Slots below a reduced size, which hold entries
+  function automatic logic [LDQ_DEPTH-1:0] held_entries(input int entries);
+    logic [LDQ_DEPTH-1:0] held;
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      held[i] = i < entries;
+    end
+    return held;
+  endfunction
+
   // The two oldest requesting slots as one-hot vectors. Each slot counts the
-  // requests ahead of it from the head, saturated at two, with a prefix tree;
-  // this keeps both picks in parallel instead of one after the other.
+  // requests ahead of it from the head, saturated at two, with a prefix tree,
+  // so that both picks are made in parallel rather than one after the other.
   typedef struct packed {
     logic [LDQ_DEPTH-1:0] first;
     logic [LDQ_DEPTH-1:0] second;
   } ldq_pick_two_t;
 
   typedef logic [1:0] count_sat_t;
+
+  localparam count_sat_t COUNT_NONE = 2'd0;
+  localparam count_sat_t COUNT_ONE = 2'd1;
 
   function automatic count_sat_t add_sat(input count_sat_t a, input count_sat_t b);
     logic two;
@@ -101,10 +113,10 @@ package gl_ldq_pkg;
   endfunction
 
   // Requests at or below each slot, saturated at two
-  function automatic logic [LDQ_DEPTH-1:0][1:0] count_upto(input logic [LDQ_DEPTH-1:0] req);
-    logic [LDQ_DEPTH-1:0][1:0] count;
+  function automatic count_sat_t [LDQ_DEPTH-1:0] count_upto(input logic [LDQ_DEPTH-1:0] req);
+    count_sat_t [LDQ_DEPTH-1:0] count;
     for (int i = 0; i < LDQ_DEPTH; i++) begin
-      count[i] = {1'b0, req[i]};
+      count[i] = req[i] ? COUNT_ONE : COUNT_NONE;
     end
     for (int span = 1; span < LDQ_DEPTH; span = span * 2) begin
       for (int i = LDQ_DEPTH - 1; i >= span; i--) begin
@@ -117,8 +129,8 @@ package gl_ldq_pkg;
   function automatic ldq_pick_two_t pick_two_oldest(input logic [LDQ_DEPTH-1:0] req,
                                                     input ldq_idx_t head);
     logic [LDQ_DEPTH-1:0] at_or_after_head;
-    logic [LDQ_DEPTH-1:0][1:0] upper_count;
-    logic [LDQ_DEPTH-1:0][1:0] all_count;
+    count_sat_t [LDQ_DEPTH-1:0] upper_count;
+    count_sat_t [LDQ_DEPTH-1:0] all_count;
     count_sat_t ahead;
     ldq_pick_two_t pick;
     for (int i = 0; i < LDQ_DEPTH; i++) begin
@@ -128,12 +140,12 @@ package gl_ldq_pkg;
     all_count   = count_upto(req);
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       if (at_or_after_head[i]) begin
-        ahead = (i == 0) ? 2'd0 : upper_count[i-1];
+        ahead = (i == 0) ? COUNT_NONE : upper_count[i-1];
       end else begin
-        ahead = add_sat(upper_count[LDQ_DEPTH-1], (i == 0) ? 2'd0 : all_count[i-1]);
+        ahead = add_sat(upper_count[LDQ_DEPTH-1], (i == 0) ? COUNT_NONE : all_count[i-1]);
       end
-      pick.first[i]  = req[i] && (ahead == 2'd0);
-      pick.second[i] = req[i] && (ahead == 2'd1);
+      pick.first[i]  = req[i] && (ahead == COUNT_NONE);
+      pick.second[i] = req[i] && (ahead == COUNT_ONE);
     end
     return pick;
   endfunction

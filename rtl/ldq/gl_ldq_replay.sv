@@ -7,7 +7,9 @@
 module gl_ldq_replay
   import gl_pkg::*;
   import gl_ldq_pkg::*;
-(
+#(
+    parameter int ENTRIES = LDQ_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -188,19 +190,33 @@ module gl_ldq_replay
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < LDQ_DEPTH; i++) begin
-        reason_r[i] <= WAIT_NONE;
-        id_r[i] <= '0;
+  // Slots from ENTRIES up hold no entry and never wait
+  for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry
+    if (i < ENTRIES) begin : g_held
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          reason_r[i] <= WAIT_NONE;
+          id_r[i] <= '0;
+          ready_r[i] <= 1'b0;
+          fault_r[i] <= 1'b0;
+        end else begin
+          reason_r[i] <= reason_nxt[i];
+          id_r[i] <= id_nxt[i];
+          ready_r[i] <= ready_nxt[i];
+          fault_r[i] <= fault_nxt[i];
+        end
       end
-      ready_r <= '0;
-      fault_r <= '0;
-    end else begin
-      reason_r <= reason_nxt;
-      id_r <= id_nxt;
-      ready_r <= ready_nxt;
-      fault_r <= fault_nxt;
+    end else begin : g_empty
+      assign reason_r[i] = WAIT_NONE;
+      assign id_r[i] = '0;
+      assign ready_r[i] = 1'b0;
+      assign fault_r[i] = 1'b0;
+
+      // Next state of a slot without flops goes nowhere
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_next;
+      assign unused_next = ready_nxt[i] ^ fault_nxt[i];
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   end
 
@@ -232,8 +248,7 @@ module gl_ldq_replay
   ldq_pick_two_t fill_picks;
   logic [LD_PIPES-1:0] fill_found;
 
-
-  // Replay pick, oldest first; entries on the ports this cycle sit out one pick
+  // Replay pick, oldest first, without the entries now on the ports
   always_comb begin
     presented = '0;
     for (int p = 0; p < LD_PIPES; p++) begin

@@ -124,8 +124,8 @@ The parameter ``ENTRIES`` of gl_ldq sets how many slots hold entries. It default
 must be a power of two from 4 to ``LDQ_DEPTH``. It exists for the reduced layouts of ``make pnr``. The
 ports keep their widths, the pointers wrap at ``ENTRIES``, and the slots from ``ENTRIES`` up have no flops
 and read as empty, so dispatch, replay and the ordering checks name held slots only. No simulation runs
-below 64 entries. ``make formal`` proves the ordering checks at 8 entries as well (``gl_ldq_order:store_8``,
-``:flush_8`` and ``:exposed_8``).
+below 64 entries. ``make formal`` proves the ordering checks at 4 entries as well (``gl_ldq_order:store_4``,
+``:flush_4`` and ``:exposed_4``).
 
 .. list-table::
    :header-rows: 1

@@ -1839,6 +1839,11 @@ took 326 seconds for ``gl_ldq_order:store``, which Bitwuzla proves in under a mi
      - 1
      - pass
      - 41 s
+   * - ``gl_ldq_order:store_4``, ``:flush_4``, ``:exposed_4``
+     - The three properties above with ``ENTRIES`` at 4. The inputs of the other 60 slots stay free.
+     - 1
+     - pass
+     - 4 s, 4 s, 7 s (``make formal ONLY=gl_ldq_order``)
    * - ``gl_mshr_alloc:free``
      - Helper invariants: a new MSHR or write-back entry takes a free entry, the previous cycle's
        allocation holds its line and colour in phase SEND, and the ownership request that the allocator

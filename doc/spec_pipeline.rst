@@ -120,13 +120,6 @@ Load queue
 The LDQ holds 64 loads in program order between a head and a tail pointer, each with a wrap bit. An entry
 is taken at dispatch and freed at commit or by a flush.
 
-The parameter ``ENTRIES`` of gl_ldq sets how many slots hold entries. It defaults to ``LDQ_DEPTH`` and
-must be a power of two from 4 to ``LDQ_DEPTH``. It exists for the reduced layouts of ``make pnr``. The
-ports keep their widths, the pointers wrap at ``ENTRIES``, and the slots from ``ENTRIES`` up have no flops
-and read as empty, so dispatch, replay and the ordering checks name held slots only. No simulation runs
-below 64 entries. ``make formal`` proves the ordering checks at 4 entries as well (``gl_ldq_order:store_4``,
-``:flush_4`` and ``:exposed_4``).
-
 .. list-table::
    :header-rows: 1
    :widths: 25 75
@@ -148,6 +141,13 @@ below 64 entries. ``make formal`` proves the ordering checks at 4 entries as wel
    * - Results
      - Exception and cause, whether any byte came from the STQ, whether the load is performed, and the
        physical doubleword and byte mask it read, for the ordering checks.
+
+The parameter ``ENTRIES`` of gl_ldq sets how many slots hold entries. It defaults to ``LDQ_DEPTH`` and
+must be a power of two from 4 to ``LDQ_DEPTH``. It exists for the reduced layouts of ``make pnr``. The
+ports keep their widths, the pointers wrap at ``ENTRIES``, and the slots from ``ENTRIES`` up have no flops
+and read as empty, so dispatch, replay and the ordering checks name held slots only. No simulation runs
+below 64 entries. ``make formal`` proves the ordering checks at 4 entries as well (``gl_ldq_order:store_4``,
+``:flush_4`` and ``:exposed_4``).
 
 Dispatch
 ~~~~~~~~

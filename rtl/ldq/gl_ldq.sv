@@ -137,12 +137,8 @@ module gl_ldq
   // Entries
   logic [LDQ_DEPTH-1:0] valid_r;
   logic [LDQ_DEPTH-1:0] valid_nxt;
-  entry_state_e state_r[LDQ_DEPTH];
-  entry_state_e state_nxt[LDQ_DEPTH];
   logic [LDQ_DEPTH-1:0] exec_r;
   logic [LDQ_DEPTH-1:0] exec_nxt;
-  ldq_info_t info_r[LDQ_DEPTH];
-  ldq_info_t info_nxt[LDQ_DEPTH];
   stq_ptr_t stq_ptr_r[LDQ_DEPTH];
   stq_ptr_t stq_ptr_nxt[LDQ_DEPTH];
   vaddr_t va_r[LDQ_DEPTH];
@@ -164,8 +160,7 @@ module gl_ldq
   // Store-set dependences
   logic [LDQ_DEPTH-1:0] st_wait_r;
   logic [LDQ_DEPTH-1:0] st_wait_nxt;
-  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[LDQ_DEPTH];
-  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_nxt[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] st_resolved;
 
   // Pipe ops
   logic [LD_PIPES-1:0] ls0_take;
@@ -203,12 +198,6 @@ module gl_ldq
   wait_id_t ls4_park_id[LD_PIPES];
 
   // Predictor fields
-  at_index_t at_index_r[LDQ_DEPTH];
-  at_index_t at_index_nxt[LDQ_DEPTH];
-  at_tag_t at_tag_r[LDQ_DEPTH];
-  at_tag_t at_tag_nxt[LDQ_DEPTH];
-  at_lookup_info_t at_info_r[LDQ_DEPTH];
-  at_lookup_info_t at_info_nxt[LDQ_DEPTH];
   logic [LDQ_DEPTH-1:0] pred_wrong_r;
   logic [LDQ_DEPTH-1:0] pred_wrong_nxt;
   logic [LDQ_DEPTH-1:0] from_stq_r;
@@ -217,11 +206,30 @@ module gl_ldq
   logic [LD_PIPES-1:0] ls3_from_stq;
   vt_fill_t ls3_vt_fill[LD_PIPES];
 
+  // Entry fields written only by index, which synthesis maps as memories with
+  // binary read trees. They have one word per held slot and are read by slot
+  // or through the views below.
+  entry_state_e state_r[ENTRIES];
+  ldq_info_t info_r[ENTRIES];
+  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[ENTRIES];
+  at_index_t at_index_r[ENTRIES];
+  at_tag_t at_tag_r[ENTRIES];
+  at_lookup_info_t at_info_r[ENTRIES];
+  entry_state_e entry_state[LDQ_DEPTH];
+  logic head_done;
+
+  // Array slot of an index. The bits above it are zero for every held slot.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ENTRY_IDX_WIDTH-1:0] held_slot(input ldq_idx_t idx);
+    return idx[ENTRY_IDX_WIDTH-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Flush squash of younger entries
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
-      squash[i] = valid_r[i] && flush_hits(i_flush_valid, i_flush_rob_id, i_flush_inclusive,
-                                           i_rob_head, info_r[i].rob_id);
+      squash[i] = valid_r[i] &&
+          flush_hits(i_flush_valid, i_flush_rob_id, i_flush_inclusive, i_rob_head, entry_rob_id[i]);
     end
   end
 
@@ -298,11 +306,11 @@ module gl_ldq
       ldq_idx_t idx;
       idx = i_ls0_ldq_idx[p];
       ls0_take[p] = i_ls0_valid[p] && !i_ls0_prefetch[p] && valid_r[idx] && !squash[idx] &&
-          ((state_r[idx] == ENTRY_ISSUE) || (state_r[idx] == ENTRY_PARKED));
+          ((state_r[held_slot(idx)] == ENTRY_ISSUE) || (state_r[held_slot(idx)] == ENTRY_PARKED));
       ls1_nxt[p].valid = ls0_take[p];
       ls1_nxt[p].killed = 1'b0;
-      ls1_nxt[p].woke = ls0_take[p] && info_r[idx].has_dest && !wait_fault[idx] &&
-          (info_r[idx].atomic == ATOMIC_NONE);
+      ls1_nxt[p].woke = ls0_take[p] && info_r[held_slot(idx)].has_dest && !wait_fault[idx] &&
+          (info_r[held_slot(idx)].atomic == ATOMIC_NONE);
       ls1_nxt[p].fault = wait_fault[idx];
       ls1_nxt[p].idx = idx;
       ls1_nxt[p].stq_ptr = stq_ptr_r[idx];
@@ -310,7 +318,7 @@ module gl_ldq
         leave[idx] = 1'b1;
       end
     end
-    if (i_head_done_valid) begin
+    if (head_done) begin
       leave[i_head_done_idx] = 1'b1;
     end
   end
@@ -333,7 +341,7 @@ module gl_ldq
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      ls1_ptag_r[p] <= info_r[i_ls0_ldq_idx[p]].ptag;
+      ls1_ptag_r[p] <= info_r[held_slot(i_ls0_ldq_idx[p])].ptag;
     end
   end
 
@@ -365,9 +373,9 @@ module gl_ldq
         .i_ls2_idx(ls2_r[p].idx),
         .i_ls2(i_ls2[p]),
         .i_ls2_va_high(i_ls2_va_high[p]),
-        .i_ls2_info(info_r[ls2_r[p].idx]),
+        .i_ls2_info(info_r[held_slot(ls2_r[p].idx)]),
         .i_ls2_st_wait(ls2_st_wait[p]),
-        .i_ls2_st_wait_idx(st_wait_idx_r[ls2_r[p].idx]),
+        .i_ls2_st_wait_idx(st_wait_idx_r[held_slot(ls2_r[p].idx)]),
         .i_ls2_demand_fill(ls2_demand_fill[p]),
         .i_dc(i_dc_ls3[p]),
         .i_stq_fwd(i_stq_fwd[p]),
@@ -439,36 +447,26 @@ module gl_ldq
     end
   end
 
-  // Entry state
+  // Entry state. The head port names the head slot, and a slot from ENTRIES up
+  // is ignored so that it cannot alias a held one.
+  assign head_done = i_head_done_valid && HELD[i_head_done_idx];
+
   always_comb begin
     valid_nxt = valid_r;
     exec_nxt  = exec_r;
-    state_nxt = state_r;
     for (int k = 0; k < DEC_LOADS; k++) begin
       if (disp_fire[k]) begin
         valid_nxt[disp_slot[k]] = 1'b1;
         exec_nxt[disp_slot[k]]  = 1'b0;
-        state_nxt[disp_slot[k]] = ENTRY_ISSUE;
       end
     end
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (ls0_take[p]) begin
-        state_nxt[i_ls0_ldq_idx[p]] = ENTRY_PIPE;
-      end
       if (ls3_done[p]) begin
-        state_nxt[ls3_idx[p]] = ENTRY_DONE;
-        exec_nxt[ls3_idx[p]]  = ls3_exec[p];
-      end
-      if (ls3_park[p]) begin
-        state_nxt[ls3_idx[p]] = ENTRY_PARKED;
-      end
-      if (ls4_park[p]) begin
-        state_nxt[ls4_idx[p]] = ENTRY_PARKED;
+        exec_nxt[ls3_idx[p]] = ls3_exec[p];
       end
     end
-    if (i_head_done_valid) begin
-      state_nxt[i_head_done_idx] = ENTRY_DONE;
-      exec_nxt[i_head_done_idx]  = 1'b0;
+    if (head_done) begin
+      exec_nxt[i_head_done_idx] = 1'b0;
     end
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       if (squash[i] || commit_free[i]) begin
@@ -477,40 +475,83 @@ module gl_ldq
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        state_r[i] <= ENTRY_ISSUE;
+      end
+    end else begin
+      for (int k = 0; k < DEC_LOADS; k++) begin
+        if (disp_fire[k]) begin
+          state_r[held_slot(disp_slot[k])] <= ENTRY_ISSUE;
+        end
+      end
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (ls0_take[p]) begin
+          state_r[held_slot(i_ls0_ldq_idx[p])] <= ENTRY_PIPE;
+        end
+        if (ls3_done[p]) begin
+          state_r[held_slot(ls3_idx[p])] <= ENTRY_DONE;
+        end
+        if (ls3_park[p]) begin
+          state_r[held_slot(ls3_idx[p])] <= ENTRY_PARKED;
+        end
+        if (ls4_park[p]) begin
+          state_r[held_slot(ls4_idx[p])] <= ENTRY_PARKED;
+        end
+      end
+      if (head_done) begin
+        state_r[held_slot(i_head_done_idx)] <= ENTRY_DONE;
+      end
+    end
+  end
+
   // Store-set dependences, set at dispatch and cleared when the named store is
   // set-resolved. Atomics wait at the ROB head instead.
   always_comb begin
     st_wait_nxt = st_wait_r;
-    st_wait_idx_nxt = st_wait_idx_r;
     for (int i = 0; i < LDQ_DEPTH; i++) begin
-      if (gl_mdp_pkg::set_resolved(i_st_set, st_wait_idx_r[i])) begin
+      if (st_resolved[i]) begin
         st_wait_nxt[i] = 1'b0;
       end
     end
     for (int k = 0; k < DEC_LOADS; k++) begin
       if (disp_fire[k]) begin
         st_wait_nxt[disp_slot[k]] = i_disp_st_wait[k] && (i_disp[k].atomic == ATOMIC_NONE);
-        st_wait_idx_nxt[disp_slot[k]] = i_disp_st_wait_idx[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        st_wait_idx_r[held_slot(disp_slot[k])] <= i_disp_st_wait_idx[k];
       end
     end
   end
 
   // Entry payload
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        info_r[held_slot(disp_slot[k])].rob_id <= i_disp[k].rob_id;
+        info_r[held_slot(disp_slot[k])].has_dest <= i_disp[k].has_dest;
+        info_r[held_slot(disp_slot[k])].ptag <= i_disp[k].ptag;
+        info_r[held_slot(disp_slot[k])].size <= i_disp[k].size;
+        info_r[held_slot(disp_slot[k])].is_signed <= i_disp[k].is_signed;
+        info_r[held_slot(disp_slot[k])].atomic <= i_disp[k].atomic;
+        info_r[held_slot(disp_slot[k])].pred_used <= i_disp[k].pred_used;
+        info_r[held_slot(disp_slot[k])].pred_value <= i_disp[k].pred_value;
+      end
+    end
+  end
+
   always_comb begin
-    info_nxt = info_r;
     stq_ptr_nxt = stq_ptr_r;
     va_nxt = va_r;
     dw_nxt = dw_r;
     for (int k = 0; k < DEC_LOADS; k++) begin
       if (disp_fire[k]) begin
-        info_nxt[disp_slot[k]].rob_id = i_disp[k].rob_id;
-        info_nxt[disp_slot[k]].has_dest = i_disp[k].has_dest;
-        info_nxt[disp_slot[k]].ptag = i_disp[k].ptag;
-        info_nxt[disp_slot[k]].size = i_disp[k].size;
-        info_nxt[disp_slot[k]].is_signed = i_disp[k].is_signed;
-        info_nxt[disp_slot[k]].atomic = i_disp[k].atomic;
-        info_nxt[disp_slot[k]].pred_used = i_disp[k].pred_used;
-        info_nxt[disp_slot[k]].pred_value = i_disp[k].pred_value;
         stq_ptr_nxt[disp_slot[k]] = i_disp_stq_ptr[k];
       end
     end
@@ -525,19 +566,19 @@ module gl_ldq
   end
 
   // Predictor fields, taken at dispatch and from LS3
-  always_comb begin
-    at_index_nxt = at_index_r;
-    at_tag_nxt = at_tag_r;
-    at_info_nxt = at_info_r;
-    pred_wrong_nxt = pred_wrong_r;
-    from_stq_nxt = from_stq_r;
+  always_ff @(posedge i_clk) begin
     for (int k = 0; k < DEC_LOADS; k++) begin
       if (disp_fire[k]) begin
-        at_index_nxt[disp_slot[k]] = at_index(i_disp[k].pc);
-        at_tag_nxt[disp_slot[k]]   = at_tag(i_disp[k].pc);
-        at_info_nxt[disp_slot[k]]  = i_disp_at[k];
+        at_index_r[held_slot(disp_slot[k])] <= at_index(i_disp[k].pc);
+        at_tag_r[held_slot(disp_slot[k])]   <= at_tag(i_disp[k].pc);
+        at_info_r[held_slot(disp_slot[k])]  <= i_disp_at[k];
       end
     end
+  end
+
+  always_comb begin
+    pred_wrong_nxt = pred_wrong_r;
+    from_stq_nxt   = from_stq_r;
     for (int p = 0; p < LD_PIPES; p++) begin
       if (ls3_done[p]) begin
         pred_wrong_nxt[ls3_idx[p]] = o_cmpl_flush_younger[p];
@@ -554,41 +595,28 @@ module gl_ldq
         if (!i_rst_n) begin
           valid_r[i] <= 1'b0;
           exec_r[i] <= 1'b0;
-          state_r[i] <= ENTRY_ISSUE;
           st_wait_r[i] <= 1'b0;
         end else begin
           valid_r[i] <= valid_nxt[i];
           exec_r[i] <= exec_nxt[i];
-          state_r[i] <= state_nxt[i];
           st_wait_r[i] <= st_wait_nxt[i];
         end
       end
 
       always_ff @(posedge i_clk) begin
-        info_r[i] <= info_nxt[i];
         stq_ptr_r[i] <= stq_ptr_nxt[i];
         va_r[i] <= va_nxt[i];
         dw_r[i] <= dw_nxt[i];
-        st_wait_idx_r[i] <= st_wait_idx_nxt[i];
-        at_index_r[i] <= at_index_nxt[i];
-        at_tag_r[i] <= at_tag_nxt[i];
-        at_info_r[i] <= at_info_nxt[i];
         pred_wrong_r[i] <= pred_wrong_nxt[i];
         from_stq_r[i] <= from_stq_nxt[i];
       end
     end else begin : g_empty
       assign valid_r[i] = 1'b0;
       assign exec_r[i] = 1'b0;
-      assign state_r[i] = ENTRY_ISSUE;
       assign st_wait_r[i] = 1'b0;
-      assign info_r[i] = '0;
       assign stq_ptr_r[i] = '0;
       assign va_r[i] = '0;
       assign dw_r[i] = '0;
-      assign st_wait_idx_r[i] = '0;
-      assign at_index_r[i] = '0;
-      assign at_tag_r[i] = '0;
-      assign at_info_r[i] = '0;
       assign pred_wrong_r[i] = 1'b0;
       assign from_stq_r[i] = 1'b0;
 
@@ -604,25 +632,40 @@ module gl_ldq
   // Entry views for the scheduler and the ordering checks. A predicted load
   // reaches ENTRY_DONE only in the LS3 cycle that checks its value, so it
   // counts as not performed until its prediction is verified.
+  for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_view
+    if (i < ENTRIES) begin : g_held
+      assign entry_state[i] = state_r[i];
+      assign entry_size[i] = info_r[i].size;
+      assign entry_rob_id[i] = info_r[i].rob_id;
+      assign st_resolved[i] = gl_mdp_pkg::set_resolved(i_st_set, st_wait_idx_r[i]);
+      assign o_at_key[i] = pc_key(at_index_r[i], at_tag_r[i]);
+    end else begin : g_empty
+      assign entry_state[i] = ENTRY_ISSUE;
+      assign entry_size[i] = SIZE_B;
+      assign entry_rob_id[i] = '0;
+      assign st_resolved[i] = 1'b0;
+      assign o_at_key[i] = '0;
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
-      performed[i] = state_r[i] == ENTRY_DONE;
-      entry_size[i] = info_r[i].size;
-      entry_rob_id[i] = info_r[i].rob_id;
-      entry_mask[i] = size_mask(info_r[i].size, va_r[i][DW_OFFSET_WIDTH-1:0]);
+      performed[i]  = entry_state[i] == ENTRY_DONE;
+      entry_mask[i] = size_mask(entry_size[i], va_r[i][DW_OFFSET_WIDTH-1:0]);
     end
   end
 
   // Predictor keys and the demand fill
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      ls2_demand_fill[p] = at_info_r[ls2_r[p].idx].confident &&
-          at_info_r[ls2_r[p].idx].stride_zero && !at_info_r[ls2_r[p].idx].vt_hit;
+      logic [ENTRY_IDX_WIDTH-1:0] slot;
+      slot = held_slot(ls2_r[p].idx);
+      ls2_demand_fill[p] = at_info_r[slot].confident && at_info_r[slot].stride_zero &&
+          !at_info_r[slot].vt_hit;
     end
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       o_at_key_valid[i] = AT_EN && valid_r[i];
-      o_at_key[i] = pc_key(at_index_r[i], at_tag_r[i]);
-      o_at_key_hold[i] = o_at_key_valid[i] && exec_r[i] && (pred_wrong_r[i] || from_stq_r[i]);
+      o_at_key_hold[i]  = o_at_key_valid[i] && exec_r[i] && (pred_wrong_r[i] || from_stq_r[i]);
     end
   end
 
@@ -637,15 +680,15 @@ module gl_ldq
       ldq_idx_t slot;
       slot = commit_slot[k];
       commit_train[k].valid = AT_EN && i_commit_valid[k] && exec_r[slot] &&
-          (info_r[slot].atomic == ATOMIC_NONE);
-      commit_train[k].index = at_index_r[slot];
-      commit_train[k].tag = at_tag_r[slot];
+          (info_r[held_slot(slot)].atomic == ATOMIC_NONE);
+      commit_train[k].index = at_index_r[held_slot(slot)];
+      commit_train[k].tag = at_tag_r[held_slot(slot)];
       commit_train[k].va = va_r[slot];
       commit_train[k].used_wrong = pred_wrong_r[slot];
       commit_train[k].from_stq = from_stq_r[slot];
-      commit_train[k].confident = at_info_r[slot].confident;
-      commit_train[k].vt_hit = at_info_r[slot].vt_hit;
-      commit_train[k].pred_right = at_info_r[slot].pred_check == addr_check(va_r[slot]);
+      commit_train[k].confident = at_info_r[held_slot(slot)].confident;
+      commit_train[k].vt_hit = at_info_r[held_slot(slot)].vt_hit;
+      commit_train[k].pred_right = at_info_r[held_slot(slot)].pred_check == addr_check(va_r[slot]);
     end
   end
 
@@ -734,16 +777,18 @@ module gl_ldq
   // Accesses at the ROB head: an atomic that has not run, or an I/O load parked
   // for the head. They finish on the head port, which marks the entry done.
   always_comb begin
+    logic [ENTRY_IDX_WIDTH-1:0] head_slot;
+    head_slot = held_slot(head_idx);
     o_head.waiting = valid_r[head_idx] &&
-        (((info_r[head_idx].atomic != ATOMIC_NONE) && (state_r[head_idx] == ENTRY_ISSUE)) ||
-         ((state_r[head_idx] == ENTRY_PARKED) && (wait_reason[head_idx] == WAIT_HEAD)));
+        (((info_r[head_slot].atomic != ATOMIC_NONE) && (state_r[head_slot] == ENTRY_ISSUE)) ||
+         ((state_r[head_slot] == ENTRY_PARKED) && (wait_reason[head_idx] == WAIT_HEAD)));
     o_head.idx = head_idx;
-    o_head.rob_id = info_r[head_idx].rob_id;
-    o_head.has_dest = info_r[head_idx].has_dest;
-    o_head.ptag = info_r[head_idx].ptag;
-    o_head.size = info_r[head_idx].size;
-    o_head.is_signed = info_r[head_idx].is_signed;
-    o_head.atomic = info_r[head_idx].atomic;
+    o_head.rob_id = info_r[head_slot].rob_id;
+    o_head.has_dest = info_r[head_slot].has_dest;
+    o_head.ptag = info_r[head_slot].ptag;
+    o_head.size = info_r[head_slot].size;
+    o_head.is_signed = info_r[head_slot].is_signed;
+    o_head.atomic = info_r[head_slot].atomic;
     o_head.va = va_r[head_idx];
     o_head.dw = dw_r[head_idx];
   end
@@ -830,7 +875,7 @@ module gl_ldq
   for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry_checks
     a_one_wait_reason :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (valid_r[i] && (state_r[i] == ENTRY_PARKED)) == (wait_reason[i] != WAIT_NONE));
+      (valid_r[i] && (entry_state[i] == ENTRY_PARKED)) == (wait_reason[i] != WAIT_NONE));
   end
 
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe_checks
@@ -839,12 +884,13 @@ module gl_ldq
     logic ls2_entry_in_pipe;
     logic ls3_entry_in_pipe;
     assign ls0_entry_waiting = valid_r[i_ls0_ldq_idx[p]] &&
-        ((state_r[i_ls0_ldq_idx[p]] == ENTRY_ISSUE) || (state_r[i_ls0_ldq_idx[p]] == ENTRY_PARKED));
-    assign ls1_entry_in_pipe = valid_r[ls1_r[p].idx] && (state_r[ls1_r[p].idx] == ENTRY_PIPE) &&
+        ((entry_state[i_ls0_ldq_idx[p]] == ENTRY_ISSUE) ||
+         (entry_state[i_ls0_ldq_idx[p]] == ENTRY_PARKED));
+    assign ls1_entry_in_pipe = valid_r[ls1_r[p].idx] && (entry_state[ls1_r[p].idx] == ENTRY_PIPE) &&
         (wait_reason[ls1_r[p].idx] == WAIT_NONE);
-    assign ls2_entry_in_pipe = valid_r[ls2_r[p].idx] && (state_r[ls2_r[p].idx] == ENTRY_PIPE) &&
+    assign ls2_entry_in_pipe = valid_r[ls2_r[p].idx] && (entry_state[ls2_r[p].idx] == ENTRY_PIPE) &&
         (wait_reason[ls2_r[p].idx] == WAIT_NONE);
-    assign ls3_entry_in_pipe = valid_r[ls3_idx[p]] && (state_r[ls3_idx[p]] == ENTRY_PIPE) &&
+    assign ls3_entry_in_pipe = valid_r[ls3_idx[p]] && (entry_state[ls3_idx[p]] == ENTRY_PIPE) &&
         (wait_reason[ls3_idx[p]] == WAIT_NONE);
 
     a_ls0_for_waiting_entry :
@@ -869,7 +915,7 @@ module gl_ldq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid[p] |-> ls3_entry_in_pipe);
     a_cmpl_for_valid_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmpl_valid[p] |-> ls3_entry_in_pipe && (info_r[ls3_idx[p]].rob_id == o_cmpl_rob_id[p]));
+      o_cmpl_valid[p] |-> ls3_entry_in_pipe && (entry_rob_id[ls3_idx[p]] == o_cmpl_rob_id[p]));
   end
 `endif
 

@@ -1,14 +1,15 @@
-// Load queue: 64 entries in program order between a head and a tail pointer.
-// Each entry follows its load from dispatch through the load pipe, parks with
-// one wait reason when LS3 cannot finish it, and is replayed by the LSU itself
-// until it completes. LS3 merges, aligns and writes back the data and checks a
-// used prediction, LS4 parks a miss with the allocator's outcome, and the
-// ordering checks ask the core for flushes.
+// Load queue: loads in program order between a head and a tail pointer. Each
+// entry follows its load from dispatch through the load pipe, parks with one
+// wait reason when LS3 cannot finish it, and is replayed by the queue until it
+// completes. LS3 checks a used prediction against the data, and the ordering
+// checks ask the core for a flush when a load took its data too early.
 module gl_ldq
   import gl_pkg::*;
   import gl_ldq_pkg::*;
   import gl_at_pkg::*;
-(
+#(
+    parameter int ENTRIES = LDQ_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -100,7 +101,8 @@ module gl_ldq
     input logic i_head_done_valid,
     input logic [LDQ_IDX_WIDTH-1:0] i_head_done_idx,
     output logic [LD_PIPES-1:0] o_wb_slot_busy,
-    // Address table: lookup info at dispatch, keys, training, value-table fill
+
+    // Predictor keys, training and value-table fill
     input at_lookup_info_t i_disp_at[DEC_LOADS],
     output logic [LDQ_DEPTH-1:0] o_at_key_valid,
     output pc_key_t o_at_key[LDQ_DEPTH],
@@ -111,26 +113,38 @@ module gl_ldq
     output logic o_empty
 );
 
-  // Queue pointers
-  ldq_ptr_t head_r;
-  ldq_ptr_t tail_r;
-  ldq_ptr_t head_nxt;
-  ldq_ptr_t tail_nxt;
-  logic [LDQ_IDX_WIDTH:0] count_nxt;
+  localparam int ENTRY_IDX_WIDTH = $clog2(ENTRIES);
+  localparam int PTR_WIDTH = ENTRY_IDX_WIDTH + 1;
+  localparam logic [LDQ_DEPTH-1:0] HELD = held_entries(ENTRIES);
+
+  // Smallest size, two dispatch groups
+  localparam int MIN_ENTRIES = 2 * DEC_LOADS;
+
+  // Queue pointers, with the wrap bit above the slot
+  logic [PTR_WIDTH-1:0] head_r;
+  logic [PTR_WIDTH-1:0] tail_r;
+  logic [PTR_WIDTH-1:0] head_nxt;
+  logic [PTR_WIDTH-1:0] tail_nxt;
+  logic [PTR_WIDTH-1:0] count_nxt;
+  ldq_idx_t head_idx;
   logic disp_ready_r;
   logic [DEC_LOADS-1:0] disp_fire;
   ldq_idx_t disp_slot[DEC_LOADS];
-  logic [LDQ_IDX_WIDTH:0] disp_count;
-  logic [LDQ_IDX_WIDTH:0] commit_count;
+  ldq_idx_t commit_slot[LD_PIPES];
+  logic [PTR_WIDTH-1:0] disp_count;
+  logic [PTR_WIDTH-1:0] commit_count;
 
   // Entries
   logic [LDQ_DEPTH-1:0] valid_r;
-  entry_state_e state_r[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] valid_nxt;
   logic [LDQ_DEPTH-1:0] exec_r;
-  ldq_info_t info_r[LDQ_DEPTH];
+  logic [LDQ_DEPTH-1:0] exec_nxt;
   stq_ptr_t stq_ptr_r[LDQ_DEPTH];
+  stq_ptr_t stq_ptr_nxt[LDQ_DEPTH];
   vaddr_t va_r[LDQ_DEPTH];
+  vaddr_t va_nxt[LDQ_DEPTH];
   dw_addr_t dw_r[LDQ_DEPTH];
+  dw_addr_t dw_nxt[LDQ_DEPTH];
 
   logic [LDQ_DEPTH-1:0] squash;
   logic [LDQ_DEPTH-1:0] commit_free;
@@ -143,6 +157,11 @@ module gl_ldq
   wait_reason_e wait_reason[LDQ_DEPTH];
   logic [LDQ_DEPTH-1:0] wait_fault;
 
+  // Store-set dependences
+  logic [LDQ_DEPTH-1:0] st_wait_r;
+  logic [LDQ_DEPTH-1:0] st_wait_nxt;
+  logic [LDQ_DEPTH-1:0] st_resolved;
+
   // Pipe ops
   logic [LD_PIPES-1:0] ls0_take;
   ldq_op_t ls1_nxt[LD_PIPES];
@@ -153,6 +172,7 @@ module gl_ldq
   logic [LD_PIPES-1:0] ls2_live;
   logic [LD_PIPES-1:0] ls2_translated;
   logic [LD_PIPES-1:0] ls2_stale;
+  logic [LD_PIPES-1:0] ls2_st_wait;
   dw_addr_t ls2_dw[LD_PIPES];
   byte_mask_t ls2_mask[LD_PIPES];
   stq_ptr_t ls2_stq_ptr[LD_PIPES];
@@ -171,31 +191,63 @@ module gl_ldq
   logic line_prev_valid;
   line_addr_t line_prev_line;
 
+  // LS4 results
+  logic [LD_PIPES-1:0] ls4_park;
+  ldq_idx_t ls4_idx[LD_PIPES];
+  wait_reason_e ls4_park_reason[LD_PIPES];
+  wait_id_t ls4_park_id[LD_PIPES];
+
   // Predictor fields
-  at_index_t at_index_r[LDQ_DEPTH];
-  at_tag_t at_tag_r[LDQ_DEPTH];
-  at_lookup_info_t at_info_r[LDQ_DEPTH];
   logic [LDQ_DEPTH-1:0] pred_wrong_r;
+  logic [LDQ_DEPTH-1:0] pred_wrong_nxt;
   logic [LDQ_DEPTH-1:0] from_stq_r;
+  logic [LDQ_DEPTH-1:0] from_stq_nxt;
   logic [LD_PIPES-1:0] ls2_demand_fill;
   logic [LD_PIPES-1:0] ls3_from_stq;
   vt_fill_t ls3_vt_fill[LD_PIPES];
 
+  // Entry fields written only by index, which synthesis maps as memories with
+  // binary read trees. They have one word per held slot and are read by slot
+  // or through the views below.
+  entry_state_e state_r[ENTRIES];
+  ldq_info_t info_r[ENTRIES];
+  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[ENTRIES];
+  at_index_t at_index_r[ENTRIES];
+  at_tag_t at_tag_r[ENTRIES];
+  at_lookup_info_t at_info_r[ENTRIES];
+  entry_state_e entry_state[LDQ_DEPTH];
+  logic head_done;
+
+  // Array slot of an index. The bits above it are zero for every held slot.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ENTRY_IDX_WIDTH-1:0] held_slot(input ldq_idx_t idx);
+    return idx[ENTRY_IDX_WIDTH-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Flush squash of younger entries
   always_comb begin
     for (int i = 0; i < LDQ_DEPTH; i++) begin
-      squash[i] = valid_r[i] && flush_hits(i_flush_valid, i_flush_rob_id, i_flush_inclusive,
-                                           i_rob_head, info_r[i].rob_id);
+      squash[i] = valid_r[i] &&
+          flush_hits(i_flush_valid, i_flush_rob_id, i_flush_inclusive, i_rob_head, entry_rob_id[i]);
     end
   end
 
-  assign first_squashed = pick_oldest(squash, head_r.idx);
+  assign head_idx = ldq_idx_t'(head_r[ENTRY_IDX_WIDTH-1:0]);
+  assign first_squashed = pick_oldest(squash, head_idx);
 
-  // Dispatch
+  // Dispatch and commit slots, counted on the ring of held entries
   always_comb begin
     for (int k = 0; k < DEC_LOADS; k++) begin
+      logic [ENTRY_IDX_WIDTH-1:0] slot;
+      slot = tail_r[ENTRY_IDX_WIDTH-1:0] + ENTRY_IDX_WIDTH'(k);
       disp_fire[k] = i_disp_valid[k] && disp_ready_r && !i_flush_valid;
-      disp_slot[k] = tail_r.idx + ldq_idx_t'(k);
+      disp_slot[k] = ldq_idx_t'(slot);
+    end
+    for (int k = 0; k < LD_PIPES; k++) begin
+      logic [ENTRY_IDX_WIDTH-1:0] slot;
+      slot = head_r[ENTRY_IDX_WIDTH-1:0] + ENTRY_IDX_WIDTH'(k);
+      commit_slot[k] = ldq_idx_t'(slot);
     end
   end
 
@@ -203,32 +255,30 @@ module gl_ldq
   assign o_disp_ready = disp_ready_r && i_rst_n;
   assign o_disp_idx   = disp_slot;
 
-  // Commit
   always_comb begin
     commit_free = '0;
     for (int k = 0; k < LD_PIPES; k++) begin
-      ldq_idx_t slot;
-      slot = head_r.idx + ldq_idx_t'(k);
       if (i_commit_valid[k]) begin
-        commit_free[slot] = 1'b1;
+        commit_free[commit_slot[k]] = 1'b1;
       end
     end
   end
 
-  // Pointers; a flush moves the tail back to the first squashed slot
+  // Pointers, the tail moved back by a flush
   always_comb begin
     disp_count   = '0;
     commit_count = '0;
     for (int k = 0; k < DEC_LOADS; k++) begin
-      disp_count = disp_count + (LDQ_IDX_WIDTH + 1)'(disp_fire[k]);
+      disp_count = disp_count + PTR_WIDTH'(disp_fire[k]);
     end
     for (int k = 0; k < LD_PIPES; k++) begin
-      commit_count = commit_count + (LDQ_IDX_WIDTH + 1)'(i_commit_valid[k]);
+      commit_count = commit_count + PTR_WIDTH'(i_commit_valid[k]);
     end
     head_nxt = head_r + commit_count;
     if (first_squashed.found) begin
-      tail_nxt.idx  = first_squashed.idx;
-      tail_nxt.wrap = (first_squashed.idx >= head_r.idx) ? head_r.wrap : !head_r.wrap;
+      tail_nxt[ENTRY_IDX_WIDTH-1:0] = first_squashed.idx[ENTRY_IDX_WIDTH-1:0];
+      tail_nxt[ENTRY_IDX_WIDTH] = (first_squashed.idx >= head_idx) ?
+          head_r[ENTRY_IDX_WIDTH] : !head_r[ENTRY_IDX_WIDTH];
     end else begin
       tail_nxt = tail_r + disp_count;
     end
@@ -243,7 +293,7 @@ module gl_ldq
     end else begin
       head_r <= head_nxt;
       tail_r <= tail_nxt;
-      disp_ready_r <= count_nxt <= (LDQ_IDX_WIDTH + 1)'(LDQ_DEPTH - DEC_LOADS);
+      disp_ready_r <= count_nxt <= PTR_WIDTH'(ENTRIES - DEC_LOADS);
     end
   end
 
@@ -256,11 +306,11 @@ module gl_ldq
       ldq_idx_t idx;
       idx = i_ls0_ldq_idx[p];
       ls0_take[p] = i_ls0_valid[p] && !i_ls0_prefetch[p] && valid_r[idx] && !squash[idx] &&
-          ((state_r[idx] == ENTRY_ISSUE) || (state_r[idx] == ENTRY_PARKED));
+          ((state_r[held_slot(idx)] == ENTRY_ISSUE) || (state_r[held_slot(idx)] == ENTRY_PARKED));
       ls1_nxt[p].valid = ls0_take[p];
       ls1_nxt[p].killed = 1'b0;
-      ls1_nxt[p].woke = ls0_take[p] && info_r[idx].has_dest && !wait_fault[idx] &&
-          (info_r[idx].atomic == ATOMIC_NONE);
+      ls1_nxt[p].woke = ls0_take[p] && info_r[held_slot(idx)].has_dest && !wait_fault[idx] &&
+          (info_r[held_slot(idx)].atomic == ATOMIC_NONE);
       ls1_nxt[p].fault = wait_fault[idx];
       ls1_nxt[p].idx = idx;
       ls1_nxt[p].stq_ptr = stq_ptr_r[idx];
@@ -268,7 +318,7 @@ module gl_ldq
         leave[idx] = 1'b1;
       end
     end
-    if (i_head_done_valid) begin
+    if (head_done) begin
       leave[i_head_done_idx] = 1'b1;
     end
   end
@@ -291,7 +341,7 @@ module gl_ldq
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      ls1_ptag_r[p] <= info_r[i_ls0_ldq_idx[p]].ptag;
+      ls1_ptag_r[p] <= info_r[held_slot(i_ls0_ldq_idx[p])].ptag;
     end
   end
 
@@ -306,42 +356,6 @@ module gl_ldq
       ls2_dw[p] = i_ls2[p].pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
       ls2_mask[p] = size_mask(i_ls2[p].size, i_ls2[p].va[DW_OFFSET_WIDTH-1:0]);
       ls2_stq_ptr[p] = ls2_r[p].stq_ptr;
-    end
-  end
-
-  // Store-set dependences, set at dispatch and cleared when the named store is
-  // set-resolved. Atomics wait at the ROB head instead.
-  logic [LDQ_DEPTH-1:0] st_wait_r;
-  logic [STQ_IDX_WIDTH-1:0] st_wait_idx_r[LDQ_DEPTH];
-  logic [LD_PIPES-1:0] ls2_st_wait;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      st_wait_r <= '0;
-    end else begin
-      for (int i = 0; i < LDQ_DEPTH; i++) begin
-        if (gl_mdp_pkg::set_resolved(i_st_set, st_wait_idx_r[i])) begin
-          st_wait_r[i] <= 1'b0;
-        end
-      end
-      for (int k = 0; k < DEC_LOADS; k++) begin
-        if (disp_fire[k]) begin
-          st_wait_r[disp_slot[k]] <= i_disp_st_wait[k] && (i_disp[k].atomic == ATOMIC_NONE);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < DEC_LOADS; k++) begin
-      if (disp_fire[k]) begin
-        st_wait_idx_r[disp_slot[k]] <= i_disp_st_wait_idx[k];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < LD_PIPES; p++) begin
       ls2_st_wait[p] = st_wait_r[ls2_r[p].idx];
     end
   end
@@ -359,9 +373,9 @@ module gl_ldq
         .i_ls2_idx(ls2_r[p].idx),
         .i_ls2(i_ls2[p]),
         .i_ls2_va_high(i_ls2_va_high[p]),
-        .i_ls2_info(info_r[ls2_r[p].idx]),
+        .i_ls2_info(info_r[held_slot(ls2_r[p].idx)]),
         .i_ls2_st_wait(ls2_st_wait[p]),
-        .i_ls2_st_wait_idx(st_wait_idx_r[ls2_r[p].idx]),
+        .i_ls2_st_wait_idx(st_wait_idx_r[held_slot(ls2_r[p].idx)]),
         .i_ls2_demand_fill(ls2_demand_fill[p]),
         .i_dc(i_dc_ls3[p]),
         .i_stq_fwd(i_stq_fwd[p]),
@@ -400,11 +414,6 @@ module gl_ldq
   end
 
   // LS4: misses park with the allocator's outcome
-  logic [LD_PIPES-1:0] ls4_park;
-  ldq_idx_t ls4_idx[LD_PIPES];
-  wait_reason_e ls4_park_reason[LD_PIPES];
-  wait_id_t ls4_park_id[LD_PIPES];
-
   gl_ldq_ls4 u_ls4 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -438,45 +447,85 @@ module gl_ldq
     end
   end
 
-  // Entry state
+  // Entry state. The head port names the head slot, and a slot from ENTRIES up
+  // is ignored so that it cannot alias a held one.
+  assign head_done = i_head_done_valid && HELD[i_head_done_idx];
+
+  always_comb begin
+    valid_nxt = valid_r;
+    exec_nxt  = exec_r;
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        valid_nxt[disp_slot[k]] = 1'b1;
+        exec_nxt[disp_slot[k]]  = 1'b0;
+      end
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ls3_done[p]) begin
+        exec_nxt[ls3_idx[p]] = ls3_exec[p];
+      end
+    end
+    if (head_done) begin
+      exec_nxt[i_head_done_idx] = 1'b0;
+    end
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      if (squash[i] || commit_free[i]) begin
+        valid_nxt[i] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-      exec_r  <= '0;
-      for (int i = 0; i < LDQ_DEPTH; i++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
         state_r[i] <= ENTRY_ISSUE;
       end
     end else begin
       for (int k = 0; k < DEC_LOADS; k++) begin
         if (disp_fire[k]) begin
-          valid_r[disp_slot[k]] <= 1'b1;
-          exec_r[disp_slot[k]]  <= 1'b0;
-          state_r[disp_slot[k]] <= ENTRY_ISSUE;
+          state_r[held_slot(disp_slot[k])] <= ENTRY_ISSUE;
         end
       end
       for (int p = 0; p < LD_PIPES; p++) begin
         if (ls0_take[p]) begin
-          state_r[i_ls0_ldq_idx[p]] <= ENTRY_PIPE;
+          state_r[held_slot(i_ls0_ldq_idx[p])] <= ENTRY_PIPE;
         end
         if (ls3_done[p]) begin
-          state_r[ls3_idx[p]] <= ENTRY_DONE;
-          exec_r[ls3_idx[p]]  <= ls3_exec[p];
+          state_r[held_slot(ls3_idx[p])] <= ENTRY_DONE;
         end
         if (ls3_park[p]) begin
-          state_r[ls3_idx[p]] <= ENTRY_PARKED;
+          state_r[held_slot(ls3_idx[p])] <= ENTRY_PARKED;
         end
         if (ls4_park[p]) begin
-          state_r[ls4_idx[p]] <= ENTRY_PARKED;
+          state_r[held_slot(ls4_idx[p])] <= ENTRY_PARKED;
         end
       end
-      if (i_head_done_valid) begin
-        state_r[i_head_done_idx] <= ENTRY_DONE;
-        exec_r[i_head_done_idx]  <= 1'b0;
+      if (head_done) begin
+        state_r[held_slot(i_head_done_idx)] <= ENTRY_DONE;
       end
-      for (int i = 0; i < LDQ_DEPTH; i++) begin
-        if (squash[i] || commit_free[i]) begin
-          valid_r[i] <= 1'b0;
-        end
+    end
+  end
+
+  // Store-set dependences, set at dispatch and cleared when the named store is
+  // set-resolved. Atomics wait at the ROB head instead.
+  always_comb begin
+    st_wait_nxt = st_wait_r;
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      if (st_resolved[i]) begin
+        st_wait_nxt[i] = 1'b0;
+      end
+    end
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        st_wait_nxt[disp_slot[k]] = i_disp_st_wait[k] && (i_disp[k].atomic == ATOMIC_NONE);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        st_wait_idx_r[held_slot(disp_slot[k])] <= i_disp_st_wait_idx[k];
       end
     end
   end
@@ -485,36 +534,34 @@ module gl_ldq
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < DEC_LOADS; k++) begin
       if (disp_fire[k]) begin
-        info_r[disp_slot[k]].rob_id <= i_disp[k].rob_id;
-        info_r[disp_slot[k]].has_dest <= i_disp[k].has_dest;
-        info_r[disp_slot[k]].ptag <= i_disp[k].ptag;
-        info_r[disp_slot[k]].size <= i_disp[k].size;
-        info_r[disp_slot[k]].is_signed <= i_disp[k].is_signed;
-        info_r[disp_slot[k]].atomic <= i_disp[k].atomic;
-        info_r[disp_slot[k]].pred_used <= i_disp[k].pred_used;
-        info_r[disp_slot[k]].pred_value <= i_disp[k].pred_value;
-        stq_ptr_r[disp_slot[k]] <= i_disp_stq_ptr[k];
-      end
-    end
-    for (int p = 0; p < LD_PIPES; p++) begin
-      if (ls3_live[p]) begin
-        va_r[ls3_idx[p]] <= ls3_va[p];
-      end
-      if (ls3_done[p] || (ls3_park[p] && (ls3_park_reason[p] == WAIT_HEAD))) begin
-        dw_r[ls3_idx[p]] <= ls3_dw[p];
+        info_r[held_slot(disp_slot[k])].rob_id <= i_disp[k].rob_id;
+        info_r[held_slot(disp_slot[k])].has_dest <= i_disp[k].has_dest;
+        info_r[held_slot(disp_slot[k])].ptag <= i_disp[k].ptag;
+        info_r[held_slot(disp_slot[k])].size <= i_disp[k].size;
+        info_r[held_slot(disp_slot[k])].is_signed <= i_disp[k].is_signed;
+        info_r[held_slot(disp_slot[k])].atomic <= i_disp[k].atomic;
+        info_r[held_slot(disp_slot[k])].pred_used <= i_disp[k].pred_used;
+        info_r[held_slot(disp_slot[k])].pred_value <= i_disp[k].pred_value;
       end
     end
   end
 
-  // Entry views for the scheduler and the ordering checks. A predicted load
-  // reaches ENTRY_DONE only in the LS3 cycle that checks its value, so it
-  // counts as not performed until its prediction is verified.
   always_comb begin
-    for (int i = 0; i < LDQ_DEPTH; i++) begin
-      performed[i] = state_r[i] == ENTRY_DONE;
-      entry_size[i] = info_r[i].size;
-      entry_rob_id[i] = info_r[i].rob_id;
-      entry_mask[i] = size_mask(info_r[i].size, va_r[i][DW_OFFSET_WIDTH-1:0]);
+    stq_ptr_nxt = stq_ptr_r;
+    va_nxt = va_r;
+    dw_nxt = dw_r;
+    for (int k = 0; k < DEC_LOADS; k++) begin
+      if (disp_fire[k]) begin
+        stq_ptr_nxt[disp_slot[k]] = i_disp_stq_ptr[k];
+      end
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (ls3_live[p]) begin
+        va_nxt[ls3_idx[p]] = ls3_va[p];
+      end
+      if (ls3_done[p] || (ls3_park[p] && (ls3_park_reason[p] == WAIT_HEAD))) begin
+        dw_nxt[ls3_idx[p]] = ls3_dw[p];
+      end
     end
   end
 
@@ -522,51 +569,126 @@ module gl_ldq
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < DEC_LOADS; k++) begin
       if (disp_fire[k]) begin
-        at_index_r[disp_slot[k]] <= at_index(i_disp[k].pc);
-        at_tag_r[disp_slot[k]]   <= at_tag(i_disp[k].pc);
-        at_info_r[disp_slot[k]]  <= i_disp_at[k];
-      end
-    end
-    for (int p = 0; p < LD_PIPES; p++) begin
-      if (ls3_done[p]) begin
-        pred_wrong_r[ls3_idx[p]] <= o_cmpl_flush_younger[p];
-        from_stq_r[ls3_idx[p]]   <= ls3_from_stq[p];
+        at_index_r[held_slot(disp_slot[k])] <= at_index(i_disp[k].pc);
+        at_tag_r[held_slot(disp_slot[k])]   <= at_tag(i_disp[k].pc);
+        at_info_r[held_slot(disp_slot[k])]  <= i_disp_at[k];
       end
     end
   end
 
   always_comb begin
+    pred_wrong_nxt = pred_wrong_r;
+    from_stq_nxt   = from_stq_r;
     for (int p = 0; p < LD_PIPES; p++) begin
-      ls2_demand_fill[p] = at_info_r[ls2_r[p].idx].confident &&
-          at_info_r[ls2_r[p].idx].stride_zero && !at_info_r[ls2_r[p].idx].vt_hit;
+      if (ls3_done[p]) begin
+        pred_wrong_nxt[ls3_idx[p]] = o_cmpl_flush_younger[p];
+        from_stq_nxt[ls3_idx[p]]   = ls3_from_stq[p];
+      end
+    end
+  end
+
+  // Entry flops. Slots from ENTRIES up hold nothing and read as empty, so a
+  // reduced size keeps the ports and the package types.
+  for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry
+    if (i < ENTRIES) begin : g_held
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          valid_r[i] <= 1'b0;
+          exec_r[i] <= 1'b0;
+          st_wait_r[i] <= 1'b0;
+        end else begin
+          valid_r[i] <= valid_nxt[i];
+          exec_r[i] <= exec_nxt[i];
+          st_wait_r[i] <= st_wait_nxt[i];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        stq_ptr_r[i] <= stq_ptr_nxt[i];
+        va_r[i] <= va_nxt[i];
+        dw_r[i] <= dw_nxt[i];
+        pred_wrong_r[i] <= pred_wrong_nxt[i];
+        from_stq_r[i] <= from_stq_nxt[i];
+      end
+    end else begin : g_empty
+      assign valid_r[i] = 1'b0;
+      assign exec_r[i] = 1'b0;
+      assign st_wait_r[i] = 1'b0;
+      assign stq_ptr_r[i] = '0;
+      assign va_r[i] = '0;
+      assign dw_r[i] = '0;
+      assign pred_wrong_r[i] = 1'b0;
+      assign from_stq_r[i] = 1'b0;
+
+      // Next state of a slot without flops goes nowhere
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_next;
+      assign unused_next = ^{valid_nxt[i], exec_nxt[i], st_wait_nxt[i], pred_wrong_nxt[i],
+                             from_stq_nxt[i]};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  end
+
+  // Entry views for the scheduler and the ordering checks. A predicted load
+  // reaches ENTRY_DONE only in the LS3 cycle that checks its value, so it
+  // counts as not performed until its prediction is verified.
+  for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_view
+    if (i < ENTRIES) begin : g_held
+      assign entry_state[i] = state_r[i];
+      assign entry_size[i] = info_r[i].size;
+      assign entry_rob_id[i] = info_r[i].rob_id;
+      assign st_resolved[i] = gl_mdp_pkg::set_resolved(i_st_set, st_wait_idx_r[i]);
+      assign o_at_key[i] = pc_key(at_index_r[i], at_tag_r[i]);
+    end else begin : g_empty
+      assign entry_state[i] = ENTRY_ISSUE;
+      assign entry_size[i] = SIZE_B;
+      assign entry_rob_id[i] = '0;
+      assign st_resolved[i] = 1'b0;
+      assign o_at_key[i] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LDQ_DEPTH; i++) begin
+      performed[i]  = entry_state[i] == ENTRY_DONE;
+      entry_mask[i] = size_mask(entry_size[i], va_r[i][DW_OFFSET_WIDTH-1:0]);
+    end
+  end
+
+  // Predictor keys and the demand fill
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      logic [ENTRY_IDX_WIDTH-1:0] slot;
+      slot = held_slot(ls2_r[p].idx);
+      ls2_demand_fill[p] = at_info_r[slot].confident && at_info_r[slot].stride_zero &&
+          !at_info_r[slot].vt_hit;
     end
     for (int i = 0; i < LDQ_DEPTH; i++) begin
       o_at_key_valid[i] = AT_EN && valid_r[i];
-      o_at_key[i] = pc_key(at_index_r[i], at_tag_r[i]);
-      o_at_key_hold[i] = o_at_key_valid[i] && exec_r[i] && (pred_wrong_r[i] || from_stq_r[i]);
+      o_at_key_hold[i]  = o_at_key_valid[i] && exec_r[i] && (pred_wrong_r[i] || from_stq_r[i]);
     end
   end
 
   // One demand fill per cycle, pipe 0 first
   assign o_vt_fill = ls3_vt_fill[0].valid ? ls3_vt_fill[0] : ls3_vt_fill[1];
 
-  // Training records of the committed loads; atomics never train
+  // Training records of committed loads, none for atomics
   at_train_t commit_train[LD_PIPES];
 
   always_comb begin
     for (int k = 0; k < LD_PIPES; k++) begin
       ldq_idx_t slot;
-      slot = head_r.idx + ldq_idx_t'(k);
+      slot = commit_slot[k];
       commit_train[k].valid = AT_EN && i_commit_valid[k] && exec_r[slot] &&
-          (info_r[slot].atomic == ATOMIC_NONE);
-      commit_train[k].index = at_index_r[slot];
-      commit_train[k].tag = at_tag_r[slot];
+          (info_r[held_slot(slot)].atomic == ATOMIC_NONE);
+      commit_train[k].index = at_index_r[held_slot(slot)];
+      commit_train[k].tag = at_tag_r[held_slot(slot)];
       commit_train[k].va = va_r[slot];
       commit_train[k].used_wrong = pred_wrong_r[slot];
       commit_train[k].from_stq = from_stq_r[slot];
-      commit_train[k].confident = at_info_r[slot].confident;
-      commit_train[k].vt_hit = at_info_r[slot].vt_hit;
-      commit_train[k].pred_right = at_info_r[slot].pred_check == addr_check(va_r[slot]);
+      commit_train[k].confident = at_info_r[held_slot(slot)].confident;
+      commit_train[k].vt_hit = at_info_r[held_slot(slot)].vt_hit;
+      commit_train[k].pred_right = at_info_r[held_slot(slot)].pred_check == addr_check(va_r[slot]);
     end
   end
 
@@ -583,7 +705,9 @@ module gl_ldq
     end
   end
 
-  gl_ldq_replay u_replay (
+  gl_ldq_replay #(
+      .ENTRIES(ENTRIES)
+  ) u_replay (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_park_valid(park_valid),
@@ -605,7 +729,7 @@ module gl_ldq
       .i_st_addr_ready(~st_wait_r),
       .o_reason(wait_reason),
       .o_fault(wait_fault),
-      .i_head(head_r.idx),
+      .i_head(head_idx),
       .i_va(va_r),
       .i_size(entry_size),
       .o_replay_valid(o_replay_valid),
@@ -616,7 +740,9 @@ module gl_ldq
       .o_replay_from_fill(o_replay_from_fill)
   );
 
-  gl_ldq_order u_order (
+  gl_ldq_order #(
+      .ENTRIES(ENTRIES)
+  ) u_order (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_st_search(i_st_search),
@@ -631,7 +757,7 @@ module gl_ldq
       .i_ls2_stq_ptr(ls2_stq_ptr),
       .o_ls2_stale(ls2_stale),
       .i_ls3_idx(ls3_idx),
-      .i_head(head_r.idx),
+      .i_head(head_idx),
       .i_valid(valid_r),
       .i_performed(performed),
       .i_exec(exec_r),
@@ -651,20 +777,20 @@ module gl_ldq
   // Accesses at the ROB head: an atomic that has not run, or an I/O load parked
   // for the head. They finish on the head port, which marks the entry done.
   always_comb begin
-    ldq_idx_t idx;
-    idx = head_r.idx;
-    o_head.waiting = valid_r[idx] &&
-        (((info_r[idx].atomic != ATOMIC_NONE) && (state_r[idx] == ENTRY_ISSUE)) ||
-         ((state_r[idx] == ENTRY_PARKED) && (wait_reason[idx] == WAIT_HEAD)));
-    o_head.idx = idx;
-    o_head.rob_id = info_r[idx].rob_id;
-    o_head.has_dest = info_r[idx].has_dest;
-    o_head.ptag = info_r[idx].ptag;
-    o_head.size = info_r[idx].size;
-    o_head.is_signed = info_r[idx].is_signed;
-    o_head.atomic = info_r[idx].atomic;
-    o_head.va = va_r[idx];
-    o_head.dw = dw_r[idx];
+    logic [ENTRY_IDX_WIDTH-1:0] head_slot;
+    head_slot = held_slot(head_idx);
+    o_head.waiting = valid_r[head_idx] &&
+        (((info_r[head_slot].atomic != ATOMIC_NONE) && (state_r[head_slot] == ENTRY_ISSUE)) ||
+         ((state_r[head_slot] == ENTRY_PARKED) && (wait_reason[head_idx] == WAIT_HEAD)));
+    o_head.idx = head_idx;
+    o_head.rob_id = info_r[head_slot].rob_id;
+    o_head.has_dest = info_r[head_slot].has_dest;
+    o_head.ptag = info_r[head_slot].ptag;
+    o_head.size = info_r[head_slot].size;
+    o_head.is_signed = info_r[head_slot].is_signed;
+    o_head.atomic = info_r[head_slot].atomic;
+    o_head.va = va_r[head_idx];
+    o_head.dw = dw_r[head_idx];
   end
 
   // A pipe whose LS3 has no wakeup to resolve can carry the head's writeback
@@ -690,25 +816,30 @@ module gl_ldq
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-`ifndef SYNTHESIS
+  // Size checks
   if (LDQ_DEPTH != (1 << LDQ_IDX_WIDTH)) begin : g_depth_check
-    $error("gl_ldq: pointer arithmetic needs a power-of-two depth");
+    $error("gl_ldq: LDQ_DEPTH must be 2 ** LDQ_IDX_WIDTH");
+  end
+  if ((ENTRIES < MIN_ENTRIES) || (ENTRIES > LDQ_DEPTH) || (ENTRIES != (1 << ENTRY_IDX_WIDTH)))
+  begin : g_entries_check
+    $error("gl_ldq: ENTRIES must be a power of two from 2 * DEC_LOADS to LDQ_DEPTH");
   end
 
-  logic [LDQ_IDX_WIDTH:0] count;
-  logic [  LDQ_DEPTH-1:0] in_range;
+`ifndef SYNTHESIS
+  logic [PTR_WIDTH-1:0] count;
+  logic [LDQ_DEPTH-1:0] in_range;
   always_comb begin
     count = tail_r - head_r;
-    for (int i = 0; i < LDQ_DEPTH; i++) begin
-      ldq_idx_t age;
-      age = ldq_idx_t'(i) - head_r.idx;
+    in_range = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic [ENTRY_IDX_WIDTH-1:0] age;
+      age = ENTRY_IDX_WIDTH'(i) - head_r[ENTRY_IDX_WIDTH-1:0];
       in_range[i] = {1'b0, age} < count;
     end
   end
 
   a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count <= (LDQ_IDX_WIDTH + 1)'(LDQ_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= PTR_WIDTH'(ENTRIES));
   a_valid_matches_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == in_range);
   a_disp_only_when_ready :
@@ -724,6 +855,14 @@ module gl_ldq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (commit_free & ~(valid_r & performed & ~squash)) == '0);
 
+  // Slots handed out name held entries only
+  a_slots_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    HELD[o_disp_idx[0]] && HELD[o_disp_idx[1]] && HELD[o_head.idx] &&
+      (!o_replay_valid[0] || HELD[o_replay_ldq_idx[0]]) &&
+      (!o_replay_valid[1] || HELD[o_replay_ldq_idx[1]]) &&
+      (!o_violation_valid || HELD[o_violation_ldq_idx]));
+
   // A load squashed in the search cycle is never reported, so gl_mdp's read of
   // the slot's SSIT index in the report cycle finds the load that violated
   a_violation_names_queued_load :
@@ -736,7 +875,7 @@ module gl_ldq
   for (genvar i = 0; i < LDQ_DEPTH; i++) begin : g_entry_checks
     a_one_wait_reason :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (valid_r[i] && (state_r[i] == ENTRY_PARKED)) == (wait_reason[i] != WAIT_NONE));
+      (valid_r[i] && (entry_state[i] == ENTRY_PARKED)) == (wait_reason[i] != WAIT_NONE));
   end
 
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_pipe_checks
@@ -745,12 +884,13 @@ module gl_ldq
     logic ls2_entry_in_pipe;
     logic ls3_entry_in_pipe;
     assign ls0_entry_waiting = valid_r[i_ls0_ldq_idx[p]] &&
-        ((state_r[i_ls0_ldq_idx[p]] == ENTRY_ISSUE) || (state_r[i_ls0_ldq_idx[p]] == ENTRY_PARKED));
-    assign ls1_entry_in_pipe = valid_r[ls1_r[p].idx] && (state_r[ls1_r[p].idx] == ENTRY_PIPE) &&
+        ((entry_state[i_ls0_ldq_idx[p]] == ENTRY_ISSUE) ||
+         (entry_state[i_ls0_ldq_idx[p]] == ENTRY_PARKED));
+    assign ls1_entry_in_pipe = valid_r[ls1_r[p].idx] && (entry_state[ls1_r[p].idx] == ENTRY_PIPE) &&
         (wait_reason[ls1_r[p].idx] == WAIT_NONE);
-    assign ls2_entry_in_pipe = valid_r[ls2_r[p].idx] && (state_r[ls2_r[p].idx] == ENTRY_PIPE) &&
+    assign ls2_entry_in_pipe = valid_r[ls2_r[p].idx] && (entry_state[ls2_r[p].idx] == ENTRY_PIPE) &&
         (wait_reason[ls2_r[p].idx] == WAIT_NONE);
-    assign ls3_entry_in_pipe = valid_r[ls3_idx[p]] && (state_r[ls3_idx[p]] == ENTRY_PIPE) &&
+    assign ls3_entry_in_pipe = valid_r[ls3_idx[p]] && (entry_state[ls3_idx[p]] == ENTRY_PIPE) &&
         (wait_reason[ls3_idx[p]] == WAIT_NONE);
 
     a_ls0_for_waiting_entry :
@@ -775,7 +915,7 @@ module gl_ldq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid[p] |-> ls3_entry_in_pipe);
     a_cmpl_for_valid_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmpl_valid[p] |-> ls3_entry_in_pipe && (info_r[ls3_idx[p]].rob_id == o_cmpl_rob_id[p]));
+      o_cmpl_valid[p] |-> ls3_entry_in_pipe && (entry_rob_id[ls3_idx[p]] == o_cmpl_rob_id[p]));
   end
 `endif
 

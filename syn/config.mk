@@ -97,6 +97,7 @@ ifneq ($(GL_UNIT),)
   GL_PARAMS_gl_sbuf = LINES 2
   GL_PARAMS_gl_mshr = MSHRS 2 WBB_ENTRIES 1
   GL_PARAMS_gl_dc = SETS 8
+  GL_PARAMS_gl_ldq = ENTRIES 4
   export VERILOG_TOP_PARAMS = $(GL_PARAMS_$(GL_UNIT))
 endif
-export GL_UNITS_TOO_LARGE = gl_ldq
+export GL_UNITS_TOO_LARGE =

@@ -14,8 +14,20 @@ all: lint elab test
 # Verilator -Wall and slang on every build, one job each. Waivers sit beside the code they cover
 LINT_TARGETS := $(patsubst rtl/builds/gl_lsu_%.f,lint-%,$(BUILDS))
 .PHONY: $(LINT_TARGETS)
-lint: $(LINT_TARGETS) lint-format
+lint: $(LINT_TARGETS) lint-format lint-reduced
 	@echo "lint: $(words $(BUILDS)) builds clean"
+
+# Verilator -Wall on each unit at the reduced size that make pnr lays it out at (GL_PARAMS_<unit> in
+# syn/config.mk). Alone, a unit leaves package parameters unused, so that warning is off
+REDUCED_UNITS := $(shell sed -n 's/^ *GL_PARAMS_\(gl_[a-z0-9_]*\) *=.*/\1/p' syn/config.mk)
+.PHONY: lint-reduced
+lint-reduced:
+	@for unit in $(REDUCED_UNITS); do \
+	  params=$$(sed -n "s/^ *GL_PARAMS_$$unit *= *//p" syn/config.mk | \
+	    awk '{ for (i = 1; i < NF; i += 2) printf " -G%s=%s", $$i, $$(i + 1) }'); \
+	  echo "lint $$unit$$params"; \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module $$unit $$params -f rtl/gl_lsu.f || exit 1; \
+	done; echo "lint: $(words $(REDUCED_UNITS)) units clean at their layout sizes"
 
 # Verible's formatting (column limit 100) on every RTL file
 VERIBLE_FORMAT ?= verible-verilog-format

@@ -31,6 +31,7 @@ module gl_mshr_alloc
     input logic i_own_held,
     output logic o_own_ready,
     output mshr_id_t o_own_mshr_id,
+    output logic o_own_waits,
     input logic i_own_next_valid,
     input line_addr_t i_own_next_line,
     input colour_t i_own_next_colour,
@@ -622,6 +623,7 @@ module gl_mshr_alloc
 
   // Ownership handshake
   assign o_own_ready = own_wait || own_stale_accept || (win_own && alloc_fire);
+  assign o_own_waits = own_wait;
 
   always_comb begin
     if (own_wait) begin

@@ -62,6 +62,7 @@ module gl_sbuf
     output logic o_own_error_taken,
     input logic i_own_ready,
     input mshr_id_t i_own_mshr_id,
+    input logic i_own_waits,
     output logic o_own_next_valid,
     output line_addr_t o_own_next_line,
     output colour_t o_own_next_colour,
@@ -156,6 +157,7 @@ module gl_sbuf
   sbuf_vec_t stale_r;
   dc_way_t way_r[SBUF_LINES];
   mshr_id_t mshr_r[SBUF_LINES];
+  logic [SBUF_LINES-1:0] waits_r;
   sbuf_vec_t older_r[SBUF_LINES];
   logic [AGE_WIDTH-1:0] age_r[SBUF_LINES];
   logic ready_r;
@@ -522,10 +524,12 @@ module gl_sbuf
             state_nxt[line] = DRAIN_IDLE;
           end
         end
+        // An error on a fill that another request allocated is not an ownership error, so the
+        // line asks again
         DRAIN_WAIT: begin
           if (fill_hit[line]) begin
             state_nxt[line] = DRAIN_IDLE;
-            discard[line]   = i_fill_done.error;
+            discard[line]   = i_fill_done.error && !waits_r[line];
           end
         end
         DRAIN_READY: begin
@@ -627,7 +631,8 @@ module gl_sbuf
           way_r[line] <= i_drain_lookup_rsp_way;
         end
         if (own_accept && (own_line_r == SBUF_ID_WIDTH'(line))) begin
-          mshr_r[line] <= i_own_mshr_id;
+          mshr_r[line]  <= i_own_mshr_id;
+          waits_r[line] <= i_own_waits;
         end
         if (alloc_onehot[line]) begin
           line_addr_r[line] <= stage_line;
@@ -650,6 +655,7 @@ module gl_sbuf
       assign age_r[line] = '0;
       assign way_r[line] = '0;
       assign mshr_r[line] = '0;
+      assign waits_r[line] = 1'b0;
       assign line_addr_r[line] = '0;
       assign colour_r[line] = '0;
       assign data_r[line] = '0;
@@ -877,6 +883,7 @@ module gl_sbuf
       .o_own_way(head_own_way),
       .i_own_ready(i_own_ready && !own_present),
       .i_own_mshr_id(i_own_mshr_id),
+      .i_own_waits(i_own_waits),
       .i_fill_done(i_fill_done),
       .o_own_error_taken(o_own_error_taken),
       .o_bank_valid(head_bank_valid),

@@ -39,6 +39,7 @@ module gl_sbuf_amo
     output dc_way_t o_own_way,
     input logic i_own_ready,
     input mshr_id_t i_own_mshr_id,
+    input logic i_own_waits,
     input fill_done_t i_fill_done,
     output logic o_own_error_taken,
 
@@ -278,6 +279,8 @@ module gl_sbuf_amo
   dc_way_t way_r;
   logic upgrade_r;
   mshr_id_t mshr_r;
+  logic waits_r;
+  logic own_error;
 
   assign pin_event = i_line_left.valid && (i_line_left.set == set) && (i_line_left.way == way_r);
 
@@ -335,6 +338,10 @@ module gl_sbuf_amo
   end
 
   // Sequencing
+  // A fill error is ours only on an MSHR that our request allocated. On an MSHR we wait on, a load's
+  // read, we look the line up again and ask for ownership ourselves.
+  assign own_error = i_fill_done.error && !waits_r;
+
   logic lookup_done;
   logic write_done;
   logic write_refused;
@@ -390,7 +397,7 @@ module gl_sbuf_amo
         if (cancel) begin
           state_nxt = HEAD_IDLE;
         end else if (i_fill_done.valid && (i_fill_done.mshr_id == mshr_r)) begin
-          state_nxt = i_fill_done.error ? HEAD_DONE : HEAD_LOOKUP;
+          state_nxt = own_error ? HEAD_DONE : HEAD_LOOKUP;
         end
       end
       HEAD_START: begin
@@ -500,7 +507,8 @@ module gl_sbuf_amo
       upgrade_r <= i_lookup_rsp_hit && (i_lookup_rsp_state == LINE_S);
     end
     if ((state_r == HEAD_OWN) && i_own_ready) begin
-      mshr_r <= i_own_mshr_id;
+      mshr_r  <= i_own_mshr_id;
+      waits_r <= i_own_waits;
     end
   end
 
@@ -512,7 +520,7 @@ module gl_sbuf_amo
       result_r <= '0;
     end
     if ((state_r == HEAD_OWN_WAIT) && i_fill_done.valid && (i_fill_done.mshr_id == mshr_r) &&
-        i_fill_done.error) begin
+        own_error) begin
       exc_r   <= 1'b1;
       cause_r <= (kind_r == KIND_LR) ? EXC_LD_ACCESS : EXC_ST_ACCESS;
     end

@@ -344,6 +344,7 @@ module gl_lsu
   dc_way_t own_way;
   logic own_ready;
   mshr_id_t own_mshr_id;
+  logic own_waits;
   logic own_held;
   logic own_atomic;
   logic own_error_taken;
@@ -833,6 +834,7 @@ module gl_lsu
       .o_own_error_taken(own_error_taken),
       .i_own_ready(own_ready),
       .i_own_mshr_id(own_mshr_id),
+      .i_own_waits(own_waits),
       .o_own_next_valid(own_next_valid),
       .o_own_next_line(own_next_line),
       .o_own_next_colour(own_next_colour),
@@ -968,6 +970,7 @@ module gl_lsu
       .i_own_error_taken(own_error_taken),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
+      .o_own_waits(own_waits),
       .i_own_next_valid(own_next_valid),
       .i_own_next_line(own_next_line),
       .i_own_next_colour(own_next_colour),

@@ -260,6 +260,7 @@ void Scoreboard::check_store_path(size_t index, const std::string &what) {
     if (!record.writes_memory() || skipped_.count(i) || (record.addr % 8) + record.size > 8) continue;
     Translation translation = ref_.translate(record.addr, true);
     if (translation.cause != CAUSE_NONE || translation.region != Pma::Kind::memory) continue;
+    if (agent_written_ && agent_written_(translation.pa & ~uint64_t{7})) continue;
     doublewords.insert(translation.pa & ~uint64_t{7});
   }
   store_path_checked_ = std::max(store_path_checked_, index);

@@ -3,6 +3,7 @@
 #define GL_SCOREBOARD_H
 
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -73,6 +74,9 @@ class Scoreboard {
   Scoreboard(RefModel &ref, const L2Model &l2, FailureLog &failures, const Program *program = nullptr);
 
   void set_cycle(uint64_t cycle) { cycle_ = cycle; }
+  uint64_t cycle() const { return cycle_; }
+  // Doublewords that the writing agent may change, which the store-path check leaves to the RVWMO checker
+  void set_agent_doublewords(std::function<bool(uint64_t)> written) { agent_written_ = std::move(written); }
   void set_fill_error_window(uint64_t cycles) { fill_error_window_ = cycles; }
   void set_page_tables(PageTableBuilder *builder) { builder_ = builder; }
   // After a reset in mid-run the reference model is reloaded by the caller and the trace starts over
@@ -134,6 +138,7 @@ class Scoreboard {
   FailureLog &failures_;
   const Program *program_;
   PageTableBuilder *builder_ = nullptr;
+  std::function<bool(uint64_t)> agent_written_;
   uint64_t cycle_ = 0;
   uint64_t fill_error_window_ = 0;
   size_t applied_ = 0;

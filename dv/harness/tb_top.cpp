@@ -928,7 +928,6 @@ class DirectedCore : public Driver {
     observed.cause = head.cause;
     observed.tval = head.tval;
     observed.dispatch_cycle = head.dispatch_cycle;
-    scoreboard_.set_cycle(cycle_);
     Verdict verdict = scoreboard_.check_access(ops_[head.op].access, observed, "op " + std::to_string(head.op));
     in.flush_valid = true;
     in.flush_rob_id = head.rob;
@@ -978,7 +977,6 @@ class DirectedCore : public Driver {
     unsigned loads = 0;
     bool store = false;
     size_t count = 0;
-    scoreboard_.set_cycle(cycle_);
     for (Entry &entry : window_) {
       if (!entry.dispatched || !entry.completed || entry.exc) break;
       // a load named by a flush request is flushed, never committed
@@ -1146,7 +1144,7 @@ class DirectedCore : public Driver {
       entry.dispatched = true;
       entry.rob = next_rob_;
       entry.ptag = next_rob_;
-      entry.dispatch_cycle = cycle_;
+      entry.dispatch_cycle = scoreboard_.cycle();
       trace("dispatch", entry);
       next_rob_++;
     }
@@ -1866,6 +1864,7 @@ int main(int argc, char **argv) {
 
   Scoreboard scoreboard(ref, l2, failures, traced ? &program : nullptr);
   scoreboard.set_page_tables(builder.get());
+  scoreboard.set_agent_doublewords([&checker](uint64_t pa) { return checker.watched(pa); });
   scoreboard.set_fill_error_window(options.watchdog * 4);
 
   std::unique_ptr<Driver> driver;

@@ -682,6 +682,44 @@ The tests that end in ``_mdp0`` run on the harness built from
 (``TB_CLEAR_PERIOD`` in ``dv/harness/harness.mk``), because the product period of 2\ :sup:`20` cycles
 takes minutes in the harness. No test runs that period.
 
+Stress tests
+~~~~~~~~~~~~
+
+The ``stress_*`` tests combine options that the other tests keep apart. Their seeds were taken from a
+sweep of the same option sets over longer runs, on the plain harnesses of all eight builds, which is
+not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it runs
+   * - ``stress_dir_flush_agent_regs``
+     - Directed random accesses to 256 lines with a branch flush in 8% of cycles, backpressure, the
+       snoop agent every 10 cycles on every line and register traffic.
+   * - ``stress_dir_hot_lines``
+     - The same on four lines with a 64-entry window and 90% of loads issued ahead of older store
+       addresses, so nearly every load meets a store or a snoop of its line.
+   * - ``stress_dir_walk_reset_agent``
+     - Sv39 with six pages invalid, walks of 2 to 120 cycles with half the requests held, flushes, the
+       snoop agent and register traffic, and a reset with a walk in flight that moves every page.
+   * - ``stress_kern_credit1_agent_write``
+     - ``stride_sum2_h24`` with one credit per channel, delayed responses, gaps between beats, shared
+       and modified grants, the writing agent every 10 cycles, flushes and a late dispatch.
+   * - ``stress_kern_reset_sv39_credit1``
+     - ``stride_sum2_d16`` under Sv39 with invalid pages, one credit, flushes, the snoop agent and a
+       one-cycle reset in mid-run with register traffic.
+   * - ``stress_kern_atomic_agent_write``
+     - ``vt_set_churn``, whose atomics start while the writing agent changes other lines of the
+       program. The store-path check leaves the doublewords that the agent writes to the RVWMO checker.
+   * - ``stress_fill_error_store_line``, ``stress_fill_error_regs``
+     - Directed random accesses with an error on 5% of the GrantData of ReadShared requests, the second
+       with register traffic, which holds the core after reset.
+   * - ``stress_lrsc_interrupt_snoop``
+     - ``vp_amo_counter`` with an interrupt at every arrival of an atomic at the ROB head and the snoop
+       agent every 20 cycles.
+
 Code coverage
 -------------
 

@@ -292,6 +292,15 @@ P2's outputs come from a lookup.
   and any other one as a store-buffer line's, whose line must keep its old contents. A test that gave an
   interrupted atomic an error on a line that plain stores had written earlier would fail in the harness,
   not in the design. No test does this.
+- Committed stores can be lost on a fill error of a load. A store-buffer line that waits on the MSHR of
+  a load miss takes an error on that ReadShared fill as its own ownership error, drops its stores and
+  logs the line (`doc/spec_store.rst`, Ownership errors). The harness counts only ReadUnique and Upgrade
+  errors as ownership errors and fails `stress_fill_error_store_line` on the final memory. The test plan
+  has no rule for this case yet.
+- `stress_lrsc_interrupt_snoop` fails: an LR/SC loop whose atomics get an interrupt at every arrival at
+  the ROB head, with the snoop agent on its line every 20 cycles, fails its SC 17 times in a row. Every
+  failure follows a snoop or fill of its set, so the interrupts probably stretch the loop past the
+  64-cycle hold-off. Whether the design should get through has not been decided.
 - A store to a line that a load miss has just brought in asks the allocator for ownership once more
   than it needs. The load's allocation puts the line's way into the victim history, and a request that
   waits on the load's MSHR leaves the line's install in the line history, and only a stale request

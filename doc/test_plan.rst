@@ -716,6 +716,12 @@ not part of ``make test``.
    * - ``stress_fill_error_store_line``, ``stress_fill_error_regs``
      - Directed random accesses with an error on 5% of the GrantData of ReadShared requests, the second
        with register traffic, which holds the core after reset.
+   * - ``stress_fill_error_store_line_trace``
+     - ``forward_partial`` with an error on 3% of the GrantData of ReadShared requests, the snoop agent
+       and flushes.
+   * - ``stress_amo_load_fill_error``
+     - ``vt_store_stream`` with an error on every ReadShared fill of line 0x17600, which an AMO of the
+       program writes, with the snoop agent and flushes.
    * - ``stress_lrsc_interrupt_snoop``
      - ``vp_amo_counter`` with an interrupt at every arrival of an atomic at the ROB head and the snoop
        agent every 20 cycles.

@@ -295,8 +295,13 @@ P2's outputs come from a lookup.
 - Committed stores can be lost on a fill error of a load. A store-buffer line that waits on the MSHR of
   a load miss takes an error on that ReadShared fill as its own ownership error, drops its stores and
   logs the line (`doc/spec_store.rst`, Ownership errors). The harness counts only ReadUnique and Upgrade
-  errors as ownership errors and fails `stress_fill_error_store_line` on the final memory. The test plan
-  has no rule for this case yet.
+  errors as ownership errors and fails `stress_fill_error_store_line` on the final memory. In
+  `stress_fill_error_store_line_trace` a program then reads its own store back and commits the old
+  value. The test plan has no rule for this case yet.
+- An AMO that follows a load of its line takes an error on the load's ReadShared fill as its own
+  ownership error and completes with an access fault (`stress_amo_load_fill_error`). The interface
+  gives an atomic that fault only for an error on its own ownership request, so either the rule or the
+  design must change.
 - `stress_lrsc_interrupt_snoop` fails: an LR/SC loop whose atomics get an interrupt at every arrival at
   the ROB head, with the snoop agent on its line every 20 cycles, fails its SC 17 times in a row. Every
   failure follows a snoop or fill of its set, so the interrupts probably stretch the loop past the

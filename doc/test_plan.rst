@@ -725,6 +725,11 @@ not part of ``make test``.
    * - ``stress_lrsc_interrupt_snoop``
      - ``vp_amo_counter`` with an interrupt at every arrival of an atomic at the ROB head and the snoop
        agent every 20 cycles.
+   * - ``stress_final_flush_late_prefetch``
+     - ``stride_sum_bu72`` with one credit, delayed responses, flushes, modified grants and a late
+       dispatch, so that prefetches wait long for an MSHR.
+   * - ``stress_holdoff_evict_snoop``
+     - ``lrsc_evict`` with the snoop agent every 20 cycles and the hold-off monitor.
 
 Code coverage
 -------------

@@ -271,10 +271,11 @@ of a store joining it in that cycle, releases its pin and clears the value table
 error one cycle after the fill. A failed Upgrade leaves the cache's copy in S. Without this rule the store
 buffer would never empty and every FENCE would wait forever.
 
-The error counts only on an MSHR that the line's own request allocated. An ownership request that finds a
-load's or a prefetch's MSHR for its line waits on that MSHR instead (the allocator says so with
-``o_own_waits`` beside ``o_own_ready``). If that fill carries an error, the line keeps its bytes, looks the
-line up again and sends its own request, whose answer decides. The head engine of atomics follows the same
+The error counts only on an MSHR that asked for ownership. An ownership request that finds a load's or a
+prefetch's ReadShared MSHR for its line waits on that MSHR (gl_mshr says so with ``o_own_waits`` beside
+``o_own_ready``). If that fill carries an error, the line keeps its bytes, looks the line up again and
+sends its own request, whose answer decides. A request that waits on another ownership request of its line,
+such as that of an atomic that a flush cancelled, takes that fill's error as its own. The head engine of atomics follows the same
 rule, so an atomic that waited on a load's failed fill is not given an access fault for it.
 
 One weakness of this rule is known. Loads may already have forwarded the discarded bytes from the store

@@ -184,6 +184,13 @@ module gl_mshr
   colour_t snoop_colour;
   logic snoop_line_lost;
 
+  // Ownership request waiting on a read
+  // An ownership request that waits on another MSHR of its line takes that fill's error as its own
+  // only if the MSHR also asked for ownership. A load's or prefetch's ReadShared does not decide it.
+  logic own_waits;
+
+  assign o_own_waits = own_waits && (op_r[o_own_mshr_id] == L2_REQ_READ_SHARED);
+
   // Completion
   fill_done_t fill_done_r;
   logic stale_done_valid;
@@ -219,7 +226,7 @@ module gl_mshr
       .i_own_held(i_own_held),
       .o_own_ready(o_own_ready),
       .o_own_mshr_id(o_own_mshr_id),
-      .o_own_waits(o_own_waits),
+      .o_own_waits(own_waits),
       .i_own_next_valid(i_own_next_valid),
       .i_own_next_line(i_own_next_line),
       .i_own_next_colour(i_own_next_colour),

@@ -30,6 +30,7 @@ module gl_mshr
     input logic i_own_error_taken,
     output logic o_own_ready,
     output mshr_id_t o_own_mshr_id,
+    output logic o_own_waits,
     input logic i_own_next_valid,
     input line_addr_t i_own_next_line,
     input colour_t i_own_next_colour,
@@ -183,6 +184,13 @@ module gl_mshr
   colour_t snoop_colour;
   logic snoop_line_lost;
 
+  // Ownership request waiting on a read
+  // An ownership request that waits on another MSHR of its line takes that fill's error as its own
+  // only if the MSHR also asked for ownership. A load's or prefetch's ReadShared does not decide it.
+  logic own_waits;
+
+  assign o_own_waits = own_waits && (op_r[o_own_mshr_id] == L2_REQ_READ_SHARED);
+
   // Completion
   fill_done_t fill_done_r;
   logic stale_done_valid;
@@ -218,6 +226,7 @@ module gl_mshr
       .i_own_held(i_own_held),
       .o_own_ready(o_own_ready),
       .o_own_mshr_id(o_own_mshr_id),
+      .o_own_waits(own_waits),
       .i_own_next_valid(i_own_next_valid),
       .i_own_next_line(i_own_next_line),
       .i_own_next_colour(i_own_next_colour),

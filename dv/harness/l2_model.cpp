@@ -259,6 +259,7 @@ bool L2Model::fill_error_between(uint64_t line_addr, uint64_t from, uint64_t to)
 bool L2Model::idle() const {
   if (!req_buffer_.empty() || !jobs_.empty() || !snoops_.empty() || !snoop_queue_.empty()) return false;
   if (!writebacks_.empty() || nc_busy_) return false;
+  if (!req_return_.at.empty() || !wb_return_.at.empty() || !snp_data_return_.at.empty()) return false;
   for (const auto &entry : waiting_)
     if (!entry.second.empty()) return false;
   for (int64_t line_addr : mshr_line_)
@@ -317,6 +318,7 @@ void L2Model::clock(const LsuToL2 &in) {
   advance_lines();
   if (agent_ && !agent_stopped_) agent_->clock(*this);
   advance_lines();
+  if (final_flush_ && snoops_.empty() && snoop_queue_.empty()) list_flush_lines();
 
   out_ = L2ToLsu{};
   return_credits();
@@ -936,18 +938,29 @@ void L2Model::stop_agent() {
 void L2Model::start_final_flush() {
   final_flush_ = true;
   stop_agent();
+  for (auto &entry : dir_)
+    if (entry.second.state != LineState::I && (entry.second.busy || entry.second.ack_pending))
+      fail("final flush finds " + line_text(entry.first) + " busy");
+  list_flush_lines();
+}
+
+// Lines granted after a listing, such as a prefetch that got its MSHR late, are listed in the next
+// round, which starts once every snoop of the last one is answered. A line still being granted
+// waits for a later round
+void L2Model::list_flush_lines() {
   std::vector<std::pair<uint64_t, uint64_t>> listed;
   for (auto &entry : dir_) {
-    if (entry.second.state == LineState::I) continue;
-    if (entry.second.busy || entry.second.ack_pending)
-      fail("final flush finds " + line_text(entry.first) + " busy");
+    if (entry.second.state == LineState::I || entry.second.busy || entry.second.ack_pending) continue;
     entry.second.busy = true;
     listed.push_back({entry.second.grant_cycle, entry.first});
   }
+  if (listed.empty()) return;
   std::sort(listed.begin(), listed.end(), std::greater<>());
   for (auto &queue : flush_queue_) queue.clear();
   flush_present_.fill(0);
   for (const auto &line : listed) flush_queue_[l1_set(line.second, dir(line.second).colour)].push_back(line.second);
+  stats_.flush_rounds++;
+  stats_.flush_lines_listed += listed.size();
   for (unsigned set = 0; set < L1_SETS; set++) next_flush_snoop(set);
 }
 
@@ -981,7 +994,8 @@ std::string L2Model::summary() const {
        << stats_.requests[REQ_READ_NC] << " ReadNC, " << stats_.requests[REQ_WRITE_NC] << " WriteNC; "
        << stats_.snoops << " snoops (" << stats_.colour_snoops << " colour, " << stats_.agent_snoops << " agent, "
        << stats_.absent_snoops << " absent, " << stats_.snoops_with_data << " with data, " << stats_.flush_snoops
-       << " in the final flush, which skipped " << stats_.flush_lines_skipped << " lines); "
+       << " in the final flush, which listed " << stats_.flush_lines_listed << " lines in " << stats_.flush_rounds
+       << " rounds and skipped " << stats_.flush_lines_skipped << "); "
        << stats_.errors_injected << " errors injected; fills in flight "
        << (stats_.miss_busy_cycles ? double(stats_.fills_in_flight) / double(stats_.miss_busy_cycles) : 0.0)
        << " on average, " << stats_.max_fills_in_flight << " at most";

@@ -216,6 +216,8 @@ struct L2Stats {
   uint64_t absent_snoops = 0;
   uint64_t flush_snoops = 0;
   uint64_t flush_lines_skipped = 0;
+  uint64_t flush_lines_listed = 0;
+  uint64_t flush_rounds = 0;
   uint64_t dropped_writebacks = 0;
   uint64_t upgrade_data = 0;
   uint64_t errors_injected = 0;
@@ -295,12 +297,13 @@ class L2Model {
   uint64_t protocol_error_sent() const { return protocol_error_sent_; }
   void set_device(IoDevice *device) { device_ = device; }
 
-  // True when nothing is in flight on the link
+  // True when nothing is in flight on the link, credit returns included
   bool idle() const;
   // The agent stops taking lines and gives back the ones it holds, so the link can go idle
   void stop_agent();
   // Snoops out every line the directory lists for the L1, newest grant first in each L1 set, and
-  // stops in a set once four lines there were found present; done() once all are answered
+  // stops in a set once four lines there were found present. Lines granted later are listed again
+  // in rounds; flush_done() once all are answered and the directory lists none
   void start_final_flush();
   bool flush_done() const;
   LineState l1_state(uint64_t line_addr) const;
@@ -422,6 +425,7 @@ class L2Model {
   void advance_lines();
   bool start_pending(uint64_t line_addr, DirEntry &entry, Pending &head);
   void queue_snoop(uint8_t op, uint64_t line_addr, uint8_t colour, Origin origin);
+  void list_flush_lines();
   void next_flush_snoop(unsigned set);
   void schedule(RspJob job, unsigned latency);
   void send_response();

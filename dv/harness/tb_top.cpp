@@ -201,7 +201,7 @@ struct Options {
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
                "          flushed_atomic_errors, error_log_entries, error_log_lag, ldq_peak, stq_peak, walks,\n"
                "          fills_in_flight_max, read_shared, writebacks_in_flight_max, satp_switches,\n"
-               "          satp_switch_walks)\n");
+               "          satp_switch_walks, flush_rounds)\n");
   std::exit(2);
 }
 
@@ -2328,7 +2328,11 @@ int main(int argc, char **argv) {
   uint64_t run_start = 0;
   uint64_t run_end = 0;
   uint64_t phase_start = 0;
-  uint64_t flush_lines = 0;
+  uint64_t quiet_since = 0;
+  uint64_t prefetches_idle_from = UINT64_MAX;
+  bool prefetch_check_busy = false;
+  uint64_t prefetch_counts[2] = {};
+  int64_t prefetches_in_flight = -1;
   uint64_t first_ready_cycle = 0;
   uint64_t window_begin = 0;
   uint64_t window_end = 0;
@@ -2868,7 +2872,6 @@ int main(int argc, char **argv) {
         break;
       case Phase::drain:
         if (settled.store_path_empty && l2.idle() && tlb.idle() && cycle > phase_start + 20) {
-          flush_lines = l2.l1_lines();
           l2.start_final_flush();
           phase = Phase::flush;
           phase_start = cycle;
@@ -2878,18 +2881,38 @@ int main(int argc, char **argv) {
           abort_reason = "drain timeout";
         }
         break;
-      case Phase::flush:
-        if (l2.flush_done() && l2.idle() && !error_poll_busy) {
+      case Phase::flush: {
+        // The flush ends once the L1 holds no line and no prefetch is in flight, as PF_ISSUED against
+        // PF_FILLED and PF_DROPPED shows. A prefetch that waits for an MSHR or a credit can still
+        // bring a line in after the link went quiet, and the L2 then lists it in another round
+        bool quiet = l2.flush_done() && l2.idle() && !error_poll_busy;
+        if (!quiet) quiet_since = cycle + 1;
+        if (quiet && !prefetch_check_busy && prefetches_idle_from != quiet_since) {
+          prefetch_check_busy = true;
+          uint64_t from = quiet_since;
+          read(counter_addr(CNT_PF_ISSUED), [&](uint64_t value) { prefetch_counts[0] = value; });
+          read(counter_addr(CNT_PF_FILLED), [&](uint64_t value) { prefetch_counts[1] = value; });
+          read(counter_addr(CNT_PF_DROPPED), [&, from](uint64_t value) {
+            prefetch_check_busy = false;
+            prefetches_in_flight = int64_t(prefetch_counts[0] - prefetch_counts[1] - value);
+            if (prefetches_in_flight == 0) prefetches_idle_from = from;
+          });
+        }
+        if (quiet && prefetches_idle_from == quiet_since) {
           phase = Phase::registers;
           phase_start = cycle;
           for (uint16_t addr : {REG_CTRL, REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD}) read(addr);
           for (unsigned counter = 0; counter < COUNTERS; counter++) read(counter_addr(counter));
-        } else if (cycle > phase_start + options.watchdog + 16 * flush_lines) {
-          failures.fail(cycle, "end", "final snoops not answered: " + std::to_string(l2.l1_lines()) + " of " +
-                                          std::to_string(flush_lines) + " lines still listed for the L1");
+        } else if (cycle > phase_start + options.watchdog + 16 * l2.stats().flush_lines_listed) {
+          failures.fail(cycle, "end", "final flush not done: " + std::to_string(l2.l1_lines()) + " lines still listed for the L1 of " +
+                                          std::to_string(l2.stats().flush_lines_listed) + " listed in " +
+                                          std::to_string(l2.stats().flush_rounds) + " rounds, link " +
+                                          (l2.idle() ? "idle" : "busy") + ", " +
+                                          std::to_string(prefetches_in_flight) + " prefetches in flight at the last read");
           abort_reason = "flush timeout";
         }
         break;
+      }
       case Phase::registers:
         if (port.idle()) phase = Phase::done;
         else if (cycle > phase_start + 200) {
@@ -3082,11 +3105,12 @@ int main(int argc, char **argv) {
       value = double(target.figure == "ldq_peak" ? occupancy.load_peak() : occupancy.store_peak());
     }
     if (target.figure == "walks" || target.figure == "fills_in_flight_max" || target.figure == "read_shared" ||
-        target.figure == "writebacks_in_flight_max") {
+        target.figure == "writebacks_in_flight_max" || target.figure == "flush_rounds") {
       known = true;
       value = target.figure == "walks"                 ? double(tlb.stats().walks)
               : target.figure == "fills_in_flight_max" ? double(l2.stats().max_fills_in_flight)
               : target.figure == "read_shared"         ? double(ports.counts().read_shared)
+              : target.figure == "flush_rounds"        ? double(l2.stats().flush_rounds)
                                                        : double(l2.stats().max_writebacks);
     }
     if (target.figure == "refetches") {

@@ -48,17 +48,49 @@ void HoldOffMonitor::finish(const std::vector<LineEvent> &events, uint64_t cycle
           break;
         }
     held_++;
-    if (event.answered < end && reported++ < 4)
+    if (event.answered >= end) continue;
+    if (line_left(events, event, lr)) {
+      left_++;
+      continue;
+    }
+    if (reported++ < 4)
       fail(cycle, "snoop of line " + std::to_string(event.line) + " sent in cycle " + std::to_string(event.sent) +
-                      " answered in cycle " + std::to_string(event.answered) + ", inside the hold-off of the LR " +
-                      "started in cycle " + std::to_string(lr));
+                      " answered in cycle " + std::to_string(event.answered) + " in state " +
+                      std::to_string(event.found) + (event.with_data ? " with data" : " without data") +
+                      ", inside the hold-off of the LR started in cycle " + std::to_string(lr) +
+                      ", and the L1 still held the line");
   }
+}
+
+// A line-left event of the reserved line also ends the hold-off. The event itself is internal, so
+// we take as its sign that the L1 no longer held the line when the snoop looked it up: a WriteBack
+// of the line since the LR, a snoop answered from the write-back buffer (its WriteBack is then
+// dropped), or a snoop that found the line absent while a fetch into its set since the LR explains
+// a clean eviction
+bool HoldOffMonitor::line_left(const std::vector<LineEvent> &events, const LineEvent &snoop, uint64_t lr) const {
+  bool after = false;
+  for (const LineEvent &other : events) {
+    if (other.line != snoop.line || !other.writeback) continue;
+    if (other.answered >= lr && other.answered <= snoop.answered) return true;
+    if (other.answered > snoop.answered && !after) {
+      after = true;
+      if (snoop.with_data && other.dropped) return true;
+    }
+  }
+  if (snoop.found != 0 || snoop.with_data) return false;
+  auto set = lr_sets_.find(snoop.line);
+  if (set == lr_sets_.end()) return false;
+  auto fetches = fetches_.find(set->second);
+  if (fetches == fetches_.end()) return false;
+  for (const auto &fetch : fetches->second)
+    if (fetch.first >= lr && fetch.second != snoop.line) return true;
+  return false;
 }
 
 std::string HoldOffMonitor::summary() const {
   std::ostringstream text;
-  text << "hold-off: " << snoops_ << " snoops, " << held_ << " arrived during an LR hold-off, longest answer "
-       << longest_ << " cycles";
+  text << "hold-off: " << snoops_ << " snoops, " << held_ << " arrived during an LR hold-off (" << left_
+       << " answered early after the line left), longest answer " << longest_ << " cycles";
   return text.str();
 }
 

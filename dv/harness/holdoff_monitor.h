@@ -22,8 +22,14 @@ class HoldOffMonitor {
  public:
   HoldOffMonitor(const HoldOffConfig &config, FailureLog &failures) : config_(config), failures_(failures) {}
 
-  void lr_started(uint64_t line, uint64_t cycle) { lr_starts_[line].push_back(cycle); }
+  // set is the L1 set of the line, {colour, PA[11:6]}
+  void lr_started(uint64_t line, unsigned set, uint64_t cycle) {
+    lr_starts_[line].push_back(cycle);
+    lr_sets_[line] = set;
+  }
   void sc_started(uint64_t line, uint64_t cycle) { sc_starts_[line].push_back(cycle); }
+  // A ReadShared or ReadUnique, whose allocation may have evicted a line of its set
+  void fetch(uint64_t line, unsigned set, uint64_t cycle) { fetches_[set].push_back({cycle, line}); }
 
   // Checks every snoop the L2 saw answered
   void finish(const std::vector<LineEvent> &events, uint64_t cycle);
@@ -31,13 +37,17 @@ class HoldOffMonitor {
 
  private:
   void fail(uint64_t cycle, const std::string &message) { failures_.fail(cycle, "hold-off", message); }
+  bool line_left(const std::vector<LineEvent> &events, const LineEvent &snoop, uint64_t lr) const;
 
   HoldOffConfig config_;
   FailureLog &failures_;
   std::map<uint64_t, std::vector<uint64_t>> lr_starts_;
   std::map<uint64_t, std::vector<uint64_t>> sc_starts_;
+  std::map<uint64_t, unsigned> lr_sets_;
+  std::map<unsigned, std::vector<std::pair<uint64_t, uint64_t>>> fetches_;
   uint64_t snoops_ = 0;
   uint64_t held_ = 0;
+  uint64_t left_ = 0;
   uint64_t longest_ = 0;
 };
 

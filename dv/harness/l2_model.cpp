@@ -538,6 +538,7 @@ void L2Model::finish_writeback(uint8_t id) {
     if (entry.snooped != writeback.data)
       fail(what + ": dropped WriteBack data differs from the snoop response that took the line");
     entry.wb_drop_expected = false;
+    line_events_.back().dropped = true;
     stats_.dropped_writebacks++;
   } else {
     fail(what + ": the directory holds the line in " + state_name(entry.state) +
@@ -598,7 +599,7 @@ void L2Model::send_snoop() {
 void L2Model::finish_snoop(uint8_t id) {
   Snoop snoop = snoops_[id];
   snoops_.erase(id);
-  line_events_.push_back({snoop.line, snoop.sent_cycle, cycle_, false});
+  line_events_.push_back({snoop.line, snoop.sent_cycle, cycle_, false, uint8_t(snoop.state & 3), snoop.with_data});
   DirEntry &entry = dir(snoop.line);
   LineState found = LineState(snoop.state);
   LineState before = entry.state;

@@ -196,6 +196,9 @@ struct LineEvent {
   uint64_t sent = 0;
   uint64_t answered = 0;
   bool writeback = false;
+  uint8_t found = 0;       // snoop: the state the L1 reported
+  bool with_data = false;  // snoop: answered with the line's data
+  bool dropped = false;    // WriteBack: a snoop took its data from the write-back buffer first
 };
 
 class IoDevice;

@@ -2156,7 +2156,8 @@ int main(int argc, char **argv) {
       core->core().on_head_started = [&, pa_of](size_t index, const TraceRecord &record) {
         uint64_t line = line_of(pa_of(record.addr).pa);
         if (record.cls == InstClass::load) io_starts++;
-        if (record.cls == InstClass::lr) holdoff.lr_started(line, l2.cycle());
+        if (record.cls == InstClass::lr)
+          holdoff.lr_started(line, unsigned(((record.addr >> 12) & 3) << 6 | (line & 63)), l2.cycle());
         if (record.cls == InstClass::sc) holdoff.sc_started(line, l2.cycle());
         if (record.cls != InstClass::load) scoreboard.check_store_path(index, "atomic at pc " + hex(record.pc) + " started");
 
@@ -2752,6 +2753,7 @@ int main(int argc, char **argv) {
       fetches.push_back({l2.cycle(), link.req_addr >> LINE_SHIFT,
                          unsigned((link.req_colour & 3) << 6 | ((link.req_addr >> LINE_SHIFT) & 63))});
       if (fetches.size() > 4096) fetches.pop_front();
+      if (options.check_holdoff) holdoff.fetch(fetches.back().line, fetches.back().set, l2.cycle());
     }
     if (!in_reset && in.flush_valid) last_flush = cycle;
     if (!in_reset && link.req_valid && link.req_op == REQ_READ_SHARED && last_flush != UINT64_MAX &&

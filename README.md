@@ -302,8 +302,6 @@ P2's outputs come from a lookup.
   ownership error and completes with an access fault (`stress_amo_load_fill_error`). The interface
   gives an atomic that fault only for an error on its own ownership request, so either the rule or the
   design must change.
-- The hold-off monitor ignores the line-left event that ends a hold-off, so `--check-holdoff` fails
-  with `lrsc_evict` when the snoop agent runs (`stress_holdoff_evict_snoop`).
 - `stress_lrsc_interrupt_snoop` fails: an LR/SC loop whose atomics get an interrupt at every arrival at
   the ROB head, with the snoop agent on its line every 20 cycles, fails its SC 17 times in a row. Every
   failure follows a snoop or fill of its set, so the interrupts probably stretch the loop past the

@@ -87,6 +87,7 @@ void CoreModel::reset() {
   interrupt_armed_ = false;
   interrupt_waiting_ = false;
   have_lr_ = false;
+  trapped_since_lr_ = false;
   sc_failures_ = 0;
   next_rob_id_ = 0;
   done_ = false;
@@ -403,6 +404,7 @@ void CoreModel::apply_flush(uint64_t seq, bool inclusive, FlushCause cause) {
                       issue_checks_.end());
 
   decided_.flushed = true;
+  if (have_lr_ && (cause == FlushCause::exception || cause == FlushCause::interrupt)) trapped_since_lr_ = true;
   switch (cause) {
     case FlushCause::branch: stats_.flushes_branch++; break;
     case FlushCause::lsu_request: stats_.flushes_lsu_request++; break;
@@ -481,8 +483,13 @@ bool CoreModel::retry_head() {
   if (rec.cls == InstClass::sc) {
     if (uop.wb_value != 1 || uop.expected != 0 || !have_lr_ || !reservation_lost) return false;
     if (!reservation_lost(rec, last_lr_cycle_)) return false;
-    if (++sc_failures_ > config_.sc_retry_limit)
-      fail("SC at pc " + hex(rec.pc) + " failed " + std::to_string(sc_failures_) + " times in a row");
+    // The ISA promises a constrained loop success only when no trap comes between its LR and SC, so
+    // only such attempts count toward the limit. A trapped attempt does not clear the count either
+    if (trapped_since_lr_)
+      stats_.sc_retries_trapped++;
+    else if (++sc_failures_ > config_.sc_retry_limit)
+      fail("SC at pc " + hex(rec.pc) + " failed " + std::to_string(sc_failures_) +
+           " times in a row without a trap between its LR and SC");
     stats_.sc_retries++;
     retry_from_lr_ = true;
     return true;
@@ -1047,6 +1054,7 @@ void CoreModel::sample_outputs(const LsuOutputs &out) {
     if (uop.rec.cls == InstClass::fence && uop.kind == Kind::trace && on_fence) on_fence(uop.position.trace);
     if (uop.rec.cls == InstClass::lr) {
       have_lr_ = true;
+      trapped_since_lr_ = false;
       last_lr_position_ = uop.position;
       last_lr_cycle_ = uop.dispatch_cycle;
     }
@@ -1282,7 +1290,8 @@ std::string CoreModel::summary() const {
   text << "head completions " << s.head_completions << ", interrupts before o_head_started " << s.interrupts_before_start
        << " in its cycle " << s.interrupts_at_start << " after it " << s.interrupts_after_start
        << ", atomics run again on an older value " << s.older_value_retries << ", LR/SC loops run again "
-       << s.sc_retries << ", faults skipped " << s.skipped_faults << "\n";
+       << s.sc_retries << " (" << s.sc_retries_trapped << " with a trap between LR and SC), faults skipped "
+       << s.skipped_faults << "\n";
   text << "flush requests: violations " << s.violations << " exposed " << s.exposed_flushes << "\n";
   return text.str();
 }

@@ -201,6 +201,7 @@ struct CoreConfig {
   // Interrupts at the ROB head: the n-th atomic or I/O load to reach the head is interrupted
   // (n mod interrupt_period) cycles after it got there. Zero turns them off
   unsigned interrupt_period = 0;
+  // Failed SCs in a row, counting only attempts without a trap between the LR and SC
   unsigned sc_retry_limit = 16;
 };
 
@@ -235,6 +236,7 @@ struct CoreStats {
   uint64_t flushes_interrupt = 0;
   uint64_t older_value_retries = 0;
   uint64_t sc_retries = 0;
+  uint64_t sc_retries_trapped = 0;
   uint64_t skipped_faults = 0;
   uint64_t violations = 0;
   uint64_t exposed_flushes = 0;
@@ -474,6 +476,7 @@ class CoreModel {
   Position last_lr_position_;
   uint64_t last_lr_cycle_ = 0;
   unsigned sc_failures_ = 0;
+  bool trapped_since_lr_ = false;
 
   // SFENCE.VMA owed by the page-fault handler; dispatch waits for it
   bool sfence_pending_ = false;

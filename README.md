@@ -302,10 +302,6 @@ P2's outputs come from a lookup.
   ownership error and completes with an access fault (`stress_amo_load_fill_error`). The interface
   gives an atomic that fault only for an error on its own ownership request, so either the rule or the
   design must change.
-- `stress_lrsc_interrupt_snoop` fails: an LR/SC loop whose atomics get an interrupt at every arrival at
-  the ROB head, with the snoop agent on its line every 20 cycles, fails its SC 17 times in a row. Every
-  failure follows a snoop or fill of its set, so the interrupts probably stretch the loop past the
-  64-cycle hold-off. Whether the design should get through has not been decided.
 - A store to a line that a load miss has just brought in asks the allocator for ownership once more
   than it needs. The load's allocation puts the line's way into the victim history, and a request that
   waits on the load's MSHR leaves the line's install in the line history, and only a stale request

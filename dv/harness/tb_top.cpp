@@ -2906,11 +2906,11 @@ int main(int argc, char **argv) {
           for (uint16_t addr : {REG_CTRL, REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD}) read(addr);
           for (unsigned counter = 0; counter < COUNTERS; counter++) read(counter_addr(counter));
         } else if (cycle > phase_start + options.watchdog + 16 * l2.stats().flush_lines_listed) {
-          failures.fail(cycle, "end", "final flush not done: " + std::to_string(l2.l1_lines()) + " lines still listed for the L1 of " +
-                                          std::to_string(l2.stats().flush_lines_listed) + " listed in " +
-                                          std::to_string(l2.stats().flush_rounds) + " rounds, link " +
-                                          (l2.idle() ? "idle" : "busy") + ", " +
-                                          std::to_string(prefetches_in_flight) + " prefetches in flight at the last read");
+          failures.fail(cycle, "end",
+                        "final flush not done: " + std::to_string(l2.l1_lines()) + " lines still listed for the L1 of " +
+                            std::to_string(l2.stats().flush_lines_listed) + " listed in " +
+                            std::to_string(l2.stats().flush_rounds) + " rounds, link " + (l2.idle() ? "idle" : "busy") +
+                            ", " + std::to_string(prefetches_in_flight) + " prefetches in flight at the last read");
           abort_reason = "flush timeout";
         }
         break;

@@ -14,9 +14,11 @@ unit-mdp``) drives ``gl_mdp`` against a C++ model.
 
 Every run also checks the port rules of ``doc/interface.rst`` as they happen: wakeup in t+1 and exactly one
 of writeback or cancel in t+3, completions only for instructions in the ROB, readies and valids low in
-reset, the link credits and message order in the L2 model, and the RTL assertions. At the end of a run the
-L2 snoops every line it granted to the L1 (newest first in each L1 set, stopping in a set once four lines
-were found there) and compares the whole memory with the reference model. It then reads the error log and
+every ready low in every reset cycle and every valid from the second, the link credits and message order in
+the L2 model, and the RTL assertions. At the end of a run the L2 snoops every line it granted to the L1
+(newest first in each L1 set, stopping in a set once four lines were found there). It lists the lines
+again for those granted later, until it lists none and no prefetch is in flight by the prefetch counters,
+and then compares the whole memory with the reference model. It then reads the error log and
 every counter through the register port and checks them as described under `Counters and registers`_.
 
 Tests and results
@@ -467,7 +469,8 @@ core model then follows the program's own loop instead of failing:
   fails the run. An AMO runs again only when its write leaves memory unchanged (``amoswap`` of 1 onto 1, ``amoor``
   with 0), so a second execution is harmless.
 * An SC that fails where QEMU's succeeded sends the loop back to its LR, but only if the L2 answered a snoop or
-  took a WriteBack of the line since the LR. Otherwise the run fails, and so it does after 16 failures in a row.
+  took a WriteBack of the line since the LR. Otherwise the run fails, and so it does after 16 failures in a row
+  among the attempts that took no trap between the LR and the SC.
 * An atomic to the I/O region faults, and the handler skips it. The programs give such atomics operands that
   leave memory as it was, so the trace stays right.
 
@@ -525,7 +528,8 @@ The checks and their bounds are:
    * - LR hold-off (``--check-holdoff``)
      - A snoop sent 4 or more cycles after an LR's ``o_head_started``, when no other snoop of the line was
        waiting, is not answered before 60 cycles after that start or the next SC to the line, whichever is
-       first.
+       first, unless the reserved line has left the L1 (a WriteBack of it, or an answer without the line
+       after a fetch into its set).
    * - Spin release
      - The agent gets a flag line within 200 cycles of asking, and no atomic returns the old value more than
        200 cycles after the agent's write.

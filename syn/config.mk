@@ -80,6 +80,9 @@ ifneq ($(GL_UNIT),)
   # gl_l2if has about 1,500 port bits on 480 um2 of logic, so its die is
   # sized for the pins rather than the cells.
   GL_UTILIZATION_gl_l2if = 10
+  # The load queue at 4 entries keeps every one of its 3,325 port bits, more
+  # than the die of 40% utilization has places for on its edge.
+  GL_UTILIZATION_gl_ldq = 30
   export CORE_UTILIZATION = $(or $(GL_UTILIZATION_$(GL_UNIT)),40)
   export PLACE_DENSITY = 0.60
   # Hold is repaired to 10 ps past zero because the repair sees estimated

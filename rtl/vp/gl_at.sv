@@ -1,10 +1,7 @@
-// Address table: predicts a load's address at decode from the last committed
-// address, the stride and the number of older instances still in flight, and
-// asks the value table for the value. P0 hashes the PC, arbitrates the four
-// banks with the update queue and counts the older instances; P1 takes the
-// entry and forms the predicted address; P2 looks up the value table and
-// registers the prediction for the core, which sees it at the start of D+3.
-// The value itself comes from the value table's macro in D+3 and is sized there.
+// The address table predicts a load's address at decode from the last committed address of its
+// PC, the stride and the number of older instances still in flight. Two lookups per cycle read
+// four banks of register-file macros, and a confident entry's predicted address looks up the
+// value table. Committed loads train the entries through the update queue of gl_at_update.
 module gl_at
   import gl_pkg::*;
   import gl_at_pkg::*;
@@ -27,7 +24,7 @@ module gl_at
     input logic i_disp_st_valid,
     input logic [DEC_TAG_WIDTH-1:0] i_disp_st_dec_tag,
 
-    // Dispatch takes what the AT knew at lookup
+    // Lookup information at dispatch
     input logic [DEC_LOADS-1:0] i_disp_valid,
     input logic [DEC_TAG_WIDTH-1:0] i_disp_dec_tag[DEC_LOADS],
     output at_lookup_info_t o_disp_info[DEC_LOADS],
@@ -49,13 +46,13 @@ module gl_at
     // Store-set gate in P2
     input logic [DEC_LOADS-1:0] i_mdp_block,
 
-    // In-flight stores and atomics in P2
+    // Stores and atomics in flight
     input logic [STQ_DEPTH-1:0] i_stq_addr_valid,
     input logic [STQ_DEPTH-1:0] i_stq_addr_pending,
     input page_dw_t i_stq_dw[STQ_DEPTH],
     input logic [STQ_DEPTH-1:0] i_stq_atomic,
 
-    // Value-table writes by stores and atomics in P2
+    // Store and atomic VT writes
     input logic [VT_WRITERS-1:0] i_vt_write_valid,
     input page_dw_t i_vt_write_dw[VT_WRITERS],
 
@@ -71,10 +68,19 @@ module gl_at
 
   localparam int BYTE_BITS = 8;
   localparam int PF_OFFSET_WIDTH = STRIDE_WIDTH + PF_DIST_WIDTH;
-  localparam int SUM_ROWS = COUNT_WIDTH + 2;
+
+  // Address tree rows: one shifted stride per count bit, then the stride and the last address
+  localparam int STRIDE_ROW = COUNT_WIDTH;
+  localparam int LAST_ROW = COUNT_WIDTH + 1;
+  localparam int SUM_ROWS = LAST_ROW + 1;
+
+  // Low address bits summed by the tree, and their guard bits
   localparam int LOW_WIDTH = STRIDE_WIDTH + COUNT_WIDTH;
-  localparam int LOW_SUM_WIDTH = LOW_WIDTH + 2;
+  localparam int GUARD_WIDTH = 2;
+  localparam int LOW_SUM_WIDTH = LOW_WIDTH + GUARD_WIDTH;
   localparam int HIGH_WIDTH = VA_WIDTH - LOW_WIDTH;
+  localparam logic [GUARD_WIDTH-1:0] GUARD_UP = 2'b01;
+  localparam logic [GUARD_WIDTH-1:0] GUARD_DOWN = 2'b11;
 
   typedef logic [DEC_TAG_WIDTH-1:0] dec_tag_t;
   typedef logic [PF_OFFSET_WIDTH-1:0] pf_offset_t;
@@ -140,10 +146,10 @@ module gl_at
   byte_mask_t sign_select_nxt[DEC_LOADS];
   byte_mask_t fill_nxt[DEC_LOADS];
 
-  // Stores looked up but not dispatched, by decode tag
+  // Store window, by decode tag
   logic [WINDOW_DEPTH-1:0] store_window_r;
 
-  // Window of loads looked up but not dispatched, by decode tag
+  // Load window, by decode tag
   logic [WINDOW_DEPTH-1:0] window_valid_r;
   pc_key_t window_key_r[WINDOW_DEPTH];
   logic [WINDOW_DEPTH-1:0] window_info_valid_r;
@@ -175,14 +181,14 @@ module gl_at
   pc_key_t update_key[UPDATE_QUEUE_DEPTH];
   logic [UPDATE_QUEUE_DEPTH-1:0] update_key_hold;
 
-  // Last + stride x count + stride, as rows of a carry-save tree with one final add
+  // Carry-save tree depth
   function automatic int csa_rows(input int rows, input int levels);
-    int n;
-    n = rows;
+    int remaining;
+    remaining = rows;
     for (int level = 0; level < levels; level++) begin
-      n = 2 * (n / 3) + n % 3;
+      remaining = 2 * (remaining / 3) + remaining % 3;
     end
-    return n;
+    return remaining;
   endfunction
 
   function automatic int csa_levels(input int rows);
@@ -198,21 +204,21 @@ module gl_at
 
   localparam int CSA_LEVELS = csa_levels(SUM_ROWS);
 
-  // The stride products fit in LOW_WIDTH signed bits, so the tree only covers
-  // the low LOW_WIDTH bits of the last address and two guard bits. The sum
-  // then lies between -1 and +2 times 2^LOW_WIDTH, and its guard bits move the
-  // upper address bits by -1, 0 or +1, which needs no carry chain of its own.
+  // The tree sums only the low LOW_WIDTH bits of the last address, because the stride products
+  // fit in that many signed bits. Its guard bits then move the upper bits by -1, 0 or +1, so no
+  // carry runs through them.
   function automatic vaddr_t add_upper(input high_t base_high, input low_sum_t low_sum);
     high_t high;
     high = base_high;
     case (low_sum[LOW_SUM_WIDTH-1:LOW_WIDTH])
-      2'b01:   high = high + 1'b1;
-      2'b11:   high = high - 1'b1;
+      GUARD_UP: high = high + 1'b1;
+      GUARD_DOWN: high = high - 1'b1;
       default: ;
     endcase
     return {high, low_sum[LOW_WIDTH-1:0]};
   endfunction
 
+  // Last + stride x count + stride, with one final add
   function automatic vaddr_t predict(input vaddr_t last, input stride_t stride,
                                      input at_count_t count);
     low_sum_t rows[CSA_LEVELS+1][SUM_ROWS];
@@ -222,8 +228,8 @@ module gl_at
     for (int bit_index = 0; bit_index < COUNT_WIDTH; bit_index++) begin
       rows[0][bit_index] = count[bit_index] ? (stride_ext << bit_index) : '0;
     end
-    rows[0][COUNT_WIDTH]   = stride_ext;
-    rows[0][COUNT_WIDTH+1] = LOW_SUM_WIDTH'(last[LOW_WIDTH-1:0]);
+    rows[0][STRIDE_ROW] = stride_ext;
+    rows[0][LAST_ROW]   = LOW_SUM_WIDTH'(last[LOW_WIDTH-1:0]);
     for (int level = 0; level < CSA_LEVELS; level++) begin
       for (int g = 0; g < SUM_ROWS / 3; g++) begin
         if (3 * g + 2 < csa_rows(SUM_ROWS, level)) begin
@@ -246,8 +252,7 @@ module gl_at
     return add_upper(last[VA_WIDTH-1:LOW_WIDTH], rows[CSA_LEVELS][0] + rows[CSA_LEVELS][1]);
   endfunction
 
-  // P0: hash, bank arbitration, read address. Lane 1 loses a bank that lane
-  // 0 wants, and both lose a bank whose read the update queue takes.
+  // P0 hash
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p0_index[lane] = at_index(i_dec_pc[lane]);
@@ -256,6 +261,7 @@ module gl_at
     end
   end
 
+  // Bank arbitration, lane 0 first
   always_comb begin
     lookup_banks = '0;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
@@ -266,6 +272,7 @@ module gl_at
     end
   end
 
+  // Update reads take their banks first
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       p0_granted[lane] = i_dec_valid[lane] && p0_bank_free[lane] &&
@@ -286,9 +293,9 @@ module gl_at
     end
   end
 
-  // A lookup whose row the update writes at its read edge gets undefined data
-  // from the macro. P1 takes the written entry from the write-through buffer
-  // slot that the write names instead, so no index compare is needed there.
+  // A lookup whose row the update writes at its read edge gets undefined data from the macro. P1
+  // takes the written entry from the buffer slot that the write names instead, which needs no
+  // index compare.
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       at_bank_t bank;
@@ -298,6 +305,7 @@ module gl_at
     end
   end
 
+  // Banks
   for (genvar bank = 0; bank < AT_BANKS; bank++) begin : g_bank
     gl_ram_1r1w #(
         .DEPTH(AT_ROWS),
@@ -314,9 +322,8 @@ module gl_at
     );
   end
 
-  // Valid bits sit in the rows, so after reset every bank clears one row a
-  // cycle for 128 cycles, and no read finds a valid entry until that is done.
-  // The sweep owns the write ports meanwhile and update writes are dropped,
+  // After reset every bank writes an invalid entry into one row a cycle, because the valid bits
+  // sit in the macros. Reads count as invalid until the sweep ends. The sweep drops update writes,
   // because a loop that commits every cycle would otherwise hold it off.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -352,6 +359,7 @@ module gl_at
     end
   end
 
+  // In-flight count and training
   gl_at_count u_count (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -412,7 +420,7 @@ module gl_at
     end
   end
 
-  // P1: entry, tag check and predicted address
+  // P1 entry and predicted address
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       at_bank_t bank;
@@ -432,6 +440,7 @@ module gl_at
     end
   end
 
+  // P1 to P2
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p2_valid_r <= '0;
@@ -443,11 +452,9 @@ module gl_at
   always_ff @(posedge i_clk) begin
     p2_confident_r <= p1_confident;
     p2_hold_r <= p1_hold_r;
-    for (int lane = 0; lane < DEC_LOADS; lane++) begin
-      p2_store_dep_r[lane] <= p1_entry[lane].store_dep;
-    end
     p2_signed_r <= p1_signed_r;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
+      p2_store_dep_r[lane] <= p1_entry[lane].store_dep;
       p2_stride_zero_r[lane] <= p1_entry[lane].stride == '0;
       p2_pred_va_r[lane] <= p1_pred_va[lane];
       p2_pf_offset_r[lane] <= p1_pf_offset[lane];
@@ -456,12 +463,10 @@ module gl_at
     end
   end
 
-  // P2: older stores to the predicted doubleword. The STQ holds a physical
-  // address, so we match on the page-offset doubleword, which is the same in
-  // the virtual one. An alias in another page only withholds a prediction.
-  // A store leaves the STQ a cycle before the store buffer writes it into the
-  // VT, and the lookup in that cycle still reads the old value, so the VT
-  // writes of the cycle are matched too.
+  // P2 stores to the predicted doubleword
+  // We match the doubleword within the page, because the STQ holds physical addresses and these
+  // bits are the same in the virtual one. The VT writes of the cycle are matched too, because the
+  // store buffer writes a store into the VT a cycle after it leaves the STQ.
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       page_dw_t page_dw;
@@ -483,7 +488,7 @@ module gl_at
   assign p2_atomic_in_flight  = |i_stq_atomic;
   assign p2_store_unaddressed = (store_window_r != '0) || (i_stq_addr_pending != '0);
 
-  // P2: value table, use rule
+  // P2 value table and use rule
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       o_vt_lookup_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
@@ -494,7 +499,7 @@ module gl_at
       p2_use[lane] = p2_usable[lane] && !p2_store_match[lane] && !p2_atomic_in_flight &&
           !(p2_store_dep_r[lane] && p2_store_unaddressed);
 
-      // Off the path to the core: gl_vpf registers the candidate
+      // Prefetch candidate, registered in gl_vpf
       pf_low_sum[lane] = LOW_SUM_WIDTH'(p2_pred_va_r[lane][LOW_WIDTH-1:0]) +
           LOW_SUM_WIDTH'(signed'(p2_pf_offset_r[lane]));
       o_pf_cand_valid[lane] = p2_valid_r[lane] && p2_confident_r[lane];
@@ -511,9 +516,8 @@ module gl_at
   end
 
   // Byte selects for D+3
-  // The offset, size and sign are decoded here into one-hot selects, so that in D+3
-  // every result byte is one AND-OR over the macro's bytes and the sign bit is
-  // picked beside them rather than from the aligned value.
+  // We decode the offset, size and sign into one-hot selects here, so that in D+3 every result byte
+  // is one AND-OR over the macro's bytes and the sign bit is picked beside them.
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       logic [DW_OFFSET_WIDTH-1:0] offset;
@@ -545,8 +549,9 @@ module gl_at
   assign o_pred_valid = pred_valid_r;
   assign o_pred_tag   = pred_tag_r;
 
-  // D+3: byte select and sign behind the macro. This is a late output, valid about
-  // 0.7 ns into the cycle at WC, and the SDC gives it its own output delay.
+  // D+3 byte select and sign
+  // This is a late output, valid about 0.7 ns into the cycle at WC, and the SDC gives it its own
+  // output delay.
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       logic sign;
@@ -567,8 +572,8 @@ module gl_at
     end
   end
 
-  // Window. A lookup in the cycle of a flush is not entered, because the
-  // flush empties the window and the lookup is on the flushed path.
+  // Load window
+  // A lookup in the cycle of a flush is not entered, because it is on the flushed path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_valid_r <= '0;
@@ -588,7 +593,7 @@ module gl_at
     end
   end
 
-  // Store window, emptied by a flush like the load window
+  // Store window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       store_window_r <= '0;
@@ -604,8 +609,8 @@ module gl_at
     end
   end
 
-  // P2 writes what it learned; a new lookup of the same tag wins. The lookup
-  // clears one bit per slot rather than the whole record.
+  // What P2 learned, by decode tag
+  // A new lookup of the tag clears the slot's valid bit, which wins over a P2 write of the cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_info_valid_r <= '0;
@@ -648,7 +653,7 @@ module gl_at
   end
 
 `ifndef SYNTHESIS
-  // Simulation report of lookups and their outcome
+  // Simulation report
   longint stat_lookups;
   longint stat_lost_lane;
   longint stat_lost_update;
@@ -736,7 +741,7 @@ module gl_at
       update_re[bank] && bank_we[bank] && (update_raddr[bank] == bank_waddr[bank]) |-> sweep_r);
   end
 
-  // Bank reads that met a write of their row, and what the update wrote
+  // Collided reads and written entries
   logic [AT_BANKS-1:0] read_collided_r;
   at_entry_t update_written_r[AT_BANKS];
   always_ff @(posedge i_clk) begin
@@ -754,7 +759,7 @@ module gl_at
     end
   end
 
-  // Lookups of the two cycles before, since reset
+  // Lookups two cycles back
   logic [DEC_LOADS-1:0] lookup_d1_r;
   logic [DEC_LOADS-1:0] lookup_d2_r;
   always_ff @(posedge i_clk) begin

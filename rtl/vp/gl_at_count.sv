@@ -1,8 +1,6 @@
-// In-flight instance count of the two decode lookups. We compare each lookup's
-// PC key with every place an older instance of the same load can be: the LDQ,
-// the window of loads looked up but not dispatched, the AT update queue, and
-// for lane 1 the lane-0 lookup of the same cycle. The matches are summed by an
-// adder tree so that the count fits in P0.
+// We count the older instances of each decode lookup's load that are still in flight. The
+// lookup's PC key is compared with every LDQ entry, window slot and queued update, and in lane 1
+// also with lane 0, and an adder tree sums the matches.
 module gl_at_count
   import gl_pkg::*;
   import gl_at_pkg::*;
@@ -26,7 +24,11 @@ module gl_at_count
     output logic [DEC_LOADS-1:0] o_hold
 );
 
-  localparam int SOURCES = IN_FLIGHT_SOURCES + 1;
+  // Match vector: LDQ entries, window slots, queued updates, then the older lanes
+  localparam int WINDOW_BASE = LDQ_DEPTH;
+  localparam int UPDATE_BASE = LDQ_DEPTH + WINDOW_DEPTH;
+  localparam int OLDER_LANE = IN_FLIGHT_SOURCES;
+  localparam int SOURCES = OLDER_LANE + 1;
   localparam int TREE_LEAVES = 1 << $clog2(SOURCES);
   localparam int TREE_LEVELS = $clog2(TREE_LEAVES);
 
@@ -40,23 +42,21 @@ module gl_at_count
         match[lane][i] = i_ldq_valid[i] && (i_ldq_key[i] == i_lookup_key[lane]);
       end
       for (int i = 0; i < WINDOW_DEPTH; i++) begin
-        match[lane][LDQ_DEPTH+i] = i_window_valid[i] && (i_window_key[i] == i_lookup_key[lane]);
+        match[lane][WINDOW_BASE+i] = i_window_valid[i] && (i_window_key[i] == i_lookup_key[lane]);
       end
       for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
-        match[lane][LDQ_DEPTH+WINDOW_DEPTH+i] = i_update_valid[i] &&
-            (i_update_key[i] == i_lookup_key[lane]);
+        match[lane][UPDATE_BASE+i] = i_update_valid[i] && (i_update_key[i] == i_lookup_key[lane]);
       end
     end
     for (int lane = 1; lane < DEC_LOADS; lane++) begin
       for (int older = 0; older < lane; older++) begin
-        match[lane][IN_FLIGHT_SOURCES] = match[lane][IN_FLIGHT_SOURCES] ||
+        match[lane][OLDER_LANE] = match[lane][OLDER_LANE] ||
             (i_lookup_valid[older] && (i_lookup_key[older] == i_lookup_key[lane]));
       end
     end
   end
 
-  // An older instance that was wrong or took STQ bytes holds the prediction back.
-  // This is a wide OR of the same compares, beside the adder tree.
+  // Hold by a flagged older instance
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       o_hold[lane] = 1'b0;
@@ -64,12 +64,12 @@ module gl_at_count
         o_hold[lane] = o_hold[lane] || (match[lane][i] && i_ldq_hold[i]);
       end
       for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
-        o_hold[lane] = o_hold[lane] || (match[lane][LDQ_DEPTH+WINDOW_DEPTH+i] && i_update_hold[i]);
+        o_hold[lane] = o_hold[lane] || (match[lane][UPDATE_BASE+i] && i_update_hold[i]);
       end
     end
   end
 
-  // Adder tree, widening by one bit per level
+  // Adder tree
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       at_count_t sum[TREE_LEAVES];

@@ -2,20 +2,21 @@
 package gl_at_pkg;
   import gl_pkg::*;
 
+  // Not every build uses every constant
   /* verilator lint_off UNUSEDPARAM */
 
-  // Geometry: four banks of 128 rows, bank chosen by PC[3:2]
+  // Geometry
   localparam int AT_BANK_WIDTH = $clog2(AT_BANKS);
   localparam int AT_ROWS = AT_ENTRIES / AT_BANKS;
   localparam int AT_ROW_WIDTH = $clog2(AT_ROWS);
   localparam int AT_INDEX_WIDTH = AT_BANK_WIDTH + AT_ROW_WIDTH;
   localparam int AT_TAG_WIDTH = 16;
 
-  // In-flight counting key: the index and the low tag bits
+  // In-flight key, index and low tag bits
   localparam int KEY_TAG_BITS = 3;
   localparam int PC_KEY_WIDTH = AT_INDEX_WIDTH + KEY_TAG_BITS;
 
-  // Not-yet-dispatched window, one slot per decode tag
+  // Window, one slot per decode tag
   localparam int WINDOW_DEPTH = 1 << DEC_TAG_WIDTH;
 
   // Update queue and write-through buffer
@@ -26,18 +27,20 @@ package gl_at_pkg;
   localparam int UPDATE_LANES = 2;
   localparam int WTB_DEPTH = 2;
 
-  // Count of older instances: every LDQ entry, the window, the queue and lane
-  // 0 of the same cycle. The write stage is left out, because a lookup in the
-  // cycle of its write takes the written entry.
+  // Count of older instances, up to every source and lane 0
+  // The write stage is left out, because a lookup in the cycle of its write takes the written
+  // entry.
   localparam int IN_FLIGHT_SOURCES = LDQ_DEPTH + WINDOW_DEPTH + UPDATE_QUEUE_DEPTH;
-  localparam int COUNT_WIDTH = $clog2(IN_FLIGHT_SOURCES + 2);
+  localparam int COUNT_MAX = IN_FLIGHT_SOURCES + 1;
+  localparam int COUNT_WIDTH = $clog2(COUNT_MAX + 1);
 
-  // VT byte writes per cycle: the store buffer's and the atomic unit's
+  // VT writers, store buffer and atomics
   localparam int VT_WRITERS = 2;
 
-  // Check bits of a predicted address, kept to tell at commit whether it was right
+  // Predicted-address check bits
   localparam int PRED_CHECK_WIDTH = 8;
 
+  // Training limits
   localparam logic [CONF_WIDTH-1:0] CONF_MAX = '1;
   localparam logic [PF_DIST_WIDTH-1:0] DIST_MIN = PF_DIST_WIDTH'(1);
   localparam logic [PF_DIST_WIDTH-1:0] DIST_MAX = '1;
@@ -54,7 +57,7 @@ package gl_at_pkg;
   typedef logic [PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] page_dw_t;
   typedef logic [$clog2(WTB_DEPTH)-1:0] wtb_slot_t;
 
-  // One AT row, as stored in the macros
+  // AT row in the macros
   typedef struct packed {
     logic    valid;
     at_tag_t tag;
@@ -67,7 +70,7 @@ package gl_at_pkg;
 
   localparam int AT_ENTRY_WIDTH = $bits(at_entry_t);
 
-  // What the AT knew at a load's lookup, kept in the window and then the LDQ
+  // Lookup information for the LDQ
   typedef struct packed {
     logic confident;
     logic stride_zero;
@@ -75,7 +78,7 @@ package gl_at_pkg;
     logic [PRED_CHECK_WIDTH-1:0] pred_check;
   } at_lookup_info_t;
 
-  // Training record of one committed load
+  // Training record
   typedef struct packed {
     logic valid;
     at_index_t index;
@@ -91,8 +94,8 @@ package gl_at_pkg;
   // The helpers below take whole PCs and records and read a few bits of them
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Bank from PC[3:2], so loads up to 12 bytes apart never share a bank. The
-  // row folds PC[16:10] into the low bits, and the tag folds PC[47:10].
+  // The bank is PC[3:2], so that 4-byte loads up to 12 bytes apart never share a bank. The row is
+  // {PC[1], PC[9:4]} folded with PC[16:10], and the tag folds PC[47:10].
   function automatic at_index_t at_index(input vaddr_t pc);
     at_row_t row;
     row = {pc[1], pc[9:4]} ^ pc[16:10];
@@ -115,8 +118,7 @@ package gl_at_pkg;
     return index[AT_INDEX_WIDTH-1:AT_BANK_WIDTH];
   endfunction
 
-  // Address bits 15:0 folded in half. Two addresses that differ by a few
-  // strides still differ here, as they would in bits 15:0.
+  // Address bits 15:0 folded in half, so that addresses a few strides apart still differ
   function automatic logic [PRED_CHECK_WIDTH-1:0] addr_check(input vaddr_t va);
     return va[PRED_CHECK_WIDTH-1:0] ^ va[2*PRED_CHECK_WIDTH-1:PRED_CHECK_WIDTH];
   endfunction
@@ -136,7 +138,7 @@ package gl_at_pkg;
     return (distance == DIST_MAX) ? distance : distance + 1'b1;
   endfunction
 
-  // Confidence and distance after a tag hit, given whether the stride held
+  // Training on a tag hit
   function automatic conf_t train_conf(input logic same, input conf_t conf, input at_train_t rec);
     if (!same || rec.used_wrong || rec.from_stq) begin
       return '0;
@@ -155,7 +157,7 @@ package gl_at_pkg;
     return distance;
   endfunction
 
-  // Entry written for a tag miss or an invalid entry
+  // New entry on a tag miss
   function automatic at_entry_t entry_new(input at_train_t rec);
     return
     '{

@@ -1,11 +1,8 @@
-// AT training at commit. Committed loads enter an eight-entry queue, and the
-// two oldest leave it together when they can: U0 reads each one's entry, from
-// the two-entry write-through buffer of recent writes if it is there and from
-// its bank otherwise, and U1 applies the training rules and writes the entry
-// back to its bank and to the buffer. Two updates of one entry leave together
-// and are chained in U1, so a load committing on both lanes keeps up. A record
-// that finds the queue full is discarded and marks the queued records of its
-// load as wrong.
+// The update queue trains the address table at commit. Its two oldest records leave together when
+// they can, read their entries in U0 and write the trained entries back in U1. A write-through
+// buffer of the last two writes saves most bank reads of a loop load, and two records of one entry
+// are chained in U1. A record that finds the queue full is discarded and marks the queued records
+// of its load as wrong.
 module gl_at_update
   import gl_pkg::*;
   import gl_at_pkg::*;
@@ -29,7 +26,7 @@ module gl_at_update
     output at_entry_t o_write_data[AT_BANKS],
     output wtb_slot_t o_write_slot[AT_BANKS],
 
-    // Write-through buffer, for lookups whose row is written at their read edge
+    // Write-through buffer, for the lookup bypass
     output at_entry_t o_wtb_entry[WTB_DEPTH],
 
     // Queued updates, for the lookup count
@@ -89,7 +86,6 @@ module gl_at_update
   at_index_t wtb_index_r[WTB_DEPTH];
   at_entry_t wtb_entry_r[WTB_DEPTH];
 
-
   // Queue heads
   always_comb begin
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
@@ -102,9 +98,8 @@ module gl_at_update
 
   assign urgent = occupancy_r >= occupancy_t'(UPDATE_WATERMARK);
 
-  // U0: an update needs its bank unless the buffer or the write in U1 now has
-  // its entry, or it chains on the update beside it. A buffer entry counts
-  // only if the writes of this cycle do not push it out before U1.
+  // U0 bank reads
+  // A buffer entry saves the read only if the writes of this cycle leave it in the buffer for U1.
   always_comb begin
     wtb_keep = wtb_valid_r;
     for (int i = 0; i < WTB_DEPTH; i++) begin
@@ -152,9 +147,9 @@ module gl_at_update
     end
   end
 
-  // Room for this cycle's records. From the watermark up the oldest record
-  // leaves in every cycle, so a full queue still takes one record. The room
-  // comes from flops alone, to keep the decode lookups off the push.
+  // Records taken
+  // The room counts the record that leaves from the watermark up, so a full queue still takes one
+  // record. It comes from flops alone, to keep the decode lookups off the push.
   assign room = occupancy_t'(UPDATE_QUEUE_DEPTH) - occupancy_r + occupancy_t'(urgent);
 
   always_comb begin
@@ -165,11 +160,9 @@ module gl_at_update
     end
   end
 
-  // Discarded records mark every queued record of their load, and the older
-  // records of their own cycle, as wrong. The marked records hold lookups of
-  // the load until they write its entry, with confidence 0. Without the mark a
-  // lookup before that write would be predicted one stride short, because the
-  // discarded instance is neither counted nor in the entry.
+  // Mark every queued record of a discarded record's load, and the older record of its cycle, as
+  // wrong. The discarded instance is neither counted nor in the entry, and without the mark a
+  // lookup before the entry's next write would be predicted one stride short.
   always_comb begin
     for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
       mark_wrong[i] = 1'b0;
@@ -237,7 +230,7 @@ module gl_at_update
     end
   end
 
-  // U0 to U1. A chained pair keeps only the stride its difference gives.
+  // U0 to U1, with the chained pair's difference
   assign chain_diff = head[1].va - head[0].va;
 
   always_ff @(posedge i_clk) begin
@@ -261,7 +254,7 @@ module gl_at_update
     u1_chain_stride_r <= chain_diff[STRIDE_WIDTH-1:0];
   end
 
-  // U1 base entries: the newest buffer copy, else the bank read of U0
+  // U1 base entries, newest buffer copy first
   always_comb begin
     for (int lane = 0; lane < UPDATE_LANES; lane++) begin
       at_index_t index;
@@ -277,10 +270,10 @@ module gl_at_update
     end
   end
 
-  // U1 training. The second update of a chained pair trains on the first
-  // one's result, whose last address is the first update's address, so its
-  // difference comes from U0. The three strides the first result can hold are
-  // compared in parallel to keep the chain off the first subtraction.
+  // U1 training
+  // The second record of a chained pair trains on the first one's result, and its difference comes
+  // from U0. We compare its stride with the three that the first result can hold, to keep the
+  // chain off the first subtraction.
   always_comb begin
     at_train_t first;
     at_train_t second;
@@ -364,9 +357,7 @@ module gl_at_update
     write[1] = u1_valid_r[1];
   end
 
-  // Bank writes; a pair that is not chained always has two banks. Each write
-  // also names the buffer slot it lands in: lane 1 takes slot 0, and lane 0
-  // takes slot 1 when lane 1 writes as well.
+  // Bank writes, each with its buffer slot
   always_comb begin
     for (int bank = 0; bank < AT_BANKS; bank++) begin
       o_write_en[bank]   = 1'b0;
@@ -385,8 +376,6 @@ module gl_at_update
   end
 
   // Write-through buffer
-  // Both slots are written when both lanes write, and a single write pushes the
-  // newer slot down to the older one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wtb_valid_r <= '0;
@@ -413,8 +402,9 @@ module gl_at_update
 
   assign o_wtb_entry = wtb_entry_r;
 
-  // Queued updates. A record in U1 is not counted, because a lookup in that
-  // cycle takes the written entry.
+  // Queued updates
+  // A record in U1 is left out of the count, because a lookup in that cycle takes the written
+  // entry.
   always_comb begin
     for (int i = 0; i < UPDATE_QUEUE_DEPTH; i++) begin
       queue_ptr_t age;
@@ -437,7 +427,7 @@ module gl_at_update
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
-  // Simulation report of training
+  // Simulation report
   longint stat_trained;
   longint stat_confident;
   longint stat_right;
@@ -447,7 +437,7 @@ module gl_at_update
   int stat_most_queued;
   logic [TRAIN_LANES-1:0] unmarked;
 
-  // Discards that found no other record of their load to mark
+  // Discards that marked nothing
   always_comb begin
     for (int lane = 0; lane < TRAIN_LANES; lane++) begin
       unmarked[lane] = discard[lane];
@@ -509,8 +499,7 @@ module gl_at_update
   a_discard_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push[1] |-> push[0]);
 
-  // In the cycle after a discard every record of that load in the queue or U1
-  // carries the wrong flag, and the STQ flag if the discarded record had it
+  // Records marked by a discard
   logic [TRAIN_LANES-1:0] discard_r;
   pc_key_t discard_key_r[TRAIN_LANES];
   logic [TRAIN_LANES-1:0] discard_stq_r;
@@ -587,7 +576,7 @@ module gl_at_update
       u1_valid_r[lane] && !u1_read_r[lane] && !((lane == 1) && u1_chain_r) |-> in_buffer);
   end
 
-  // Every bank write is in the buffer slot it named from the next cycle
+  // Bank writes in their named slots
   logic [AT_BANKS-1:0] written_r;
   wtb_slot_t written_slot_r[AT_BANKS];
   at_entry_t written_data_r[AT_BANKS];

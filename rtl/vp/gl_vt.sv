@@ -1,10 +1,8 @@
-// Value table: 64 doublewords in 16 sets of 4 ways. Valid bits, hashed virtual tags,
-// physical addresses and cache locations sit in flops, and the data sits in one
-// register-file macro per lookup lane, with one row per entry. P2 matches the hashed tag
-// and presents the hit row to the lane's macro, whose output is the value in D+3. Both
-// macros take the one write bus, an allocation or else one update record, and an update
-// that meets an allocation invalidates its entry instead. A fill is taken from a load
-// pipe's LS3 only if nothing touched its doubleword since the pipe read it.
+// The value table holds the doublewords that predicted loads will read, and a lookup finds them by
+// the predicted virtual address and a hashed tag. Tags, physical addresses and cache locations sit
+// in flops, where committed stores, snoops and evictions match them, and the data sits in one
+// register-file macro per lookup lane. Prefetch returns and demand loads allocate entries, and a
+// fill is taken only if nothing touched its doubleword since the load pipe read it.
 module gl_vt
   import gl_pkg::*;
   import gl_vt_pkg::*;
@@ -17,10 +15,10 @@ module gl_vt
     input vaddr_t i_lookup_va[DEC_LOADS],
     output logic [DEC_LOADS-1:0] o_lookup_hit,
 
-    // Data of a hit in the cycle after the lookup, from the macro
+    // Hit data, one cycle later
     output xlen_t o_lookup_data[DEC_LOADS],
 
-    // Coverage probes of prefetch candidates
+    // Prefetch candidate probes
     input vaddr_t i_probe_va[DEC_LOADS],
     output logic [DEC_LOADS-1:0] o_probe_hit,
 
@@ -52,6 +50,9 @@ module gl_vt
   localparam int ENTRIES = VT_SETS * VT_WAYS;
   localparam int BYTE_BITS = 8;
 
+  // Cache set bits in an entry's address
+  localparam int PA_SET_WIDTH = SET_LOW_WIDTH - 1;
+
   if (ENTRIES != VT_ENTRIES || VT_SETS != (1 << VT_SET_WIDTH) || VT_WAYS != (1 << VT_WAY_WIDTH))
   begin : g_size_check
     $error("gl_vt: table geometry does not match the shared parameters");
@@ -63,9 +64,9 @@ module gl_vt
     return {set, way};
   endfunction
 
-  // Cache set an entry's line sits in
+  // Cache set of an entry
   function automatic dc_set_t entry_cache_set(
-      input colour_t colour, input logic [SET_LOW_WIDTH-2:0] pa_low, input vt_set_t set);
+      input colour_t colour, input logic [PA_SET_WIDTH-1:0] pa_low, input vt_set_t set);
     return {colour, pa_low, set[VT_SET_WIDTH-1]};
   endfunction
 
@@ -81,7 +82,7 @@ module gl_vt
   xlen_t write_data;
   xlen_t write_bits;
 
-  // Ways of the address's set whose hashed tag matches
+  // Hashed tag match per way
   function automatic logic [VT_WAYS-1:0] way_hits(input va_dw_t dw);
     vt_set_t  set;
     vt_hash_t hash;
@@ -138,25 +139,25 @@ module gl_vt
     );
   end
 
-  // Update record: the store buffer's or an AMO or SC write. The two never meet,
-  // because an atomic starts with the store buffer empty and no younger store
-  // commits before it completes.
+  // Update record
+  // The store buffer's and the atomic unit's records never meet, because an atomic starts with the
+  // store buffer empty and no younger store commits before it completes.
   vt_update_t update;
   vt_pa_t update_pa;
 
   assign update = i_update.valid ? i_update : i_update_amo;
   assign update_pa = update.dw[DW_ADDR_WIDTH-1:VT_SET_WIDTH];
 
-  // Events of the previous cycle, for reads that saw the cache before the event landed
+  // Events of the cycle before
   logic update_prev_r;
   dw_addr_t update_dw_prev_r;
   logic snoop_prev_r;
   dc_set_t snoop_set_prev_r;
   logic clear_prev_r;
 
-  // The eviction acts on the table one cycle late, to keep the MSHR allocation off the
-  // entries' next state. The line is gone from the L1D by then, but its data is still
-  // the committed value, because stores update the table by physical address.
+  // Register the eviction, to keep the MSHR allocation off the entries' next state. The line is
+  // gone from the L1D by then, but the entry's data is still the committed value, because stores
+  // update the table by physical address.
   logic evict_r;
   dc_set_t evict_set_r;
   dc_way_t evict_way_r;
@@ -190,10 +191,11 @@ module gl_vt
         (evict && (evict_set == set)) || clear;
   endfunction
 
-  // Fill guard, per load pipe. A read is poisoned by an event in its LS2 or LS3 cycle,
-  // or in the cycle before its LS2, because a snoop changes the line state one cycle
-  // after it is accepted. The eviction and an atomic's update record reach us a
-  // cycle after the cache changed, and the same window still covers them.
+  // Fill guard, per load pipe
+  // A read is poisoned by an event in its LS2 or LS3 cycle, and also in the cycle before its LS2,
+  // because a snoop changes the line state one cycle after it is accepted. The eviction and an
+  // atomic's update record reach us a cycle after the cache changed, and the same window still
+  // covers them.
   logic [LD_PIPES-1:0] ls3_valid_r;
   dw_addr_t ls3_dw_r[LD_PIPES];
   dc_set_t ls3_set_r[LD_PIPES];
@@ -253,7 +255,7 @@ module gl_vt
     end
   end
 
-  // Fill source: a prefetch return, else a demand load when no prefetch engine runs
+  // Fill source, prefetch first
   vt_fill_t fill;
   logic [LD_PIPES-1:0] fill_pipe;
   logic fill_clean;
@@ -280,7 +282,7 @@ module gl_vt
 
   assign o_pf_fill_taken = i_pf_fill.valid && fill_clean;
 
-  // Allocation: the way holding the same doubleword, else an invalid way, else round robin
+  // Allocation: same doubleword, free way, round robin
   vt_set_t alloc_set;
   vt_pa_t alloc_pa;
   logic [VT_WAYS-1:0] alloc_same;
@@ -329,7 +331,7 @@ module gl_vt
     end
   end
 
-  // The valid way of the update's set that holds its doubleword
+  // Update way
   vt_set_t update_set;
   logic [VT_WAYS-1:0] update_ways;
   vt_way_t update_way;
@@ -345,7 +347,7 @@ module gl_vt
 
   assign update_way = lowest_way(update_ways);
 
-  // Write bus: an allocation, else the update record's bytes
+  // Write bus, allocation first
   always_comb begin
     write_enable = fill_clean || (update_ways != '0);
     write_row = fill_clean ? entry_index(alloc_set, alloc_way) :
@@ -357,10 +359,9 @@ module gl_vt
   end
 
   // Lookup hits
-  // The macro samples the row at the edge that ends P2, and its data is undefined if the write bus
-  // takes the same row at that edge. A fill offered to the lookup's set, or an update of its row,
-  // makes the lookup miss whether or not it takes the bus, because whether a fill is written and
-  // which way it takes settle too late in the cycle for the lookup's hit.
+  // A lookup misses when a fill is offered to its set or an update hits its row, because the
+  // macro's data is undefined when the write bus takes the row at the read's sampling edge. The
+  // fill counts whether or not it is written, since its write and way settle too late for the hit.
   logic fill_offered;
 
   assign fill_offered = i_pf_fill.valid || (i_demand_fill.valid && i_demand_enable);
@@ -390,8 +391,9 @@ module gl_vt
     end
   end
 
-  // Entry next state. An update that meets an allocation invalidates its entry, and the
-  // allocation wins over every invalidation of the entry it writes.
+  // Entry next state
+  // An update that meets an allocation invalidates its entry instead of writing it, so that both
+  // can share the write bus. The allocation wins over every invalidation of the entry it writes.
   logic [ENTRIES-1:0] valid_nxt;
   vt_entry_t [ENTRIES-1:0] entry_nxt;
   logic [ENTRIES-1:0] alloc_write;
@@ -406,7 +408,7 @@ module gl_vt
         logic lost;
         e = entry_index(vt_set_t'(s), vt_way_t'(w));
         cache_set =
-            entry_cache_set(entry_r[e].colour, entry_r[e].pa[SET_LOW_WIDTH-2:0], vt_set_t'(s));
+            entry_cache_set(entry_r[e].colour, entry_r[e].pa[PA_SET_WIDTH-1:0], vt_set_t'(s));
 
         update_hit = update_set_hit[s] && update_ways[w];
         alloc_write[e] = alloc_set_hit[s] && alloc_way_hit[w];
@@ -442,7 +444,7 @@ module gl_vt
     end
   end
 
-  // The guard takes the hit and its way from the cache result, the data comes with the fill
+  // The fill brings its own data, and the guard needs only the hit and way
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{i_dc_ls3[0].fill_race, i_dc_ls3[0].state, i_dc_ls3[0].data,
@@ -450,7 +452,7 @@ module gl_vt
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
-  // No two valid entries of a set hold one physical doubleword
+  // Duplicate doublewords
   logic duplicate;
 
   always_comb begin
@@ -501,8 +503,7 @@ module gl_vt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_enable |-> (alloc_write[write_row] || update_write[write_row]));
 
-  // A lookup never hits a row that the write bus takes at its sampling edge, checked against
-  // the entry decodes rather than the encoded row
+  // Hit rows not written, checked on the entry decodes
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane_checks
     a_hit_row_not_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -511,7 +512,7 @@ module gl_vt
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_hit[lane] |-> read_enable[lane]);
   end
 
-  // Lost writes leave no entry of their doubleword
+  // Doubleword held in the table
   function automatic logic dw_held(input dw_addr_t dw);
     logic held;
     held = 1'b0;
@@ -542,11 +543,10 @@ module gl_vt
   a_update_beside_fill_leaves_no_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) collision_r |-> !collision_dw_held);
 
-  // A fill in the eviction cycle goes in and leaves with the late invalidation, and the
-  // guard keeps every fill off the set in the cycle after
+  // Fills beside an eviction
   dc_set_t fill_cache_set;
 
-  assign fill_cache_set = entry_cache_set(alloc_colour, alloc_pa[SET_LOW_WIDTH-2:0], alloc_set);
+  assign fill_cache_set = entry_cache_set(alloc_colour, alloc_pa[PA_SET_WIDTH-1:0], alloc_set);
 
   a_no_fill_beside_eviction :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -567,7 +567,7 @@ module gl_vt
     evicted_held = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (valid_r[e] && (entry_r[e].way == evicted_way_r) && (entry_cache_set(
-              entry_r[e].colour, entry_r[e].pa[SET_LOW_WIDTH-2:0], vt_set_t'(e >> VT_WAY_WIDTH)
+              entry_r[e].colour, entry_r[e].pa[PA_SET_WIDTH-1:0], vt_set_t'(e >> VT_WAY_WIDTH)
           ) == evicted_set_r)) begin
         evicted_held = 1'b1;
       end

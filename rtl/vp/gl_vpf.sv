@@ -1,9 +1,7 @@
-// Value prefetch engine. Confident address predictions hand us the doubleword a
-// later instance of the load will read; we keep up to 8 such prefetches, issue
-// them into idle load-pipe slots and judge each one in LS3 from the pipe's own
-// results. A hit fills the value table, a miss asks for an MSHR, learns in LS4
-// whether it got one and is read again after its fill, and anything else ends the
-// prefetch.
+// The value prefetch engine fetches the doubleword that a later instance of a confidently
+// predicted load will read. It keeps up to eight prefetches, issues them into idle load-pipe slots
+// and judges each one in LS3 from the pipe's own results. A hit fills the value table, and a miss
+// asks for an MSHR and reads the line again after its fill.
 module gl_vpf
   import gl_pkg::*;
   import gl_vt_pkg::*;
@@ -11,7 +9,7 @@ module gl_vpf
     input logic i_clk,
     input logic i_rst_n,
 
-    // Run-time enable, and a context change that cancels every prefetch
+    // Enable and cancel
     input logic i_enable,
     input logic i_cancel,
 
@@ -19,7 +17,7 @@ module gl_vpf
     input logic [DEC_LOADS-1:0] i_cand_valid,
     input vaddr_t i_cand_va[DEC_LOADS],
 
-    // Value-table coverage of the registered candidates
+    // Value-table probes
     output vaddr_t o_probe_va[DEC_LOADS],
     input logic [DEC_LOADS-1:0] i_probe_hit,
 
@@ -33,7 +31,7 @@ module gl_vpf
     input dc_ls3_t i_dc_ls3[LD_PIPES],
     input fwd_t i_sbuf_fwd[LD_PIPES],
 
-    // Miss on the prefetch's pipe in LS3, answered in LS4
+    // Miss request in LS3, answer in LS4
     output miss_req_t o_miss[LD_PIPES],
     input logic [LD_PIPES-1:0] i_miss_rsp_valid,
     input miss_rsp_t i_miss_rsp[LD_PIPES],
@@ -53,7 +51,7 @@ module gl_vpf
 
   typedef logic [PIPE_WIDTH-1:0] pipe_t;
 
-  // Turning the engine off at run time ends its prefetches as a context change does
+  // A disable cancels like a context change
   logic cancel;
 
   assign cancel = i_cancel || !i_enable;
@@ -93,7 +91,7 @@ module gl_vpf
     end
   end
 
-  // Drop a candidate that the table, an entry or the other lane already covers
+  // Covered candidates and free entries
   logic [DEC_LOADS-1:0] covered;
   logic [DEC_LOADS-1:0] take;
   vpf_id_t take_id[DEC_LOADS];
@@ -152,7 +150,7 @@ module gl_vpf
   assign o_pf_va = {va_r[issue_id], DW_OFFSET_WIDTH'(0)};
   assign issue = issue_any && i_pf_ready && !cancel;
 
-  // Our slots through LS1, LS2 and LS3; the agu places at most one prefetch a cycle
+  // Our slots in the pipe, at most one per stage
   logic s1_valid_r;
   logic s2_valid_r;
   logic s3_valid_r;
@@ -205,7 +203,6 @@ module gl_vpf
   logic out_reissue;
   logic out_hit;
   logic out_miss;
-  logic want_miss;
 
   assign dc = i_dc_ls3[ls3_pipe_r];
   assign sbuf_fwd = i_sbuf_fwd[ls3_pipe_r];
@@ -226,7 +223,7 @@ module gl_vpf
       end else if (dc.hit) begin
         out_hit = 1'b1;
       end else if (refilled_r[s3_id_r]) begin
-        // One MSHR per prefetch, so a line lost again before the re-read ends it
+        // A prefetch takes one MSHR at most, and a line lost again before the re-read ends it
         out_drop = 1'b1;
       end else begin
         out_miss = 1'b1;
@@ -234,9 +231,7 @@ module gl_vpf
     end
   end
 
-  assign want_miss = out_miss;
-
-  // The allocator answers a miss one cycle later, in LS4
+  // Allocator answer in LS4
   logic ls4_alloc;
 
   always_ff @(posedge i_clk) begin
@@ -256,7 +251,7 @@ module gl_vpf
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      o_miss[p].valid = want_miss && (ls3_pipe_r == pipe_t'(p));
+      o_miss[p].valid = out_miss && (ls3_pipe_r == pipe_t'(p));
       o_miss[p].prefetch = 1'b1;
       o_miss[p].line = ls3_r.pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
       o_miss[p].colour = ls3_r.va[PAGE_OFFSET_WIDTH+:COLOUR_WIDTH];
@@ -264,13 +259,13 @@ module gl_vpf
     end
   end
 
-  // A hit fills the value table, if there is one
+  // Value-table fill
   assign o_vt_fill.valid = VP_EN && out_hit && !cancel;
   assign o_vt_fill.va = ls3_r.va;
   assign o_vt_fill.dw = ls3_r.pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
   assign o_vt_fill.data = dc.data;
 
-  // Entry ends and moves
+  // Entry next state
   logic [VPF_OUTSTANDING-1:0] end_drop;
   logic [VPF_OUTSTANDING-1:0] end_fill;
   vpf_state_e state_nxt[VPF_OUTSTANDING];
@@ -370,8 +365,8 @@ module gl_vpf
     end
   end
 
-  // Events; a prefetch never issued is not counted when it is dropped. Two
-  // prefetches can end filled in one cycle, so the fill event is a count too.
+  // Event counts
+  // A prefetch that never issued is not counted when it is dropped.
   always_comb begin
     o_evt_dropped = '0;
     o_evt_filled  = '0;
@@ -383,7 +378,7 @@ module gl_vpf
 
   assign o_evt_issued = issue && !issued_r[issue_id];
 
-  // The LS3 record needs only the addresses and the drop fields
+  // The LS3 record gives only the addresses and the drop fields
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   assign unused_fields = ^{ls3_r.valid, ls3_r.prefetch, ls3_r.ldq_idx, ls3_r.size, ls3_r.exc_cause,
@@ -391,7 +386,7 @@ module gl_vpf
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
-  // Simulation report of candidates and prefetch outcomes
+  // Simulation report
   longint stat_candidates;
   longint stat_covered;
   longint stat_taken;

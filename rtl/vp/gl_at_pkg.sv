@@ -94,8 +94,8 @@ package gl_at_pkg;
   // The helpers below take whole PCs and records and read a few bits of them
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // The bank is PC[3:2], so that 4-byte loads up to 12 bytes apart never share a bank. The row is
-  // {PC[1], PC[9:4]} folded with PC[16:10], and the tag folds PC[47:10].
+  // The bank is PC[3:2], so that two uncompressed loads up to 12 bytes apart never share a bank.
+  // The row is {PC[1], PC[9:4]} folded with PC[16:10], and the tag folds PC[47:10].
   function automatic at_index_t at_index(input vaddr_t pc);
     at_row_t row;
     row = {pc[1], pc[9:4]} ^ pc[16:10];

@@ -664,6 +664,7 @@ module gl_at
   longint stat_store_withheld;
   longint stat_atomic_withheld;
   longint stat_unaddressed_withheld;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_lookups <= 0;
@@ -707,6 +708,7 @@ module gl_at
   end
 
   logic [WINDOW_DEPTH-1:0] window_lookups;
+
   always_comb begin
     window_lookups = '0;
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
@@ -744,6 +746,7 @@ module gl_at
   // Collided reads and written entries
   logic [AT_BANKS-1:0] read_collided_r;
   at_entry_t update_written_r[AT_BANKS];
+
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < AT_BANKS; bank++) begin
       read_collided_r[bank] <= bank_re[bank] && bank_we[bank] &&
@@ -753,6 +756,7 @@ module gl_at
   end
 
   logic [DEC_LOADS-1:0][DEC_TAG_WIDTH-1:0] dec_tags;
+
   always_comb begin
     for (int lane = 0; lane < DEC_LOADS; lane++) begin
       dec_tags[lane] = i_dec_tag[lane];
@@ -762,6 +766,7 @@ module gl_at
   // Lookups two cycles back
   logic [DEC_LOADS-1:0] lookup_d1_r;
   logic [DEC_LOADS-1:0] lookup_d2_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lookup_d1_r <= '0;

@@ -503,6 +503,7 @@ module gl_at_update
   logic [TRAIN_LANES-1:0] discard_r;
   pc_key_t discard_key_r[TRAIN_LANES];
   logic [TRAIN_LANES-1:0] discard_stq_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       discard_r <= '0;
@@ -558,7 +559,9 @@ module gl_at_update
   ) != index_bank(
       u1_rec_r[1].index
   )));
+
   logic [UPDATE_LANES-1:0] u1_read_r;
+
   always_ff @(posedge i_clk) begin
     u1_read_r <= pop & need_read;
   end
@@ -580,6 +583,7 @@ module gl_at_update
   logic [AT_BANKS-1:0] written_r;
   wtb_slot_t written_slot_r[AT_BANKS];
   at_entry_t written_data_r[AT_BANKS];
+
   always_ff @(posedge i_clk) begin
     written_r <= i_rst_n ? o_write_en : '0;
     written_slot_r <= o_write_slot;

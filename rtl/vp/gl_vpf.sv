@@ -474,6 +474,7 @@ module gl_vpf
   a_no_duplicate_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take[0] && take[1] |-> take_id[0] != take_id[1]);
+
   logic fill_mshr_shared;
 
   always_comb begin

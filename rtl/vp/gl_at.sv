@@ -69,12 +69,12 @@ module gl_at
   localparam int BYTE_BITS = 8;
   localparam int PF_OFFSET_WIDTH = STRIDE_WIDTH + PF_DIST_WIDTH;
 
-  // Address tree rows: one shifted stride per count bit, then the stride and the last address
+  // Address tree rows, count bits first
   localparam int STRIDE_ROW = COUNT_WIDTH;
   localparam int LAST_ROW = COUNT_WIDTH + 1;
   localparam int SUM_ROWS = LAST_ROW + 1;
 
-  // Low address bits summed by the tree, and their guard bits
+  // Low sum and guard bits
   localparam int LOW_WIDTH = STRIDE_WIDTH + COUNT_WIDTH;
   localparam int GUARD_WIDTH = 2;
   localparam int LOW_SUM_WIDTH = LOW_WIDTH + GUARD_WIDTH;
@@ -218,7 +218,7 @@ module gl_at
     return {high, low_sum[LOW_WIDTH-1:0]};
   endfunction
 
-  // Last + stride x count + stride, with one final add
+  // Last + stride x (count + 1)
   function automatic vaddr_t predict(input vaddr_t last, input stride_t stride,
                                      input at_count_t count);
     low_sum_t rows[CSA_LEVELS+1][SUM_ROWS];

@@ -123,7 +123,7 @@ package gl_at_pkg;
     return va[PRED_CHECK_WIDTH-1:0] ^ va[2*PRED_CHECK_WIDTH-1:PRED_CHECK_WIDTH];
   endfunction
 
-  // A difference fits the stride field when the bits above it repeat its sign
+  // Stride range check
   function automatic logic stride_fits(input vaddr_t diff);
     logic [VA_WIDTH-STRIDE_WIDTH:0] upper;
     upper = diff[VA_WIDTH-1:STRIDE_WIDTH-1];

@@ -712,8 +712,9 @@ prefetch wins the allocation slot, and answers MISS_FULL otherwise (``spec_cache
 
 A flush leaves outstanding prefetches running, because they fetch committed memory state and their returns
 follow the coherence rules above. A satp write, SFENCE.VMA or privilege change cancels them all, and so
-does clearing the prefetch enable in CTRL: every entry goes idle, the slots still in the pipe are ignored,
-and an MSHR already allocated completes as a plain line fill. The top level detects the change as a
+does clearing the prefetch enable in CTRL: every entry goes idle and the slots still in the pipe are ignored.
+A prefetch that is in LS3 in the cancel cycle can still ask for an MSHR and get one, and such an MSHR, like
+one allocated earlier, completes as a plain line fill. The top level detects the change as a
 difference between ``i_satp`` or ``i_priv`` and their values in the previous cycle, or ``i_sfence_valid``.
 
 The engine's issued, dropped and filled events and the value table's hits are counted in the PF_ISSUED,

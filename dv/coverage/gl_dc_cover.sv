@@ -147,6 +147,36 @@ module gl_dc_cover #(
 
 endmodule
 
+// Fill-beat path of one load pipe
+module gl_dc_load_cover (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_from_fill,
+    input logic ls2_valid,
+    input logic ls2_fill_match
+);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Sent to meet a fill beat, by stage
+  logic ls1_from_fill_r;
+  logic ls2_from_fill_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ls1_from_fill_r <= 1'b0;
+      ls2_from_fill_r <= 1'b0;
+    end else begin
+      ls1_from_fill_r <= i_from_fill;
+      ls2_from_fill_r <= ls1_from_fill_r;
+    end
+  end
+
+  c_fill_beat_no_match: cover property (disable iff (!i_rst_n) ls2_valid && ls2_from_fill_r && !ls2_fill_match);
+
+endmodule
+
 bind gl_dc gl_dc_cover #(
     .LD_PIPES(LD_PIPES),
     .SET_WIDTH(DC_SET_WIDTH),
@@ -163,4 +193,9 @@ bind gl_dc gl_dc_cover #(
     .ls3_hit({o_ls3[1].hit, o_ls3[0].hit}),
     .ls3_fill_race({o_ls3[1].fill_race, o_ls3[0].fill_race}),
     .line_left(o_line_left.valid)
+);
+
+bind gl_dc_load gl_dc_load_cover u_cover (
+    .*,
+    .ls2_valid(i_ls2.valid)
 );

@@ -5,7 +5,8 @@ module gl_mshr_cover #(
     parameter int LINE_WIDTH = 50,
     parameter int SET_WIDTH = 8,
     parameter int BUSY_WIDTH = 5,
-    parameter int MSHR_NUM = 16
+    parameter int MSHR_NUM = 16,
+    parameter int COLOUR_WIDTH = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,13 +41,22 @@ module gl_mshr_cover #(
     input logic snoop_check,
     input logic snoop_wbb_hit,
     input logic snoop_wbb_answered,
-    input logic snoop_from_wbb
+    input logic snoop_from_wbb,
+    input logic [LINE_WIDTH-1:0] snoop_line,
+    input logic [COLOUR_WIDTH-1:0] snoop_colour,
+    input logic [MSHR_NUM-1:0] valid_r,
+    input logic [1:0] phase_r[MSHR_NUM],
+    input logic [LINE_WIDTH-1:0] line_r[MSHR_NUM],
+    input logic [COLOUR_WIDTH-1:0] colour_r[MSHR_NUM]
 );
 
   // Miss outcomes of gl_pkg
   localparam logic [2:0] MISS_MERGE = 3'd2;
   localparam logic [2:0] MISS_FULL = 3'd3;
   localparam logic [2:0] MISS_RETRY = 3'd5;
+
+  // MSHR phase of gl_mshr_pkg
+  localparam logic [1:0] MSHR_WAIT = 2'd1;
 
   default clocking @(posedge i_clk);
   endclocking
@@ -86,6 +96,18 @@ module gl_mshr_cover #(
     else if (result_full != '0 && o_busy_count == BUSY_WIDTH'(MSHR_NUM)) full_waiting_r <= 1'b1;
   end
 
+  // A snoop of a line under one colour while an MSHR waits for the grant of that line under another
+  logic snoop_before_colour_grant;
+  always_comb begin
+    snoop_before_colour_grant = 1'b0;
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      if (snoop_check && valid_r[k] && phase_r[k] == MSHR_WAIT && line_r[k] == snoop_line &&
+          colour_r[k] != snoop_colour) begin
+        snoop_before_colour_grant = 1'b1;
+      end
+    end
+  end
+
   // Allocation
   c_two_misses_one_line: cover property (disable iff (!i_rst_n)
       miss_valid == '1 && miss_line[0] == miss_line[1]);
@@ -115,6 +137,7 @@ module gl_mshr_cover #(
   c_snoop_hits_wbb: cover property (disable iff (!i_rst_n) snoop_from_wbb);
   c_snoop_wbb_answered_before: cover property (disable iff (!i_rst_n)
       snoop_check && snoop_wbb_hit && snoop_wbb_answered);
+  c_colour_snoop_before_grant: cover property (disable iff (!i_rst_n) snoop_before_colour_grant);
 
 endmodule
 
@@ -123,7 +146,8 @@ bind gl_mshr gl_mshr_cover #(
     .LINE_WIDTH(LINE_ADDR_WIDTH),
     .SET_WIDTH(DC_SET_WIDTH),
     .BUSY_WIDTH(MSHR_ID_WIDTH + 1),
-    .MSHR_NUM(MSHR_NUM)
+    .MSHR_NUM(MSHR_NUM),
+    .COLOUR_WIDTH(COLOUR_WIDTH)
 ) u_cover (
     .*,
     .miss_valid({i_ls3_miss[1].valid, i_ls3_miss[0].valid}),

@@ -3,6 +3,7 @@
 module gl_mdp_cover #(
     parameter int DEC_LOADS = 2,
     parameter int STQ_DEPTH = 48,
+    parameter int STQ_SLOTS = 48,
     parameter int SSID_WIDTH = 6,
     parameter int STQ_IDX_WIDTH = 6,
     parameter int LFST_ENTRIES = 64
@@ -29,6 +30,10 @@ module gl_mdp_cover #(
     input logic [SSID_WIDTH-1:0] train_load_id,
     input logic disp_st_fire,
     input logic disp_st_pred_valid,
+    input logic [STQ_IDX_WIDTH-1:0] i_disp_stq_idx,
+    input logic [STQ_IDX_WIDTH-1:0] pred_idx_r[STQ_DEPTH],
+    input logic [STQ_SLOTS-1:0] addressed_r,
+    input logic [STQ_DEPTH-1:0] resolved_r,
     input logic [STQ_DEPTH-1:0] relink_r,
     input logic relink_write,
     input logic [DEC_LOADS:0] disp_relink_hit,
@@ -65,6 +70,25 @@ module gl_mdp_cover #(
     end
   end
 
+  // Stores dispatched behind a predecessor. The design drops the link once the predecessor
+  // resolves, so we keep our own copy to see the predecessor's slot taken by a new store.
+  logic [STQ_SLOTS-1:0] chained_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chained_r <= '0;
+    else if (disp_st_fire) chained_r[i_disp_stq_idx] <= disp_st_pred_valid;
+  end
+
+  logic predecessor_slot_reused;
+  always_comb begin
+    predecessor_slot_reused = 1'b0;
+    for (int s = 0; s < STQ_SLOTS; s++) begin
+      if (disp_st_fire && chained_r[s] && !resolved_r[s] && !addressed_r[s] &&
+          pred_idx_r[s] == i_disp_stq_idx) begin
+        predecessor_slot_reused = 1'b1;
+      end
+    end
+  end
+
   // Training
   c_train_new_set: cover property (disable iff (!i_rst_n) train_write && !train_store_valid_r && !train_load_valid_r);
   c_train_join_set: cover property (disable iff (!i_rst_n) train_write && (train_store_valid_r != train_load_valid_r));
@@ -84,6 +108,7 @@ module gl_mdp_cover #(
   c_load_waits_in_address_cycle: cover property (disable iff (!i_rst_n) wait_in_address_cycle);
   c_lfst_cleared_by_address: cover property (disable iff (!i_rst_n) (lfst_valid_r & ~lfst_live) != '0);
   c_lfst_cleared_by_flush: cover property (disable iff (!i_rst_n) i_flush_valid && (lfst_live & ~lfst_valid_nxt) != '0);
+  c_predecessor_slot_reused: cover property (disable iff (!i_rst_n) predecessor_slot_reused);
 
   // Rewind after a flush
   c_rewind: cover property (disable iff (!i_rst_n) relink_write);
@@ -95,6 +120,7 @@ endmodule
 bind gl_mdp gl_mdp_cover #(
     .DEC_LOADS(DEC_LOADS),
     .STQ_DEPTH(STQ_DEPTH),
+    .STQ_SLOTS(STQ_SLOTS),
     .SSID_WIDTH(SSID_WIDTH),
     .STQ_IDX_WIDTH(STQ_IDX_WIDTH),
     .LFST_ENTRIES(LFST_ENTRIES)

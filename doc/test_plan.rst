@@ -875,9 +875,8 @@ prefetch engine's own events (``c_prefetch_*``, among them the four-MSHR gate of
 ``c_counter_write``, and ``c_err_status_write``, the write that clears a logged error).
 
 Some points are not written as properties. The row then says why: the event is a value or an outcome
-that a model checks, it lies in the program rather than in time, or it belongs to a testbench model. A
-few that could be written are marked as not written yet. "Stimulated" means the test creates the case
-and nothing counts it.
+that a model checks, it lies in the program rather than in time, or it belongs to a testbench model.
+"Stimulated" means the test creates the case and nothing counts it.
 
 Pipelines and forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -916,10 +915,12 @@ Pipelines and forwarding
        Properties ``c_load_byte``, ``c_load_half``, ``c_load_word``, ``c_load_double``,
        ``c_load_signed``, ``c_load_unsigned``, ``c_load_unaligned_in_dw``.
    * - Branch flush with loads in the pipes, and a flushed slot dispatched again
-     - ``dir_random_flush``, ``prog_forward_partial``, ``prog_stride_nest_b24_agent``
+     - ``dir_random_flush``, ``prog_forward_partial``, ``prog_stride_nest_b24_agent``,
+       ``dir_random_miss_flush``
 
-       Property ``c_flush_load_in_pipe``. No property is written yet for a flushed slot dispatched
-       again.
+       Properties ``c_flush_load_in_pipe``, and ``c_flushed_slot_dispatched`` for a load queue slot
+       dispatched again while its flushed load is still in LS2, LS3 or LS4 (reached by
+       ``dir_random_flush``, ``dir_random_miss_flush`` and ``dir_alias_sv39``).
    * - Backpressure on decode, dispatch, issue and commit
      - ``dir_random_flush``, ``prog_forward_partial``, ``prog_prefix_sum_credit1``
 
@@ -986,8 +987,11 @@ Cache and MSHRs
        cache-cluster bench prints how many loads ``bw_stream_miss`` served from the beat, and
        ``miss_fill_replay`` accepts either kind of replay. The top level has no counter for it.
 
-       Properties ``c_replay_to_fill_beat``, ``c_replay_to_fill_beat_both``. No property is written yet
-       for the load that finds no match.
+       Properties ``c_replay_to_fill_beat``, ``c_replay_to_fill_beat_both``, and
+       ``c_fill_beat_no_match`` for a load that reaches LS2 from the fill path without a match. Of
+       the tests run for it, only ``colour_alias`` (``make unit-dc``) reaches it, once, and
+       ``dir_miss_stream``, ``perf_fill_bw_rotate``, ``bw_stream_miss`` and ``miss_fill_replay`` do
+       not.
    * - A load that loses its bank with a tag miss and allocates from its tags alone
      - Stimulated by ``dir_miss_stream`` and ``perf_fill_bw_rotate``. No counter confirms it.
 
@@ -1097,7 +1101,8 @@ Link protocol
    * - Colour snoop before a grant under a new colour
      - ``dir_alias_sv39``, ``colour_alias``
 
-       No property is written yet.
+       Property ``c_colour_snoop_before_grant`` (a snoop checked while an MSHR for its line waits for
+       a grant under another colour), reached by both tests.
    * - A protocol error setting the sticky error bit
      - ``upgrade_bare_grant`` raises gl_mshr's protocol error with a Grant for an Upgrade whose S copy
        was snooped out. The sticky bit in ERR_STATUS is not covered, because the top-level L2 model sends
@@ -1539,7 +1544,7 @@ cycles once every older store up to that one has an address.
        its own address
      - ``reuse``, ``random``
 
-       No property is written yet.
+       Property ``c_predecessor_slot_reused``, reached by both tests.
    * - Periodic clear, in the last cycle of the period and the first of the next
      - ``clear``, ``random``, and ``ss_clear`` at the top level
 
@@ -1675,7 +1680,8 @@ The figures come from the core model, the predictor model and the link:
        cycle 20,000 for one cycle), both with background register reads, and ``dir_random_miss_flush``
        (directed accesses over 1,024 lines with a flush in 8% of the cycles)
 
-       Property ``c_counter_read``. No property is written yet for the flush in LS4.
+       Properties ``c_counter_read``, and ``c_flush_miss_in_ls4`` for the flush in LS4 (reached by
+       ``ls4_miss_flush`` and ``dir_random_miss_flush``).
 
 In ``make tb-tests`` every one of these tests passes except ``head_atomic_interrupt``,
 ``head_atomic_interrupt_agent`` and ``lrsc_evict_interrupt``, in which the assertion ``a_lookup_held`` of

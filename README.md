@@ -309,10 +309,7 @@ P2's outputs come from a lookup.
   fill, are taken as stale and cost one more lookup, about six cycles. No data is lost or duplicated
   (`own_at_last_beat`, `make unit-dc`).
 - Some cover points of `doc/test_plan.rst` are not written as cover properties, and the test plan says
-  why for each. Five of them could be written and are not yet: a flushed slot dispatched again, a load
-  that meets a fill beat and finds no match, a colour snoop before a grant under a new colour, a
-  predecessor whose slot is dispatched again while its successor waits, and a flush squashing loads in
-  LS4. Nine cover properties are reached by no test and are listed with their reasons in
+  why for each. Nine cover properties are reached by no test and are listed with their reasons in
   `dv/coverage/known_uncovered.txt`: Sv39 in S-mode, SUM, MXR, a non-canonical address, a satp change
   with a walk in flight, a second snoop of a line whose write-back entry already answered one, a
   protocol error at the top level and its logging in ERR_STATUS, and a write that clears ERR_STATUS.

@@ -355,9 +355,10 @@ request waits on a fill that has already gone (``own_at_last_beat`` in the cache
 f+2).
 
 A stale request is accepted with MSHR id 0 without sending anything to the L2, and a fill of id 0
-without error follows, so the store buffer looks the line up again. Only one stale request is
-outstanding at a time. Loads and a prefetch waiting on MSHR 0 wake on that fill too. They replay, and a
-load whose line is still missing waits again.
+without error follows, so the store buffer looks the line up again. The fill of a real MSHR 0 can arrive
+first and ends the wait just as well, but its error is not the request's (``spec_store.rst``, Ownership
+errors). Only one stale request is outstanding at a time. Loads and a prefetch waiting on MSHR 0 wake on
+that fill too. They replay, and a load whose line is still missing waits again.
 
 The load-pipe model checks a simpler form of this rule, that the drain's pin holds from the cycle of its
 lookup (``protocol_models.rst``, rule 22). The RTL meets the same case in two parts: a drain lookup hit

@@ -184,13 +184,6 @@ module gl_mshr
   colour_t snoop_colour;
   logic snoop_line_lost;
 
-  // Ownership request waiting on a read
-  // An ownership request that waits on another MSHR of its line takes that fill's error as its own
-  // only if the MSHR also asked for ownership. A load's or prefetch's ReadShared does not decide it.
-  logic own_waits;
-
-  assign o_own_waits = own_waits && (op_r[o_own_mshr_id] == L2_REQ_READ_SHARED);
-
   // Completion
   fill_done_t fill_done_r;
   logic stale_done_valid;
@@ -207,6 +200,7 @@ module gl_mshr
   mshr_new_t alloc_new;
   wbb_new_t wbb_new;
   logic [MSHR_NUM-1:0] merge[LD_PIPES];
+  logic own_waits;
 
   gl_mshr_alloc #(
       .MSHRS(MSHRS),
@@ -269,6 +263,13 @@ module gl_mshr
       .o_stale_done_valid(stale_done_valid),
       .i_stale_done_taken(stale_done_taken)
   );
+
+  // Fill errors that are not the ownership request's own
+  // A request that waits on another MSHR of its line takes that fill's error as its own only if the
+  // MSHR also asked for ownership. A stale request is told MSHR id 0, so the fill of a real MSHR 0,
+  // which another request allocated, can reach it before the stale completion does.
+  assign o_own_waits = own_waits ? (op_r[o_own_mshr_id] == L2_REQ_READ_SHARED) :
+      !(alloc_new.valid && alloc_new.own);
 
   // Response decode
   logic rsp_is_mshr;

@@ -338,8 +338,9 @@ module gl_sbuf_amo
   end
 
   // Sequencing
-  // A fill error is ours unless we wait on a load's or prefetch's read of the line. Then we look
-  // the line up again and ask for ownership ourselves.
+  // A fill error is ours unless we wait on a load's or prefetch's read of the line, or our request
+  // was stale and the fill is that of the real MSHR 0. Then we look the line up again and ask for
+  // ownership ourselves.
   assign own_error = i_fill_done.error && !waits_r;
 
   logic lookup_done;

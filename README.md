@@ -292,16 +292,6 @@ P2's outputs come from a lookup.
   and any other one as a store-buffer line's, whose line must keep its old contents. A test that gave an
   interrupted atomic an error on a line that plain stores had written earlier would fail in the harness,
   not in the design. No test does this.
-- Committed stores can be lost on a fill error of a load. A store-buffer line that waits on the MSHR of
-  a load miss takes an error on that ReadShared fill as its own ownership error, drops its stores and
-  logs the line (`doc/spec_store.rst`, Ownership errors). The harness counts only ReadUnique and Upgrade
-  errors as ownership errors and fails `stress_fill_error_store_line` on the final memory. In
-  `stress_fill_error_store_line_trace` a program then reads its own store back and commits the old
-  value. The test plan has no rule for this case yet.
-- An AMO that follows a load of its line takes an error on the load's ReadShared fill as its own
-  ownership error and completes with an access fault (`stress_amo_load_fill_error`). The interface
-  gives an atomic that fault only for an error on its own ownership request, so either the rule or the
-  design must change.
 - Two harness checks are too strict and fail stress tests. The final flush lists the L1's lines once,
   so a prefetch granted after that is never snooped and the flush does not end
   (`stress_final_flush_late_prefetch`). The hold-off monitor ignores the line-left event that ends a

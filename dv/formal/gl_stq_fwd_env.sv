@@ -73,18 +73,6 @@ module gl_stq_fwd_env
     stq_ptr_t tail_r;
     stq_vec_t wrap_r;
 
-    function automatic stq_ptr_t ring_next(input stq_ptr_t ptr);
-      stq_ptr_t next;
-      if (ptr.idx == STQ_IDX_WIDTH'(ENTRIES - 1)) begin
-        next.idx  = '0;
-        next.wrap = ~ptr.wrap;
-      end else begin
-        next.idx  = ptr.idx + 1'b1;
-        next.wrap = ptr.wrap;
-      end
-      return next;
-    endfunction
-
     // Positions on the ring of both wrap halves, and distances from the head
     function automatic logic [POS_WIDTH-1:0] distance(input stq_ptr_t from, input stq_ptr_t to);
       logic [POS_WIDTH-1:0] from_pos;
@@ -121,12 +109,12 @@ module gl_stq_fwd_env
         tail_r <= '0;
       end else begin
         if (commit_fire) begin
-          head_r <= ring_next(head_r);
+          head_r <= stq_ptr_inc(head_r, ENTRIES);
         end
         if (i_squash) begin
           tail_r <= i_squash_tail;
         end else if (dispatch_fire) begin
-          tail_r <= ring_next(tail_r);
+          tail_r <= stq_ptr_inc(tail_r, ENTRIES);
         end
       end
     end

@@ -531,9 +531,10 @@ package gl_pkg;
     return (a - head) < (b - head);
   endfunction
 
-  function automatic stq_ptr_t stq_ptr_inc(input stq_ptr_t p);
+  // Next position on a store ring of the given depth, which need not be a power of two
+  function automatic stq_ptr_t stq_ptr_inc(input stq_ptr_t p, input int depth = STQ_DEPTH);
     stq_ptr_t n;
-    if (p.idx == STQ_IDX_WIDTH'(STQ_DEPTH - 1)) begin
+    if (p.idx == STQ_IDX_WIDTH'(depth - 1)) begin
       n.idx  = '0;
       n.wrap = ~p.wrap;
     end else begin

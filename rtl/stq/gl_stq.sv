@@ -145,18 +145,6 @@ module gl_stq
   assign empty = (head_r == tail_r);
   assign full  = (head_r.idx == tail_r.idx) && (head_r.wrap != tail_r.wrap);
 
-  function automatic stq_ptr_t ring_next(input stq_ptr_t ptr);
-    stq_ptr_t next;
-    if (ptr.idx == STQ_IDX_WIDTH'(ENTRIES - 1)) begin
-      next.idx  = '0;
-      next.wrap = ~ptr.wrap;
-    end else begin
-      next.idx  = ptr.idx + 1'b1;
-      next.wrap = ptr.wrap;
-    end
-    return next;
-  endfunction
-
   // Flush squash
   function automatic logic flushed(input rob_id_t rob_id);
     return i_flush_valid && (rob_older(i_flush_rob_id, rob_id, i_rob_head) ||
@@ -620,11 +608,11 @@ module gl_stq
   stq_ptr_t tail_nxt;
 
   always_comb begin
-    head_nxt = commit_fire ? ring_next(head_r) : head_r;
+    head_nxt = commit_fire ? stq_ptr_inc(head_r, ENTRIES) : head_r;
     if (squash_any) begin
       tail_nxt = '{wrap: wrap_r[squash_start_idx], idx: squash_start_idx};
     end else if (disp_fire) begin
-      tail_nxt = ring_next(tail_r);
+      tail_nxt = stq_ptr_inc(tail_r, ENTRIES);
     end else begin
       tail_nxt = tail_r;
     end

@@ -1337,6 +1337,15 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
   const std::string &name = options.directed;
   uint64_t base = DIRECTED_BASE;
   auto sizes = [&rng]() { return 1u << (rng() % 4); };
+  // One round of the fence lists: random loads and stores on the first pages of the region
+  auto random_round = [&](unsigned pages) {
+    for (unsigned i = 0; i < std::max(1u, options.ops / 16); i++) {
+      unsigned size = sizes();
+      uint64_t va = base + 0x1000 * (rng() % pages) + 64 * (rng() % 64) + (rng() % (64 / size)) * size;
+      if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
+      else test.ops.push_back(load_op(va, size, rng() % 2));
+    }
+  };
 
   if (name == "smoke") {
     test.ops.push_back(load_op(base, 8));
@@ -1487,12 +1496,7 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
     // by address, by ASID, and by ASID and address. The pages that the form covers move just before it
     unsigned pages = 8;
     for (unsigned round = 0; round < 16; round++) {
-      for (unsigned i = 0; i < std::max(1u, options.ops / 16); i++) {
-        unsigned size = sizes();
-        uint64_t va = base + 0x1000 * (rng() % pages) + 64 * (rng() % 64) + (rng() % (64 / size)) * size;
-        if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
-        else test.ops.push_back(load_op(va, size, rng() % 2));
-      }
+      random_round(pages);
       DirectedOp sfence;
       sfence.kind = DirectedOp::Kind::sfence;
       sfence.sfence_rs1 = round % 2 == 1;
@@ -1505,12 +1509,7 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
     // The same rounds, each ended by a change of satp between two page tables whose frames differ
     unsigned pages = 8;
     for (unsigned round = 0; round < 16; round++) {
-      for (unsigned i = 0; i < std::max(1u, options.ops / 16); i++) {
-        unsigned size = sizes();
-        uint64_t va = base + 0x1000 * (rng() % pages) + 64 * (rng() % 64) + (rng() % (64 / size)) * size;
-        if (rng() % 100 < 40) test.ops.push_back(store_op(va, size, rng()));
-        else test.ops.push_back(load_op(va, size, rng() % 2));
-      }
+      random_round(pages);
       DirectedOp change;
       change.kind = DirectedOp::Kind::sfence;
       change.satp_switch = true;

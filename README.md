@@ -72,6 +72,11 @@ Built and running at the top level:
   uncached writes.
 - A register block with run-time enables, an imprecise-error log and event counters (`sw/gl_lsu_regs.h`).
 
+The units that are too large to lay out whole have size parameters (gl_ldq `ENTRIES`, gl_stq `ENTRIES`,
+gl_sbuf `LINES`, gl_mshr `MSHRS` and `WBB_ENTRIES`, gl_dc `SETS`, gl_mdp `SSIT_DEPTH`, `LFST_DEPTH` and
+`STQ_SLOTS`) that default to the package sizes and leave every port as it is. `make pnr` sets them to the
+reduced sizes in `syn/config.mk`, and the LSU always uses the defaults.
+
 The build options `VP_EN`, `VPF_EN` and `MDP_EN` select the predictors. Each combination has its own file
 list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 
@@ -80,20 +85,22 @@ list in `rtl/builds/`, and `rtl/gl_lsu.f` is the default build with all three.
 The test command is `make ci`, which runs `make lint elab formal` in one make, then `make coverage`
 (which runs `make test` and reports its coverage) and last `make mutants`. `.ci/run` installs the
 packages it needs (Debian `make`, `g++`, `ccache`, `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf`
-and `qemu-user`) and calls it. Verilator 5.052, slang and Yosys with `read_slang` are expected on `PATH`,
+and `qemu-user`) and calls it. Verilator 5.052, slang, Verible and Yosys with `read_slang` are expected on `PATH`,
 SymbiYosys with the Yices and Bitwuzla solvers for `make formal`, and eqy for `make mutants`.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each of the eight builds |
+| `make lint` | Verilator `-Wall` and slang on each of the eight builds, Verilator `-Wall` on each unit at its layout size, and Verible's formatting of every RTL file |
 | `make elab` | Yosys reads each of the eight builds and fails on a latch, combinational loop, undriven or multiply driven net, or when a build holds a predictor unit that its options leave out or lacks one they call for |
-| `make test` | Programs built and traced, the cache-cluster, store-set and predictor unit benches, the predictor model's self-check and the top-level test list, every bench built with coverage points |
+| `make test` | Programs built and traced, the cache-cluster, store-set and predictor unit benches (the store-set bench also at its layout size), the predictor model's self-check and the top-level test list, every bench built with coverage points |
 | `make formal` | SymbiYosys proofs of `dv/formal/` at small sizes, two at a time |
 | `make synth` | ASAP7 synthesis and timing before placement, with the area of each unit (outside CI) |
 | `make model` | The two Rumur models of the link protocol and the load pipe (outside CI) |
 | `make coverage` | `make test`, then line and branch coverage of `rtl/` from its passing tests against 90%, and the cover properties of `dv/coverage/`, each of which must be reached or listed in `dv/coverage/known_uncovered.txt` |
 | `make mutants` | Every row of the mutant table (`dv/mutants/`) on its own copy of the RTL, `MUT_JOBS` rows at a time, built through ccache |
 | `make gls` | `make gls-reset` and `make gls-test` on the netlist of `make synth` (`GLS_NETLIST`): a reset from X in Icarus with the ASAP7 cell models, and top-level tests on the netlist in Verilator (outside CI) |
+| `make budgets` | Each unit's port delays (`syn/unit_budgets.txt`), measured on the netlist of `make synth` (outside CI) |
+| `make pnr` | The units of the default build laid out one at a time with the OpenROAD flow, whole or at their reduced sizes, and a summary that fails on any negative slack, DRC violation, unrouted net or missing report (outside CI, `syn/README.md`) |
 
 `make coverage` builds every bench once with Verilator's line, branch and user coverage points and the
 bound cover checkers of `dv/coverage/`, so the top-level list runs a single time and serves both the tests

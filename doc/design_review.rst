@@ -585,7 +585,9 @@ and a style pass over every RTL file found the other cases below. Each row was f
        fill mask. In D+3 every result byte is one AND-OR over the macro's bytes, and the sign bit is
        picked beside it.
      - ``make unit-vp``, and the 51 ``vp_*`` tests with every kernel's coverage unchanged
-       (``make tb-tests``). ``make pnr UNITS=gl_at``.
+       (``make tb-tests``). ``make pnr UNITS=gl_at`` after global routing: the predicted value meets its
+       700 ps, and the one failing endpoint is the prediction's valid flop behind the value table's hit,
+       whose input budget was measured before DR-32.
    * - DR-32
      - The value table's lookup hit left gl_vt 98.5 ps late at WC after clock-tree synthesis. The demand
        fill arrives late from the load queue, and the hit waited for the fill's way choice and a compare
@@ -594,7 +596,8 @@ and a style pass over every RTL file found the other cases below. Each row was f
      - A fill offered to the lookup's set makes the lookup miss, whether or not it is written, and an
        update still counts only on the lookup's row (``spec_predictor.rst``).
      - ``make unit-vp``, and the ``vp_*`` and ``vt_*`` tests at 100% accuracy, the largest coverage change
-       being ``vp_stride_nest_d72`` from 64.63% to 64.04% (``make tb-tests``). ``make pnr UNITS=gl_vt``.
+       being ``vp_stride_nest_d72`` from 64.63% to 64.04% (``make tb-tests``). ``make pnr UNITS=gl_vt``
+       meets setup and hold after clock-tree synthesis and after global routing.
    * - DR-33
      - The AGU's issue readies, the STQ's dispatch and data readies and the store buffer's commit ready
        followed registered state, so they were high in the first cycle of a reset that came during

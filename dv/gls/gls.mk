@@ -75,7 +75,7 @@ $(GLS_TB): $(GLS_UNIT_DIR)/units.done $(GLS_WRAPPER) $(TB_SOURCES) $(TB_HEADERS)
 	@mkdir -p $(dir $@)
 	@start=$$(date +%s); \
 	cd $(GLS_ROOT) && $(VERILATOR) $(GLS_VERILATOR_FLAGS) -Mdir $(dir $@) $(GLS_DEFINES) \
-	  rtl/common/gl_pkg.sv $(GLS_WRAPPER) $(GLS_SPLIT)/gl_lsu.v $(GLS_UNIT_FILES) $(GLS_VERILATOR_CELLS) \
+	  rtl/common/gl_pkg.sv rtl/agu/gl_agu_pkg.sv $(GLS_WRAPPER) $(GLS_SPLIT)/gl_lsu.v $(GLS_UNIT_FILES) $(GLS_VERILATOR_CELLS) \
 	  -CFLAGS -I$(HARNESS_DIR) $(TB_SOURCES) > $(GLS_BUILD)/tb.log 2>&1 \
 	  || { tail -n 20 $(GLS_BUILD)/tb.log; echo "gls: harness build failed, see $(GLS_BUILD)/tb.log" >&2; exit 1; }; \
 	echo "gls: harness built in $$(($$(date +%s) - start)) s"

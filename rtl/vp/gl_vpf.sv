@@ -260,7 +260,9 @@ module gl_vpf
   end
 
   // Value-table fill
-  assign o_vt_fill.valid = VP_EN && out_hit && !cancel;
+  // A context change does not gate the fill here, because the value table's clear in the same
+  // cycle already refuses it, and the satp compare would otherwise reach the macros' write mask.
+  assign o_vt_fill.valid = VP_EN && out_hit && i_enable;
   assign o_vt_fill.va = ls3_r.va;
   assign o_vt_fill.dw = ls3_r.pa[PA_WIDTH-1:DW_OFFSET_WIDTH];
   assign o_vt_fill.data = dc.data;

@@ -625,3 +625,13 @@ and a style pass over every RTL file found the other cases below. Each row was f
        of them was unsafe.
      - ``iface_merge_limit``, ``iface_merge_limit_flush`` and ``iface_pair_same_dw`` (``make tb-tests``).
        The walk-response and clear cases have no test, because the harness cannot place them.
+   * - DR-36
+     - ``make synth`` of the release candidate missed setup by 12.8 ps on 96 endpoints. A satp or
+       privilege change cancelled the prefetch engine's value-table fill in the same cycle, so the
+       64-bit satp compare reached the data macros' write mask through the fill's valid.
+     - medium
+     - The prefetch engine no longer gates its fill's valid with the context change. The value table's
+       clear in that cycle already refuses every fill, because the clear poisons the load pipes' LS3
+       doublewords that a fill must match (``spec_predictor.rst``).
+     - ``make synth``: +10.0 ps, no failing endpoint. The ``vp_*`` and ``ctrl_*`` tests,
+       ``audit_satp_switch_sv39`` and ``make unit-vp`` with every figure unchanged (``make tb-tests``).

@@ -634,4 +634,5 @@ and a style pass over every RTL file found the other cases below. Each row was f
        clear in that cycle already refuses every fill, because the clear poisons the load pipes' LS3
        doublewords that a fill must match (``spec_predictor.rst``).
      - ``make synth``: +10.0 ps, no failing endpoint. The ``vp_*`` and ``ctrl_*`` tests,
-       ``audit_satp_switch_sv39`` and ``make unit-vp`` with every figure unchanged (``make tb-tests``).
+       ``audit_satp_switch_sv39`` and ``make unit-vp`` pass, and every strided kernel's coverage is unchanged
+       (``make tb-tests``).

@@ -714,7 +714,8 @@ A flush leaves outstanding prefetches running, because they fetch committed memo
 follow the coherence rules above. A satp write, SFENCE.VMA or privilege change cancels them all, and so
 does clearing the prefetch enable in CTRL: every entry goes idle and the slots still in the pipe are ignored.
 A prefetch that is in LS3 in the cancel cycle can still ask for an MSHR and get one, and such an MSHR, like
-one allocated earlier, completes as a plain line fill. The top level detects the change as a
+one allocated earlier, completes as a plain line fill. A value-table fill of that cycle is still offered
+after a satp or privilege change or SFENCE.VMA, and the value table's clear in the same cycle refuses it. The top level detects the change as a
 difference between ``i_satp`` or ``i_priv`` and their values in the previous cycle, or ``i_sfence_valid``.
 
 The engine's issued, dropped and filled events and the value table's hits are counted in the PF_ISSUED,

@@ -814,9 +814,9 @@ ran once on benches built with the points: the whole list on the nine harnesses 
 reached 212 of the 221 cover points, and the other nine are listed in
 ``dv/coverage/known_uncovered.txt``. Three points of the store-set checker were added afterwards, and
 ``make unit-mdp cov-report`` then reached 215 of 224 over the new store-set data and the data of the
-other benches from that run. The ``make coverage`` stage of ``.ci/run`` on the RTL of 59f3b9b reached
-98.6% of the line points (1,032 of 1,047), 99.5% of the branch points (1,106 of 1,112) and 217 of the
-226 cover properties, with the other nine in ``dv/coverage/known_uncovered.txt``. Its figures per unit
+other benches from that run. The ``make coverage`` stage of ``.ci/run`` on the release commit b46c388
+reached 98.8% of the line points (1,034 of 1,047), 99.8% of the branch points (1,112 of 1,114) and 229 of
+the 231 cover properties, with the other two in ``dv/coverage/known_uncovered.txt``. Its figures per unit
 are not recorded here, so the table above and the list below are those of c242ff7. The places that no test reaches are listed below, so
 that tests can be written for them.
 

@@ -109,16 +109,8 @@ bench (dc, mshr and l2if on the cache-cluster bench, mdp on the store-set bench)
 goes through ccache with a fixed number of Verilator output files, so a row recompiles only the C++ that
 its changed line reaches, and a top-level row builds only the harness that its test runs on.
 
-`.ci/run` passed in 31 minutes (1,867 s) on the 8-core machine, from an empty build folder and with
-an empty HOME, while a synthesis on four cores and a layout on three ran beside it. The RTL was that of
-59f3b9b, which every figure below was measured on. A second `.ci/run`, on 925e8f9 with the same RTL and
-nothing else on the machine, passed in 28 minutes (1,678 s), 10 of them in the mutant stage.
-
-| Stage | Wall time in `.ci/run` |
-| --- | --- |
-| `make lint elab formal` (the 23 proofs take 108 s of it) | 3 min 8 s |
-| `make coverage` (`make test` on coverage-instrumented benches, then the report) | 16 min 14 s |
-| `make mutants` (39 rows) | 11 min 42 s |
+`.ci/run` passed on the release commit from an empty build folder and with an empty HOME, on the 8-core
+machine with a layout and a gate-level run beside it, in 27 minutes (1,646 s). The mutant rows took 508 s of it.
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -135,83 +127,73 @@ cycles instead of 2^20 (`ss_clear`).
 
 ## Results
 
-Figures measured by `make test` on the default build. Each is compared with the requirement it serves.
+This README describes release 1.0 of Gladiolus-LSU, the RTL and testbench of commit b46c388. The table
+gives every target of the requirements beside its measured figure and the make target that measured it.
+`make ci` ran on that commit in `.ci/run`. `make synth` and the layouts ran on commits whose RTL differs
+from it only where the notes below say.
 
-| Figure | Requirement | Measured | Test |
+| Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Load-to-use on dependent L1 hits | 4 cycles | 4 cycles | `perf_load_to_use`, `dir_chain` |
-| Loads per cycle on a bank-conflict-free stream | 2 | 2.000 | `perf_bank_stream` |
-| Stores per cycle on the same stream | 1 | 1.000 | `perf_bank_stream` |
-| Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 84.2% (26.9 B/cycle) | `perf_fill_bw_rotate` |
-| Fill bandwidth, streaming misses, cache-cluster bench | at least 80% of 32 B/cycle | 83.8% (26.8 B/cycle) | `unit-dc bw_stream_miss` |
-| Fill bandwidth, unit-stride stream | none, for comparison | 8.0 B/cycle | `perf_fill_bw_unit` |
-| Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.0% to 98.2% (table below) | `vp_stride_*`, `vp_tight_loop` |
-| Correct used predictions, all 189 trace runs | at least 99.5% | 99.70% (472,945 of 474,357) | every trace run |
+| Load-to-use on dependent L1 hits | 4 cycles | 4 cycles (`perf_load_to_use`, `dir_chain`) | `make test` |
+| Loads per cycle on a bank-conflict-free stream | 2 | 2.000 (`perf_bank_stream`) | `make test` |
+| Stores per cycle on the same stream | 1 | 1.000 (`perf_bank_stream`) | `make test` |
+| Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 84.2%, 26.9 B/cycle (`perf_fill_bw_rotate`), and 83.8% on the cache-cluster bench (`bw_stream_miss`) | `make test` |
+| Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.00% to 98.22% (table below) | `make test` |
+| Correct used predictions, all trace runs | at least 99.5% | 99.73% (554,644 of 556,168 in 204 runs) | `make test` |
+| Predictor area (gl_at, gl_vt, gl_vpf) | at most 10% of the LSU | 9.30% (11,867.3 of 127,566.3 um2) | `make synth` |
+| Setup at 425 MHz before placement, WC | no negative slack | +10.0 ps worst, no failing endpoint | `make synth` |
+| Layout of every unit: routed, no DRC, no negative slack at WC and BC | all units | not met: 5 of 12 units routed without DRC violations and meeting setup and hold at WC and BC (gl_mshr at a reduced size), the others stopped in the router, failing, or not run (table below) | `make pnr` |
+| Line and branch coverage of `rtl/` | at least 90% each | 98.8% of lines (1,034 of 1,047), 99.8% of branches (1,112 of 1,114) | `make coverage` |
+| Cover points of the test plan | every point reached or listed | 229 of 231 reached, 2 listed in `dv/coverage/known_uncovered.txt` | `make coverage` |
+| Proofs at small sizes | pass | 28 of 28 SymbiYosys runs over 9 units, each a complete induction proof | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 39 rows: 36 killed, 3 equivalent (eqy), none waived | `make mutants` |
+| Link protocol and load-pipe models | pass | 11 of 11 Rumur configurations (run on 925e8f9, the models are unchanged since) | `make model` |
+| Lint and elaboration | clean | 8 builds clean in Verilator `-Wall` and slang, 6 units clean at their layout sizes, 53 files in Verible format, 8 builds without latch, loop or driver fault | `make lint`, `make elab` |
+| Netlist from X through reset, and a top-level test on the netlist | every control output known, test passes | every control output known through resets of 8 and 1 cycles, and `dir_smoke` and `vp_stride_sum_d8` pass (the tests on the netlist of d239463) | `make gls` |
 
-`make test`, run inside `make coverage` in `.ci/run`, ran 310 tests: 300 passed, none failed
-unexpectedly, and 10 are expected failures listed in `dv/tests/known_failures.txt` (the strided kernels
-below the coverage target). The count covers the top-level list on nine harnesses (the eight builds and
-the short store-set clear, 235 tests), the cache-cluster and store-set unit benches, and it leaves out the
-15 tests of the predictor unit bench and the predictor model's self-check, which also passed. The 189
-trace runs counted 5,729 store-load violations and 33,673 exposed-load flushes, and the RVWMO checker
-accepted every committed load. Every counter of the register block is read through the register port at
-the end of every run and compared with the harness's own count of its port event, or bounded where the
-event is internal, and `reg_counter_write` checks 23,823 reads taken in mid-traffic exactly, with counter
-writes among them (`doc/test_plan.rst`). `make lint` is clean on all eight builds, and `make elab` finds
-no latch, loop or driver fault in any of them and finds in each exactly the predictor units that its
-options call for.
+`.ci/run` passed on b46c388 in 27 minutes (1,646 s) from an empty build folder and with an empty HOME,
+on the 8-core machine with a layout on five cores and a gate-level run beside it. Its `make test` ran
+354 tests: 344 passed, none failed unexpectedly, and 10 are the expected failures listed in
+`dv/tests/known_failures.txt` (the strided kernels below the coverage target). The count covers the
+top-level list on nine harnesses (the eight builds and the short store-set clear, 279 tests), the
+cache-cluster bench (53) and the store-set bench (22). The predictor unit bench (15 tests), the store-set
+bench at its layout size (22) and the predictor model's self-check passed as well and are not in the
+count. The 204 trace runs counted 5,736 store-load violations and 36,705 exposed-load flushes, and the
+RVWMO checker accepted every committed load. Every counter of the register block is read through the
+register port at the end of every run and compared with the harness's own count of its port event, or
+bounded where the event is internal (`doc/test_plan.rst`). The mutant stage took 11 minutes of the run.
 
 | Kernel | Used predictions | Kernel | Used predictions |
 | --- | --- | --- | --- |
-| `vp_stride_scale_d8` | 98.22% | `vp_stride_nest_d72` | 64.63% |
+| `vp_stride_scale_d8` | 98.22% | `vp_stride_nest_d72` | 64.04% |
 | `vp_stride_scale_bu16` | 97.23% | `vp_stride_sum_wu72` | 57.49% |
-| `vp_stride_scale_w24` | 94.61% | `vp_stride_sum2_d16` | 36.71% (below) |
+| `vp_stride_scale_w24` | 94.61% | `vp_stride_sum2_d16` | 36.75% (below) |
 | `vp_stride_sum_d8` | 74.13% | `vp_stride_sum2_h24` | 34.53% (below) |
 | `vp_stride_sum2_wu8` | 73.47% | `vp_stride_sum_bu72` | 32.68% (below) |
 | `vp_stride_scale_hu72` | 72.39% | `vp_stride_nest_w8` | 25.82% (below) |
-| `vp_stride_sum_hu24` | 68.16% | `vp_stride_sum2_bu64` | 21.06% (below) |
+| `vp_stride_sum_hu24` | 68.16% | `vp_stride_sum2_bu64` | 21.33% (below) |
 | `vp_tight_loop` | 65.93% | `vp_stride_sum_h64` | 0.59% (below) |
-| `vp_stride_sum_w16` | 63.99% | `vp_stride_nest_hu16` | 0.36% (below) |
-| `vp_stride_sum_du64` | 0.22% (below) | `vp_stride_nest_b24` | 0.04% (below) |
+| `vp_stride_sum_w16` | 63.98% | `vp_stride_nest_hu16` | 0.36% (below) |
+| `vp_stride_sum_du64` | 0.20% (below) | `vp_stride_nest_b24` | 0.04% (below) |
 | `vp_stride_sum_b64` | 0.00% (below) | | |
 
-`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) on 59f3b9b took
-3,532 s. It meets setup at 425 MHz and puts the predictor at 9.31% of the LSU. The run before it, on the
-RTL of 8d82586 (before the macro-collision bypass, the update-queue rule and the late input budget of
-the returned prediction), gave 9.23% and a worst setup slack of +56.6 ps. Earlier runs, before the value
-table's data moved into macros and the ownership request was registered, gave 12.68% and -166.5 ps.
+`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) ran on d985cbf,
+whose RTL is that of the release, in 2,360 s. The run before it, on d239463, missed setup by 12.8 ps on 96
+endpoints, on the route from `i_satp` through the context-change compare and the prefetch engine's fill
+into the value table's write mask. The release takes the context change off that fill (DR-36 in
+`doc/design_review.rst`), and its worst route now starts at the store queue's forwarding select.
 
 | Figure | Requirement | Measured |
 | --- | --- | --- |
-| Total area | none | 127,460 um2, of which 34,032 um2 are macros (44 fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp, 2 fakeregfile_64x64 in gl_vt) |
-| gl_at, gl_vt and gl_vpf against the LSU | at most 10% | 9.31% (11,869 um2) |
-| Setup at 425 MHz, WC | no negative slack | +1.6 ps worst, no failing endpoint |
-| Hold, BC (not a sign-off figure before placement) | no negative slack | -21.3 ps worst, 11 failing endpoints |
-
-The flow flattens each unit, so the predictor's area is split by kind rather than by submodule:
-
-| Unit | Area (um2) | Macros | Flops | Other logic |
-| --- | --- | --- | --- | --- |
-| gl_at | 5,809.5 | 2,201.5 (8 fakeregfile_128x64) | 768.4 (2,108) | 2,839.6 |
-| gl_vt | 5,397.4 | 458.6 (2 fakeregfile_64x64) | 1,717.9 (4,713) | 3,220.8 |
-| gl_vpf | 662.3 | none | 234.7 (644) | 427.6 |
-
-The worst setup paths run from the load queue's ordering state through the value-table fill into the
-data macros' write mask (+1.6 ps), so that route has the least margin.
-
-The gate-level checks ran with `make gls` on the netlist of the `make synth` run of 59f3b9b (757,703
-cells, 74,146 of them flops) in 40 minutes (2,374 s). The netlist harness is built unit by unit, one
-Verilator library per unit, so that it fits beside other jobs on a 24 GB machine (`doc/test_plan.rst`).
-
-| Check | Requirement | Measured | Target |
-| --- | --- | --- | --- |
-| Reset from X in Icarus, 8 and 1 reset cycles | every control output known from the first reset edge on | pass (a run without reset finds unknown outputs, as it must) | `make gls-reset` |
-| One top-level test on the netlist in Verilator | passes | `dir_smoke` passes (147 cycles) | `make gls-test` |
-| Predictor trace run on the netlist | at least 40% of loads with a used prediction | `vp_stride_sum_d8` passes, 74.13% at 99.984% accuracy, as on the RTL | `make gls-test` |
+| Total area | none | 127,566.3 um2, of which 34,031.6 um2 are macros (44 fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp, 2 fakeregfile_64x64 in gl_vt), 760,383 cells |
+| gl_at, gl_vt and gl_vpf against the LSU | at most 10% | 9.30% (gl_at 5,867.8, gl_vt 5,313.6, gl_vpf 685.9 um2) |
+| Setup at 425 MHz, WC | no negative slack | +10.0 ps worst, no failing endpoint (store queue's forwarding select through the load queue's value-table fill into the data macros' write mask) |
+| Hold, BC (not a sign-off figure before placement) | no negative slack | -21.7 ps worst, 10 failing endpoints (decode valids into gl_mdp's SSIT macro read enables, and gl_at's predicted address into gl_vt's macro read address, with no cell between) |
 
 `make pnr` lays the LSU out unit by unit with the stock OpenROAD flow, from the config and SDC of `make
-synth`, with each unit's port delays taken from that run's netlist (`syn/README.md`). The budgets were
-measured on the `make synth` run of 8d82586. Slack is in ps and area in um2.
+synth`, with each unit's port delays taken from the netlist of an earlier `make synth` run (8d82586,
+`syn/README.md`). Units far over 40,000 cells run at the reduced sizes of `syn/config.mk`. Each row is the
+latest layout of the unit, on the RTL that `syn/README.md` gives for it. Slack is in ps and area in um2.
 
 | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -219,33 +201,24 @@ measured on the `make synth` run of 8d82586. Slack is in ps and area in um2.
 | gl_l2if | whole | 5,084 | 629.6 | 840.6 | 1,206.5 | 61.0 | 34.0 | 0 | yes | `make pnr UNITS=gl_l2if` |
 | gl_vpf | whole | 5,388 | 705.1 | 10.6 | 159.6 | 43.1 | 34.6 | 0 | yes | `make pnr UNITS=gl_vpf` |
 | gl_regs | whole | 8,788 | 1,200.1 | 64.7 | 105.5 | 26.8 | 21.1 | 0 | yes | `make pnr UNITS=gl_regs` |
-| gl_at | whole, not finished | | | -88.8 after global routing | | | | | no | `make pnr UNITS=gl_at` |
-| gl_vt | not run | | | | | | | | | |
-| gl_ldq, gl_stq, gl_sbuf, gl_dc, gl_mshr, gl_mdp | not run, over 40,000 cells and no size parameter | | | | | | | | | |
+| gl_mshr | `MSHRS 2 WBB_ENTRIES 1` | 25,878 | 3,605.8 | 99.7 | 289.5 | 26.5 | 6.5 | 0 | yes | `make pnr UNITS=gl_mshr` |
+| gl_stq | `ENTRIES 12` | 24,203 | 3,116.6 | -48.2 | 239.9 | 32.5 | 33.5 | 0 | yes | `make pnr UNITS=gl_stq` |
+| gl_at | whole, router stopped | 29,505 after synthesis | | -19.5 after global routing | | | | 9,232 after one pass | no | `make pnr UNITS=gl_at` |
+| gl_vt | whole, router stopped | 35,677 | 5,538 | 3.8 after global routing | | | | 1,235 after three passes | no | `make pnr UNITS=gl_vt` |
+| gl_sbuf | `LINES 2` | | | | | | | | | not run |
+| gl_mdp | `SSIT_DEPTH 256 LFST_DEPTH 16 STQ_SLOTS 24` | | | | | | | | | not run |
+| gl_ldq | `ENTRIES 4` | | | | | | | | | not run |
+| gl_dc | `SETS 8` | | | | | | | | | not run |
 
-`make model` passes all eleven Rumur configurations, each inside its five minutes on two threads, the
-longest in 139 s at a machine load of 11 to 20 on eight cores (`doc/protocol_models.rst`).
+The gate-level checks ran with `make gls` on the netlist of the `make synth` run of d985cbf, whose RTL is
+that of the release. The netlist harness is built unit by unit, one Verilator library per unit, so that
+it fits beside other jobs on a 24 GB machine (`doc/test_plan.rst`).
 
-`make coverage`, in `.ci/run`, reached 98.6% of the line points (1,032 of 1,047) and 99.5% of the
-branch points (1,106 of 1,112) of `rtl/`, against the 90% of the requirements, and 217 of the 226 cover
-properties of `dv/coverage/`. The other nine are listed with their reasons in
-`dv/coverage/known_uncovered.txt`, so none is open. The figures per unit and the places that no test
-reaches are in `doc/test_plan.rst`. The only exclusion is the assertion and statistics code under
-`` `ifndef SYNTHESIS `` (`dv/coverage/exclusions.txt`).
-
-`make formal` passes all 23 SymbiYosys runs over gl_fifo, gl_rr_arb, gl_dc_arb, gl_l2if, gl_mshr_wbb,
-gl_dc_state, gl_stq_fwd, gl_ldq_order and gl_mshr_alloc in `.ci/run`, each a complete k-induction proof
-(ordering, nothing lost or duplicated, credits, exclusive line states, forwarding from the youngest older
-store and never from a younger one, flushes from the oldest store-load or exposed load, one MSHR per
-line, no merge after the first fill beat, an ownership request taken only from the registered copy on
-the port, and bounded progress), in 108 s (`doc/test_plan.rst`). Each property is also a concurrent
-assertion that every simulation runs.
-
-`make mutants`, the last stage of `make ci`, runs the 39 rows of `dv/mutants/mutants.tsv`, each on its
-own copy of the RTL. In `.ci/run` it killed 36 and proved 3 equivalent with eqy, so no row survives and
-none is waived (`dv/mutants/README.md`). m60 is the row that `draw.py` drew on gl_vt in place of m59,
-whose line left with the value table's data. m48, which survived before, is killed by the assertion that
-P2's outputs come from a lookup.
+| Check | Requirement | Measured | Target |
+| --- | --- | --- | --- |
+| Reset from X in Icarus, 8 and 1 reset cycles | every control output known from the first reset edge on | pass on the netlist of d985cbf (a run without reset finds unknown outputs, as it must) | `make gls-reset` |
+| One top-level test on the netlist in Verilator | passes | `dir_smoke` passes (147 cycles), on the netlist of d239463 | `make gls-test` |
+| Predictor trace run on the netlist | at least 40% of loads with a used prediction | `vp_stride_sum_d8` passes (23,608 cycles), as on the RTL, on the netlist of d239463 | `make gls-test` |
 
 ## Known issues
 
@@ -261,18 +234,37 @@ P2's outputs come from a lookup.
   `vp_stride_sum_d8` from 57.94% to 74.13% and `vp_stride_sum_hu24` from 83.98% to 68.16%
   (`make tb-tests`, before and after). A lookup now sees a change of confidence or prefetch distance
   one instance sooner. Why some kernels lost coverage has not been analysed.
-- The setup margin at 425 MHz is +1.6 ps before placement (`make synth`), on the route from the load
-  queue's ordering state through the value-table fill into the data macros' write mask. Wires and the
-  clock tree of a layout can take more than that.
-- Hold fails by up to 21.3 ps on 11 endpoints before placement (`make synth`), where decode inputs drive
-  the read enable and address pins of gl_mdp's SSIT macros through at most one cell. No hold buffering is done before
-  placement.
+- Setup at 425 MHz has 10.0 ps of margin before placement (`make synth`), on the route from the store
+  queue's forwarding select through the load queue's value-table fill into the data macros' write mask,
+  which crosses three units, so no unit layout times it whole. Hold fails by up to 21.7 ps on 10
+  endpoints before placement, where inputs drive macro read pins with no cell between. The layouts repair
+  hold.
+- `make pnr` fails. Five of the twelve units are routed without DRC violations and meet setup and hold at
+  WC and BC: gl_agu, gl_l2if, gl_vpf and gl_regs whole, and gl_mshr at its reduced size. gl_stq at its reduced size is routed without DRC violations but misses setup by 48.2 ps at WC on `o_ls3_fwd`, the forwarding data that the load queue passes on to the value-table fill, which must leave by 483 ps. The
+  detailed router of gl_at and of gl_vt was stopped after one and three passes, with 9,232 and 1,235
+  violations left, to give the machine to the reduced units. After global routing gl_vt meets setup and
+  hold, and gl_at misses by 19.5 ps at WC on `o_pred_valid[1]` behind `i_vt_lookup_hit`, whose budget was
+  measured before DR-32 moved the hit earlier. gl_sbuf, gl_mdp, gl_ldq and gl_dc have not been laid out
+  at their reduced sizes. The port budgets come from the `make synth` run of 8d82586 and were not
+  refreshed with `make budgets`. gl_at and gl_vt have had two layouts each, the other units one
+  (`syn/README.md`).
+- The reduced layouts leave the deep searches of the full-size units untimed with wires: the load
+  queue's 64-entry ordering, replay and flush picks (4 entries laid out), the store queue's 48-entry
+  forwarding search (12), the store buffer's 16-line searches and age matrix (2), the MSHRs' line
+  compares and the write-back buffer's muxes (2 and 1), the cache's 256-set state and PLRU reads (8),
+  and the store-set predictor's LFST and chain selects (16 LFST entries, 24 store slots). The LSU's worst
+  setup route before placement starts in the load queue's ordering state, so no layout covers it. The
+  reduced sizes are simulated only in the store-set unit bench (`make unit-mdp-reduced`) and proved only
+  in `gl_ldq_order` at 4 entries and `gl_stq_fwd` at 12 (`make formal`).
+- The requirements ask for a cache in four banks. It has eight, one 256x64 macro per way and bank,
+  because with four banks a fill beat occupies every bank and the fill bandwidth tops out at 67%
+  (`doc/design_review.rst`, DR-5).
 - A store of a pair dispatched between a periodic clear of the SSIT and the pair's next training is in
   no set, so a load can pass it once per clear (`ss_clear` shows one violation before the clear and one
   after). This is the cost of the flash clear. The prediction gate sees a store of the set that is looked
   up but not yet dispatched only for loads marked store-dependent, and after a flush it reads the LFST
   entry before the entry is put back, so in both cases a prediction can be used that verification then
-  finds wrong. A load or store dispatched after a flush and before its set's LFST entry is put back now
+  finds wrong. A load or store dispatched after a flush and before its set's LFST entry is put back
   finds the surviving store itself (unit bench `rewind_dispatch`), but no top-level test reaches that
   case, because the core model dispatches three cycles after decode. No test runs the product's clear
   period of 2^20 cycles. The clear is tested at 16,384 cycles (`ss_clear`) and at 256 in the unit bench.
@@ -283,6 +275,10 @@ P2's outputs come from a lookup.
   discarded STQ flag is lost, so the load can be predicted while a store is in flight
   (`spec_predictor.rst`, "Queue overflow"). The check in LS3 catches the wrong value and flushes. The
   `gl_at` report line counts these discards as unmarked.
+- An eviction raises its line-left event 3 or 4 cycles after the line's state is cleared, and only that
+  event clears the LR reservation. An SC cannot write the line before a refill, which by the cycle count
+  in `doc/specification.rst` (Open points) comes at least a cycle after the event. That count is the only
+  argument: no test, assertion or model places an SC in the window.
 - The counters VT_HITS, the three prefetch counters, HITS, BANK_CONFLICTS, VIOLATIONS and
   EXPOSED_FLUSHES count internal events, so the tests only bound them.
 - Atomics pay for the exact exception value of an ownership error. An atomic whose address arrives while
@@ -290,39 +286,33 @@ P2's outputs come from a lookup.
   several atomics in flight run slower. Measured with `make test` on the same harness before and after
   this rule: `prog_atomics` 48,364 to 49,602 cycles, `prog_amo_ops` 16,115 to 17,908, `prog_lrsc` 8,226
   to 8,824 and `prog_lrsc_snoop` 19,355 to 26,175 (not analysed further). No target covers atomics.
-- The ownership error of an atomic that a flush cancelled is reported three cycles later than a
+- The ownership error of an atomic that a flush cancelled is logged three cycles later than a
   store-buffer line's (`doc/spec_store.rst`), so another imprecise error that arrives up to two cycles
-  after it is logged first. The harness expects the log in that order, but no test makes two errors meet
-  this closely, and a copy of the harness without the three-cycle lag still passes
-  `atomic_own_error_interrupt`.
+  after it is logged first. `audit_errlog_own_lag` makes errors meet this closely and checks that order.
 - The harness takes an ownership error on a line without a committed plain store as a flushed atomic's,
   and any other one as a store-buffer line's, whose line must keep its old contents. A test that gave an
   interrupted atomic an error on a line that plain stores had written earlier would fail in the harness,
   not in the design. No test does this.
-- A store to a line that a load miss has just brought in asks the allocator for ownership once more
-  than it needs. The load's allocation puts the line's way into the victim history, and a request that
-  waits on the load's MSHR leaves the line's install in the line history, and only a stale request
-  clears either entry. So the first Upgrade after a fill in S, and the first request after a wait on the
-  fill, are taken as stale and cost one more lookup, about six cycles. No data is lost or duplicated
-  (`own_at_last_beat`, `make unit-dc`).
-- Some cover points of `doc/test_plan.rst` are not written as cover properties, and the test plan says
-  why for each. Nine cover properties are reached by no test and are listed with their reasons in
-  `dv/coverage/known_uncovered.txt`: Sv39 in S-mode, SUM, MXR, a non-canonical address, a satp change
-  with a walk in flight, a second snoop of a line whose write-back entry already answered one, a
-  protocol error at the top level and its logging in ERR_STATUS, and a write that clears ERR_STATUS.
-- Two line points of `gl_at_update.sv`, the buffer shifts past the second slot, cannot be reached with
-  the two-entry write-through buffer, and they stay in the coverage figure as misses.
+- The hold-off monitor takes a WriteBack of the reserved line, or a snoop that finds it gone after a
+  fetch into its set, as the end of an LR's hold-off. Whether the line-left event came before such a
+  snoop left the check stage cannot be seen at the ports, so a design that let a snoop pass a few cycles
+  early would not be caught. The monitor also takes only an SC to the reserved line, not any SC, as an
+  early end, which is stricter than `doc/spec_ordering.rst`.
+- A stale ownership request completes under MSHR id 0, which it shares with a real MSHR. The real
+  MSHR's fill can end a stale wait, and the stale completion can end a real wait on MSHR 0, one lookup
+  early in both cases. Neither takes the other's error (`doc/spec_cache.rst`). A store to a line that a
+  load miss has just brought in also asks the allocator for ownership once more than it needs, about six
+  cycles (`own_at_last_beat`, `make unit-dc`). No data is lost or duplicated.
+- Two cover properties are reached by no test and are listed with their reasons in
+  `dv/coverage/known_uncovered.txt`: a satp change with a walk in flight, and a second snoop of a line
+  whose write-back entry already answered one. The first is also the only way to test the interface's
+  rule for a walk response that meets an SFENCE.VMA or a satp change, which therefore has no test.
+  `c_fill_beat_no_match` is reached once, by the unit bench's `colour_alias`.
+- The specification gives no cycle count from an error response to its entry in the error log, so the
+  harness accepts either order for an error that arrives up to six cycles before a clearing write.
 - `make formal` covers nine units (`doc/test_plan.rst`). The arbiter's and write-back buffer's progress
   bounds count only cycles in which they advance, no proof shows that an ownership request is accepted
   in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
   which the exposed-load rule needs, is not proved.
-- `make pnr` fails. It lays out the LSU unit by unit, and gl_agu, gl_l2if, gl_vpf and gl_regs are routed
-  without DRC violations and meet setup and hold at WC and BC. gl_at had not finished routing, but after
-  global routing it missed setup by 88.8 ps at WC on 67 bits of the predicted value (`i_vt_lookup_data`
-  through the byte select and sign extension to `o_pred_value`, which must be valid 700 ps into the
-  cycle). gl_vt has not been laid out. gl_ldq, gl_stq, gl_sbuf, gl_dc, gl_mshr and gl_mdp are each over
-  40,000 cells and have no parameter that sets their size without changing their ports, so none of them
-  is laid out, whole or reduced (`syn/README.md`). gl_regs and gl_l2if were laid out twice, with the
-  budgets of two synthesis runs, and the other units once.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

@@ -6,7 +6,7 @@
 make synth
 ```
 
-The script runs the flow's `synth` step, then OpenSTA twice on the synthesized netlist: setup with the slow (WC) libraries, which also gives the area table, and hold with the fast (BC) libraries. Synthesis takes about half an hour on two cores, most of it in ABC. The script prints the area of each unit, the ten worst setup paths, the failing endpoints grouped by route and the slack summaries, and leaves the full reports beside the flow's own output:
+The script runs the flow's `synth` step, then OpenSTA twice on the synthesized netlist: setup with the slow (WC) libraries, which also gives the area table, and hold with the fast (BC) libraries. Synthesis took 40 to 60 minutes on three cores in `make synth` (2,360 s on d985cbf beside other work), most of it in ABC. The script prints the area of each unit, the ten worst setup paths, the failing endpoints grouped by route and the slack summaries, and leaves the full reports beside the flow's own output:
 
 | file | contents |
 | --- | --- |
@@ -82,42 +82,70 @@ The budgets were measured with ideal clocks, where both ends of a path between u
 
 ### Results
 
-The table gives the figures of `make pnr UNITS=<unit>`, run for one unit at a time with `NUM_CORES=3` on the RTL of 8d82586, beside other work on the machine. The port budgets are those of the committed `unit_budgets.txt`, which `make budgets` measured on the netlist of a `make synth` run of the same RTL (127,417 um2, 758,186 cells, worst setup slack 56.6 ps at WC). Slack is in ps, and area in um2.
+The table gives the latest layout of each unit with `make pnr UNITS=<unit>`, one layout at a time. Every
+run used the committed `unit_budgets.txt`, which `make budgets` measured on the netlist of the `make
+synth` run of 8d82586 (127,417 um2, 758,186 cells, worst setup slack 56.6 ps at WC), so the budgets
+predate the changes to the value table's hit (DR-32) and to the ownership requests. The four small units
+ran on the RTL of 8d82586, gl_at on 9b84e1c, and the rest on d239463. Slack is in ps, and area in um2.
 
 | unit | size | cells | macros | area | setup WC | setup BC | hold WC | hold BC | DRC | routed | measured by, or reason |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gl_agu | whole | 34,524 | 0 | 5,003.1 | 117.9 | 443.6 | 36.8 | 23.6 | 0 | yes | `make pnr UNITS=gl_agu` |
-| gl_ldq | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
-| gl_stq | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
-| gl_sbuf | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
-| gl_mdp | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
-| gl_dc | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
-| gl_mshr | not run | | | | | | | | | | over 40,000 cells with no size parameter (below) |
 | gl_l2if | whole | 5,084 | 0 | 629.6 | 840.6 | 1,206.5 | 61.0 | 34.0 | 0 | yes | `make pnr UNITS=gl_l2if` |
-| gl_at | not finished | | 8 | | | | | | | | routing had not finished when this table was written (below) |
-| gl_vt | not run | | | | | | | | | | the machine time went to the units before it |
 | gl_vpf | whole | 5,388 | 0 | 705.1 | 10.6 | 159.6 | 43.1 | 34.6 | 0 | yes | `make pnr UNITS=gl_vpf` |
 | gl_regs | whole | 8,788 | 0 | 1,200.1 | 64.7 | 105.5 | 26.8 | 21.1 | 0 | yes | `make pnr UNITS=gl_regs` |
+| gl_at | whole | 29,505 after synthesis | 8 | | -19.5 after global routing | | | | 9,232 after the first pass | no | stopped in the detailed router (below) |
+| gl_vt | whole | 35,677 | 2 | 5,538 | 3.8 after global routing | | | | 1,235 after the third pass | no | stopped in the detailed router (below) |
+| gl_mshr | `MSHRS 2 WBB_ENTRIES 1` | 25,878 | 0 | 3,605.8 | 99.7 | 289.5 | 26.5 | 6.5 | 0 | yes | `make pnr UNITS=gl_mshr`, 33 minutes |
+| gl_stq | `ENTRIES 12` | 24,203 | 0 | 3,116.6 | -48.2 | 239.9 | 32.5 | 33.5 | 0 | yes | `make pnr UNITS=gl_stq`, 41 minutes, misses setup (below) |
+| gl_sbuf | `LINES 2` | | 0 | | | | | | | | not laid out yet |
+| gl_mdp | `SSIT_DEPTH 256 LFST_DEPTH 16 STQ_SLOTS 24` | | 4 | | | | | | | | not laid out yet |
+| gl_ldq | `ENTRIES 4` | | 0 | | | | | | | | not run: the first try stopped in pin placement, since fixed by a 30% die (below) |
+| gl_dc | `SETS 8` | | 44 | | | | | | | | not laid out yet |
 
-A row that reads "not run" has no layout on this RTL, for the reason given. `make pnr` without `UNITS` lays out every unit under 40,000 cells and reports the others as not laid out, so it fails.
+A row without routed figures was stopped before the router finished, for the reason given, and its slack
+is the flow's own estimate after global routing. `make pnr` without `UNITS` lays out every unit in turn,
+and it fails while any row has a negative slack, a DRC violation or an unrouted net.
 
-The small units take 10 to 15 minutes each at a machine load of 5 to 8, and gl_agu (34,524 cells) took 80 minutes and 12.6 GB, most of it in the detailed router. gl_agu's router started from 14,720 violations and needed six passes to clear them. End-of-line keep-out on M2 was the largest group, so a larger unit may need a lower placement density.
+The small units take 10 to 15 minutes each at a machine load of 5 to 8, and gl_agu (34,524 cells) took 80
+minutes and 12.6 GB, most of it in the detailed router. gl_agu's router started from 14,720 violations
+and needed six passes to clear them. The units with register-file macros (gl_at, gl_vt) start the router
+with about 10,000 violations around the macros' pins and take an hour or more, and the detailed router
+of gl_at used 11 GB.
 
-gl_regs and gl_l2if were first laid out with the budgets of an earlier `make synth`. gl_l2if met timing with them as well (857.0 ps of setup slack at WC). In that netlist gl_regs' `i_event` arrived at 2,490 ps, and gl_regs was routed without DRC violations but missed setup by 212.6 ps at WC, on the event inputs alone (the worst path between two of its own flops had 1,608 ps of slack). With the current budgets it meets timing, as listed above.
+gl_vpf has the least margin of the routed units, 10.6 ps at WC. Its worst path runs from
+`i_vt_fill_taken`, which arrives at 1,720 ps, through the drop count to `o_evt_dropped`.
 
-gl_vpf has the least margin, 10.6 ps at WC. Its worst path runs from `i_vt_fill_taken`, which arrives at 1,720 ps, through the drop count to `o_evt_dropped`, so it is a path from the value table through the prefetch engine to the event registers of gl_regs. In the whole LSU it had no more than the 56.6 ps of the `make synth` run, and the unit's share of that path leaves little room for wires.
+gl_at was laid out twice. In the first layout the predicted value missed its 700 ps by 88.8 ps after
+global routing, on the byte select and sign extension behind the value table's macro. After the change
+of DR-31 it meets, and the only failing endpoint after global routing is `o_pred_valid[1]`, 19.5 ps
+short, on the path from `i_vt_lookup_hit`, whose budget of 1,940 ps was measured before DR-32 moved the
+hit earlier. The detailed router started from 9,232 violations and was stopped in its second pass to
+free the machine for the units below. gl_vt was also laid out twice. The first layout missed by 98.5 ps
+after clock-tree synthesis on `o_lookup_hit`, behind the demand fill (DR-32). The second meets setup and
+hold after global routing, and its router was stopped in its fourth pass with 1,235 violations left.
 
-gl_at was started last and was still in the detailed router when this table was written, so it has no routed figures. After global routing, with estimated wires, the flow's own report gave -88.8 ps of setup slack at WC on 67 endpoints (-3,541 ps in total) and 10.6 ps of hold slack. Every failing endpoint is a bit of `o_pred_value`, on the path from `i_vt_lookup_data` through the byte select and sign extension. The data arrives from gl_vt's macro at 220 ps and must leave by 693 ps (the table's 1,660 ps, which rounds the LSU's 1,653 ps against the unit), and the eleven cells of that path (three of them buffers) and the wire from the input pin took 562 ps. The path has to be shortened in the RTL, or the value table's data has to reach gl_at earlier, before gl_at can close.
+gl_stq at 12 entries is routed without DRC violations and meets hold, but misses setup by 48.2 ps at WC
+on `o_ls3_fwd`, the forwarded store data, whose budget of 1,870 ps lets it leave only 483 ps after the
+clock. In the whole LSU that output continues through the load queue into the value table's fill and the
+data macros' write mask, the route with the least margin in `make synth` (10.0 ps), so the forwarding
+select has to get faster, or the fill a cycle later, before this unit can close.
 
-### Units not laid out
+### Reduced sizes
 
-Six units are over 40,000 cells at full size in `make synth`, and none of them has a module parameter that would make it smaller. The sizes of gl_ldq, gl_stq, gl_sbuf and gl_mshr come from package constants in `gl_pkg` (`LDQ_DEPTH`, `STQ_DEPTH`, `SBUF_LINES`, `MSHR_NUM`) that also set the width of ports between units, for example gl_ldq's `o_at_key` and gl_mshr's `o_mshr_way_set`. gl_dc takes its set count from the same package and the per-line and per-MSHR vectors of gl_sbuf and gl_mshr at its ports. gl_mdp's table sizes (`SSIT_ENTRIES`, `LFST_ENTRIES`) reach none of its ports, but they are package constants too, so the config cannot set them. The six units are listed as `GL_UNITS_TOO_LARGE` in `config.mk`, and `make pnr` reports each as not laid out and fails:
+Six units are far over 40,000 cells at full size in `make synth`, so `make pnr` lays them out at the
+reduced sizes that `config.mk` gives as `GL_PARAMS_<unit>`. The parameters default to the package sizes,
+leave the ports and their widths as they are, and hold no state for the entries above the reduced size,
+so the budgets apply unchanged. What a reduced layout leaves out is listed in the README's known issues.
 
-| unit | cells in `make synth` | area in `make synth` | of which macros |
+| unit | cells in `make synth` (d239463) | reduced size | cells at that size (flow's synthesis) |
 | --- | --- | --- | --- |
-| gl_ldq | 194,885 | 23,374 | none |
-| gl_sbuf | 121,646 | 14,592 | none |
-| gl_dc | 112,197 | 42,394 | 30,271 (44 fakeram_256x64) |
-| gl_stq | 85,481 | 11,217 | none |
-| gl_mshr | 67,958 | 9,075 | none |
-| gl_mdp | 59,951 | 8,350 | 1,101 (4 fakeregfile_128x64) |
+| gl_ldq | 196,066 | `ENTRIES 4` of 64 | 17,696 |
+| gl_sbuf | 122,640 | `LINES 2` of 16 | 24,193 |
+| gl_dc | 113,486 | `SETS 8` of 256 (the 44 macros keep their size) | 34,328 |
+| gl_stq | 86,197 | `ENTRIES 12` of 48 | 22,876 |
+| gl_mshr | 70,629 | `MSHRS 2` of 16, `WBB_ENTRIES 1` of 8 | 24,459 |
+| gl_mdp | 59,592 | `SSIT_DEPTH 256` of 1,024, `LFST_DEPTH 16` of 64, `STQ_SLOTS 24` of 48 | 23,888 |
+
+The load queue at 4 entries keeps all 3,325 of its port bits, which do not fit on the edge of a die of
+40% utilization, so its die is sized at 30%.

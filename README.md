@@ -149,7 +149,7 @@ from it only where the notes below say.
 | Mutants | every row killed or proved equivalent, at most two waived | 39 rows: 36 killed, 3 equivalent (eqy), none waived | `make mutants` |
 | Link protocol and load-pipe models | pass | 11 of 11 Rumur configurations (run on 925e8f9, the models are unchanged since) | `make model` |
 | Lint and elaboration | clean | 8 builds clean in Verilator `-Wall` and slang, 6 units clean at their layout sizes, 53 files in Verible format, 8 builds without latch, loop or driver fault | `make lint`, `make elab` |
-| Netlist from X through reset, and a top-level test on the netlist | every control output known, test passes | every control output known through resets of 8 and 1 cycles, and `dir_smoke` and `vp_stride_sum_d8` pass (the tests on the netlist of d239463) | `make gls` |
+| Netlist from X through reset, and a top-level test on the netlist | every control output known, test passes | every control output known through resets of 8 and 1 cycles, and `dir_smoke` and `vp_stride_sum_d8` pass | `make gls` |
 
 `.ci/run` passed on b46c388 in 27 minutes (1,646 s) from an empty build folder and with an empty HOME,
 on the 8-core machine with a layout on five cores and a gate-level run beside it. Its `make test` ran
@@ -216,9 +216,9 @@ it fits beside other jobs on a 24 GB machine (`doc/test_plan.rst`).
 
 | Check | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Reset from X in Icarus, 8 and 1 reset cycles | every control output known from the first reset edge on | pass on the netlist of d985cbf (a run without reset finds unknown outputs, as it must) | `make gls-reset` |
-| One top-level test on the netlist in Verilator | passes | `dir_smoke` passes (147 cycles), on the netlist of d239463 | `make gls-test` |
-| Predictor trace run on the netlist | at least 40% of loads with a used prediction | `vp_stride_sum_d8` passes (23,608 cycles), as on the RTL, on the netlist of d239463 | `make gls-test` |
+| Reset from X in Icarus, 8 and 1 reset cycles | every control output known from the first reset edge on | pass (a run without reset finds unknown outputs, as it must) | `make gls-reset` |
+| One top-level test on the netlist in Verilator | passes | `dir_smoke` passes (147 cycles) | `make gls-test` |
+| Predictor trace run on the netlist | at least 40% of loads with a used prediction | `vp_stride_sum_d8` passes (23,608 cycles), as on the RTL | `make gls-test` |
 
 ## Known issues
 

@@ -29,10 +29,11 @@ entry of the same moment.
 The macros cannot be cleared at reset, so the AT sweeps them afterwards. In the 128 cycles after reset
 every bank writes an invalid entry into one row a cycle, rows 0 to 127, and a read made before the sweep
 ends counts as invalid whatever the row holds, so lookups in that time make no prediction. The sweep owns
-the write ports, and an update that reaches U1 in that time is not written, so the training of loads that
-commit during the sweep is lost. Letting updates go first would let a loop that commits every cycle hold
-the sweep off for good. The cost is a few predictions after each reset, and it saves the 512 valid flops
-and their four 128-to-1 read selects.
+the write ports, so the bank write of an update that reaches U1 in that time is dropped. The trained entry
+still enters the write-through buffer, so an entry that the buffer holds when the sweep ends keeps that
+training, and its next update writes it to the bank. Letting updates go first would let a loop that commits
+every cycle hold the sweep off for good. The cost is a few predictions after each reset, and it saves the
+512 valid flops and their four 128-to-1 read selects.
 
 .. list-table::
    :header-rows: 1

@@ -232,7 +232,8 @@ Reset clears flops only. The tag and data macros, the value-table data macros an
 their contents, which are unreachable behind cleared valid bits, so one reset cycle is enough for them.
 The address table keeps its valid bits in its macros, so after reset it writes one invalid row a cycle
 in every bank for 128 cycles. Until that sweep ends, every read of the table counts as invalid, lookups
-make no prediction and update writes are dropped (``spec_predictor.rst``).
+make no prediction and the bank writes of updates are dropped. An update still enters the write-through
+buffer, so an entry that the buffer holds when the sweep ends keeps its training (``spec_predictor.rst``).
 
 The core must be reset together with the LSU. The LDQ, the STQ and the predictor's in-flight counts hold
 entries for instructions that only the core's ROB commits or flushes, so a core reset alone would leave

@@ -97,8 +97,9 @@ timing.
 The model's confidence is an upper bound on the design's. It applies every rule of the training table
 except the one for a load that took a byte from the STQ, because whether a byte came from the STQ depends
 on when the older store committed relative to the load's last pass. The model also trains on loads that
-commit during the address table's sweep after reset, whose updates the design drops. Both can only lower
-the design's confidence. The model computes the address-table index and the 12-bit in-flight key of
+commit during the address table's sweep after reset, whose bank writes the design drops, keeping only the
+entries that its write-through buffer holds when the sweep ends. Both can only lower the design's
+confidence. The model computes the address-table index and the 12-bit in-flight key of
 every load PC as ``spec_predictor.rst`` gives them. Two PCs that share a key add to each other's in-flight
 counts in ways the model does not follow, so the predictions of such PCs are not checked, and the run
 reports how many were skipped. A key can be shared by PCs 8,064 bytes apart (``spec_predictor.rst``), so a
@@ -1380,7 +1381,8 @@ loads of one bank, as described in ``spec_predictor.rst``.
        place, so the model has nearly every lookup at confidence 7 (24,510 of 24,576 for six loads) and
        the tests require 90% coverage instead of 40%. They measure 98.77% and 98.98% at 100% accuracy
        (``make tb-tests``). Loads that commit during the address table's reset sweep lose their
-       training, which costs about half a percent here (99.54% for six loads before the sweep). An
+       training unless the write-through buffer still holds their entry when the sweep ends, which costs
+       about half a percent here (99.54% for six loads before the sweep). An
        update that trains on a wrong entry restarts its confidence, which costs about a third of the
        predictions (mutant m58 in ``dv/mutants/README.md``).
 

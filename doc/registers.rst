@@ -205,8 +205,8 @@ a value prefetch through LS0 to LS3. Passes of a load that is squashed later are
      - port
      - Byte of GrantData data written into the cache: 32 for every GrantData beat received on the
        response channel, except a beat with the error flag, the second beat of a GrantData whose first
-       beat had the error flag, and a beat that no MSHR expects. A beat is counted in the cycle after
-       it arrives, when it is written into the data banks.
+       beat had the error flag, and a beat that no MSHR expects. A beat is counted in the cycle in which
+       it is written into the data banks, two cycles after it arrives.
    * - 0x128
      - PRED_MADE
      - port

@@ -11,12 +11,12 @@ lane or pipe. Access sizes are encoded 0 byte, 1 halfword, 2 word, 3 doubleword.
 Reset
 -----
 
-While ``i_rst_n`` is low, and until the LSU's internal state is clear after it rises, every ready output
-(``o_disp_ld_ready``, ``o_disp_st_ready``, ``o_ld_issue_ready``, ``o_st_issue_ready``,
-``o_st_data_ready``, ``o_commit_st_ready``, ``o_reg_ready``) is low, every valid output is low and no
-link credit is returned. ``o_disp_ld_ready`` stays low in the first cycle after reset as well. A transfer
-offered in that time is not taken. An access offered in the first cycle in which a ready output is high is
-taken normally.
+While ``i_rst_n`` is low, every ready output (``o_disp_ld_ready``, ``o_disp_st_ready``,
+``o_ld_issue_ready``, ``o_st_issue_ready``, ``o_st_data_ready``, ``o_commit_st_ready``, ``o_reg_ready``)
+is low, every valid output is low and no link credit is returned. The first cycle after reset is the first
+cycle in which ``i_rst_n`` is high. In it only ``o_reg_ready`` is high, and every other ready output rises
+in the next cycle. A transfer offered while its ready is low is not taken. An access offered in the first
+cycle in which its ready is high is taken normally.
 
 Inputs without a ready are ignored while ``i_rst_n`` is low. These are the load commits, ``i_flush_valid``,
 the decode lookups, ``i_sfence_valid``, L2 responses, snoops and credits, and walk responses. The core, the
@@ -27,7 +27,7 @@ Reset invalidates every cache line (dirty data is lost), empties every queue and
 walks and prefetches, and clears the predictor tables. The address table is cleared by a sweep in the
 128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits
 that the LSU holds on the L2 link are zero during reset. After reset the LSU returns 4 response credits
-and 2 snoop credits to the L2, one pulse per cycle on each from the first cycle after reset, and the L2
+and 2 snoop credits to the L2, one pulse per cycle on each from the second cycle after reset, and the L2
 returns its request and data credits once it leaves its own reset. The core, the L2 and the L2 TLB must be
 reset together with the LSU (``specification.rst``, Reset).
 

@@ -351,7 +351,10 @@ A store completes three cycles after the later of its address arriving in the ST
 on the store-data port. The address arrives two cycles after ``i_st_issue_valid`` is taken, or two cycles
 after the store's replay following a DTLB miss enters the pipe. A store that faults completes three cycles
 after its address arrives, without waiting for data. Completions come one per cycle, in any order, so a
-store completes later when others are ready in the same cycle.
+store completes later when others are ready in the same cycle. Stores that a flush in cycle c squashes can
+still take the slots of c, c+1 and c+2, one slot each, and such a slot shows no completion. A store
+that survives the flush can therefore complete up to three cycles later than the completions seen at the
+port would allow.
 
 An atomic without an exception completes only on ``o_head_cmpl_valid``, and an I/O load only there as
 well. An exception found when the atomic's address is translated is reported on ``o_st_cmpl_exc``. An

@@ -384,7 +384,8 @@ the core must not flush that instruction, because the access cannot be undone, s
 the completion. A flush in the same cycle as ``o_head_started`` or earlier cancels the access, which
 starts again, with a new pulse, when the instruction is back at the head. An access whose line is taken
 away after its start looks the line up again without a new pulse. An SC without a reservation also
-raises ``o_head_started``.
+raises ``o_head_started``. An atomic whose ownership request fails before its start completes with the
+access fault and without a pulse. Every other completion on the head port follows an ``o_head_started``.
 
 Flush
 -----

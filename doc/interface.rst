@@ -131,7 +131,10 @@ The store-set answer of a lookup is kept under its decode tag until dispatch (``
 load or store must be looked up with its decode tag at least one cycle before it is dispatched, and the tag
 must not be used for another lookup in between. An instruction dispatched without that lookup is handled
 with whatever set its tag last held. This can make a load wait for an older store, or not wait, and
-nothing else.
+nothing else. An atomic can be looked up on a load lane, on the store lane, or on both in one cycle, under
+one decode tag or one for each lane, and is dispatched with the same tags. The core must not use a
+prediction for an atomic (``i_disp_ld_pred_used`` low), because an atomic's value is never checked
+against it.
 
 Dispatch
 --------

@@ -451,7 +451,9 @@ Commit and ROB head
      - ROB id of the oldest instruction in the ROB.
 
 The core commits a load only after its completion without exception, and a store only after its
-completion without exception.
+completion without exception. An atomic commits in one cycle on both ports, with one bit of
+``i_commit_ld_valid`` for its LDQ entry and with ``i_commit_st_valid`` for its STQ entry, which leaves
+without entering the store buffer. Its commit therefore also waits for ``o_commit_st_ready``.
 
 Translation and control
 -----------------------

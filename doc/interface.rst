@@ -254,6 +254,9 @@ Load and store issue
      - 6, 64
      - STQ slot and data (the low bytes are used, per the store's size).
 
+A load can be issued, and a store's address and data sent, from the cycle after its dispatch, because its
+LDQ or STQ entry is written at the end of the dispatch cycle.
+
 The effective address is base plus the sign-extended immediate. In Bare mode and in M-mode the address is
 not translated, the physical address is VA[47:0] zero-extended, and an address with any of bits 63:48 set
 takes an access fault. A load pipe drops ``o_ld_issue_ready`` in a cycle in which the LSU replays a parked

@@ -59,8 +59,8 @@ Messages
        line in M or the write-back buffer held it.
 
 Every response carries an error flag. The beats of one
-GrantData come in order, beat 0 first, with gaps allowed. Beats of a WriteBack and of snoop responses may
-interleave on the data channel.
+GrantData come in order, beat 0 first, with gaps allowed, and the beats of GrantData messages to different
+MSHRs may interleave. Beats of a WriteBack and of snoop responses may interleave on the data channel.
 
 Credits
 -------
@@ -205,7 +205,8 @@ Races
 A message that no state expects fires an assertion in simulation and sets the sticky protocol error bit in
 ERR_STATUS. These are protocol errors:
 
-* a Grant or GrantData for a free MSHR or in the wrong phase, two beat 0s in a row, or beat 1 first,
+* a Grant or GrantData for a free MSHR or in the wrong phase, two beat 0s in a row for one MSHR, or beat 1
+  first,
 * a Grant for a request other than an Upgrade, or for an Upgrade whose S copy was lost,
 * a WriteBackAck before the WriteBack request and both beats were sent,
 * an NcData or NcAck with no uncached access outstanding,

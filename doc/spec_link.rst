@@ -105,7 +105,7 @@ Rules of the L1
   GrantAck queued behind such a request would deadlock the channel. The GrantAck of an MSHR id always
   goes out before any new request on that id.
 * A WriteBack request goes out once the victim's data is in its entry. Its two beats follow, beat 0
-  first, after the request has been accepted.
+  first, and beat 0 is on the link in the cycle after the request at the earliest.
 * On the data channel snoop responses go ahead of write-back beats.
 * Every link output comes from a flop. A request or data message accepted in cycle c is on the link in
   c+1.

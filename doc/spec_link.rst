@@ -131,7 +131,10 @@ Rules of the L2
 * The L2 serves one request per line at a time. A read request for a busy line stays at the head of the
   request channel until the line is free.
 * It sends no snoop for a line from the first beat of its GrantData (or its Grant) until the GrantAck,
-  and it takes no read for a line while a snoop to that line is outstanding.
+  and it takes no read for a line while a snoop to that line is outstanding. A snoop held back for one
+  line's GrantAck does not hold back snoops of other lines. Otherwise a read at the head of the request
+  channel could wait for a snoop-out that waits behind such a snoop, while the GrantAck that the held
+  snoop needs sits behind the read.
 * Before it grants a line under one colour it snoops out (SnpInvalid) a copy that the L1 holds under
   another colour, and it records the colour under which the L1 holds each line. A request for a line that
   it already records the L1 holding under the same colour is granted without a snoop.

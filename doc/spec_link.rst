@@ -149,6 +149,10 @@ Rules of the L2
 * A WriteBack that arrives while the L2's snoop of that line is out is kept, because the directory still
   shows the L1 as owner. Dropping it would lose the line if the WriteBackAck overtook the snoop and the
   snoop then found nothing.
+* It takes the data of a snoop response when both beats have arrived, and only while its directory shows
+  the L1 as owner (E or M). A snoop answered from the write-back buffer therefore writes the line, and the
+  later WriteBack is dropped. After a WriteBack kept in that way the directory shows I, and the snoop's
+  data is dropped.
 * It sets the same error flag on both beats of a GrantData. The L1 relies on this without checking it,
   because loads complete from the first beat before the second arrives (``spec_cache.rst``).
 * An error on a ReadShared leaves the directory unchanged.

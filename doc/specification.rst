@@ -139,7 +139,8 @@ Performance targets
    * - Load-to-use latency
      - 4 cycles
      - ``make test`` (``perf_load_to_use``, ``dir_chain``)
-   * - Fill bandwidth on streaming misses, L2 model at 30 cycles
+   * - Fill bandwidth on streaming misses, L2 model at 30 cycles (from a request on the link to its first
+       GrantData beat on the link)
      - at least 80% of 32 bytes per cycle
      - ``make test`` (``perf_fill_bw_rotate``)
    * - Committed loads carrying a used prediction, strided-array kernels

@@ -11,12 +11,12 @@ lane or pipe. Access sizes are encoded 0 byte, 1 halfword, 2 word, 3 doubleword.
 Reset
 -----
 
-While ``i_rst_n`` is low, and until the LSU's internal state is clear after it rises, every ready output
-(``o_disp_ld_ready``, ``o_disp_st_ready``, ``o_ld_issue_ready``, ``o_st_issue_ready``,
-``o_st_data_ready``, ``o_commit_st_ready``, ``o_reg_ready``) is low, every valid output is low and no
-link credit is returned. ``o_disp_ld_ready`` stays low in the first cycle after reset as well. A transfer
-offered in that time is not taken. An access offered in the first cycle in which a ready output is high is
-taken normally.
+While ``i_rst_n`` is low, every ready output (``o_disp_ld_ready``, ``o_disp_st_ready``,
+``o_ld_issue_ready``, ``o_st_issue_ready``, ``o_st_data_ready``, ``o_commit_st_ready``, ``o_reg_ready``)
+is low, every valid output is low and no link credit is returned. The first cycle after reset is the first
+cycle in which ``i_rst_n`` is high. In it only ``o_reg_ready`` is high, and every other ready output rises
+in the next cycle. A transfer offered while its ready is low is not taken. An access offered in the first
+cycle in which its ready is high is taken normally.
 
 Inputs without a ready are ignored while ``i_rst_n`` is low. These are the load commits, ``i_flush_valid``,
 the decode lookups, ``i_sfence_valid``, L2 responses, snoops and credits, and walk responses. The core, the
@@ -27,7 +27,7 @@ Reset invalidates every cache line (dirty data is lost), empties every queue and
 walks and prefetches, and clears the predictor tables. The address table is cleared by a sweep in the
 128 cycles after reset, and ``o_pred_valid`` stays low for the lookups made before it ends. The credits
 that the LSU holds on the L2 link are zero during reset. After reset the LSU returns 4 response credits
-and 2 snoop credits to the L2, one pulse per cycle on each from the first cycle after reset, and the L2
+and 2 snoop credits to the L2, one pulse per cycle on each from the second cycle after reset, and the L2
 returns its request and data credits once it leaves its own reset. The core, the L2 and the L2 TLB must be
 reset together with the LSU (``specification.rst``, Reset).
 
@@ -131,7 +131,10 @@ The store-set answer of a lookup is kept under its decode tag until dispatch (``
 load or store must be looked up with its decode tag at least one cycle before it is dispatched, and the tag
 must not be used for another lookup in between. An instruction dispatched without that lookup is handled
 with whatever set its tag last held. This can make a load wait for an older store, or not wait, and
-nothing else.
+nothing else. An atomic can be looked up on a load lane, on the store lane, or on both in one cycle, under
+one decode tag or one for each lane, and is dispatched with the same tags. The core must not use a
+prediction for an atomic (``i_disp_ld_pred_used`` low), because an atomic's value is never checked
+against it.
 
 Dispatch
 --------
@@ -251,6 +254,9 @@ Load and store issue
      - 6, 64
      - STQ slot and data (the low bytes are used, per the store's size).
 
+A load can be issued, and a store's address and data sent, from the cycle after its dispatch, because its
+LDQ or STQ entry is written at the end of the dispatch cycle.
+
 The effective address is base plus the sign-extended immediate. In Bare mode and in M-mode the address is
 not translated, the physical address is VA[47:0] zero-extended, and an address with any of bits 63:48 set
 takes an access fault. A load pipe drops ``o_ld_issue_ready`` in a cycle in which the LSU replays a parked
@@ -351,7 +357,10 @@ A store completes three cycles after the later of its address arriving in the ST
 on the store-data port. The address arrives two cycles after ``i_st_issue_valid`` is taken, or two cycles
 after the store's replay following a DTLB miss enters the pipe. A store that faults completes three cycles
 after its address arrives, without waiting for data. Completions come one per cycle, in any order, so a
-store completes later when others are ready in the same cycle.
+store completes later when others are ready in the same cycle. Stores that a flush in cycle c squashes can
+still take the slots of c, c+1 and c+2, one slot each, and such a slot shows no completion. A store
+that survives the flush can therefore complete up to three cycles later than the completions seen at the
+port would allow.
 
 An atomic without an exception completes only on ``o_head_cmpl_valid``, and an I/O load only there as
 well. An exception found when the atomic's address is translated is reported on ``o_st_cmpl_exc``. An
@@ -381,7 +390,8 @@ the core must not flush that instruction, because the access cannot be undone, s
 the completion. A flush in the same cycle as ``o_head_started`` or earlier cancels the access, which
 starts again, with a new pulse, when the instruction is back at the head. An access whose line is taken
 away after its start looks the line up again without a new pulse. An SC without a reservation also
-raises ``o_head_started``.
+raises ``o_head_started``. An atomic whose ownership request fails before its start completes with the
+access fault and without a pulse. Every other completion on the head port follows an ``o_head_started``.
 
 Flush
 -----
@@ -444,7 +454,9 @@ Commit and ROB head
      - ROB id of the oldest instruction in the ROB.
 
 The core commits a load only after its completion without exception, and a store only after its
-completion without exception.
+completion without exception. An atomic commits in one cycle on both ports, with one bit of
+``i_commit_ld_valid`` for its LDQ entry and with ``i_commit_st_valid`` for its STQ entry, which leaves
+without entering the store buffer. Its commit therefore also waits for ``o_commit_st_ready``.
 
 Translation and control
 -----------------------

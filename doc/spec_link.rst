@@ -59,8 +59,8 @@ Messages
        line in M or the write-back buffer held it.
 
 Every response carries an error flag. The beats of one
-GrantData come in order, beat 0 first, with gaps allowed. Beats of a WriteBack and of snoop responses may
-interleave on the data channel.
+GrantData come in order, beat 0 first, with gaps allowed, and the beats of GrantData messages to different
+MSHRs may interleave. Beats of a WriteBack and of snoop responses may interleave on the data channel.
 
 Credits
 -------
@@ -105,7 +105,7 @@ Rules of the L1
   GrantAck queued behind such a request would deadlock the channel. The GrantAck of an MSHR id always
   goes out before any new request on that id.
 * A WriteBack request goes out once the victim's data is in its entry. Its two beats follow, beat 0
-  first, after the request has been accepted.
+  first, and beat 0 is on the link in the cycle after the request at the earliest.
 * On the data channel snoop responses go ahead of write-back beats.
 * Every link output comes from a flop. A request or data message accepted in cycle c is on the link in
   c+1.
@@ -131,7 +131,10 @@ Rules of the L2
 * The L2 serves one request per line at a time. A read request for a busy line stays at the head of the
   request channel until the line is free.
 * It sends no snoop for a line from the first beat of its GrantData (or its Grant) until the GrantAck,
-  and it takes no read for a line while a snoop to that line is outstanding.
+  and it takes no read for a line while a snoop to that line is outstanding. A snoop held back for one
+  line's GrantAck does not hold back snoops of other lines. Otherwise a read at the head of the request
+  channel could wait for a snoop-out that waits behind such a snoop, while the GrantAck that the held
+  snoop needs sits behind the read.
 * Before it grants a line under one colour it snoops out (SnpInvalid) a copy that the L1 holds under
   another colour, and it records the colour under which the L1 holds each line. A request for a line that
   it already records the L1 holding under the same colour is granted without a snoop.
@@ -146,6 +149,10 @@ Rules of the L2
 * A WriteBack that arrives while the L2's snoop of that line is out is kept, because the directory still
   shows the L1 as owner. Dropping it would lose the line if the WriteBackAck overtook the snoop and the
   snoop then found nothing.
+* It takes the data of a snoop response when both beats have arrived, and only while its directory shows
+  the L1 as owner (E or M). A snoop answered from the write-back buffer therefore writes the line, and the
+  later WriteBack is dropped. After a WriteBack kept in that way the directory shows I, and the snoop's
+  data is dropped.
 * It sets the same error flag on both beats of a GrantData. The L1 relies on this without checking it,
   because loads complete from the first beat before the second arrives (``spec_cache.rst``).
 * An error on a ReadShared leaves the directory unchanged.
@@ -205,7 +212,8 @@ Races
 A message that no state expects fires an assertion in simulation and sets the sticky protocol error bit in
 ERR_STATUS. These are protocol errors:
 
-* a Grant or GrantData for a free MSHR or in the wrong phase, two beat 0s in a row, or beat 1 first,
+* a Grant or GrantData for a free MSHR or in the wrong phase, two beat 0s in a row for one MSHR, or beat 1
+  first,
 * a Grant for a request other than an Upgrade, or for an Upgrade whose S copy was lost,
 * a WriteBackAck before the WriteBack request and both beats were sent,
 * an NcData or NcAck with no uncached access outstanding,

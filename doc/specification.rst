@@ -139,7 +139,8 @@ Performance targets
    * - Load-to-use latency
      - 4 cycles
      - ``make test`` (``perf_load_to_use``, ``dir_chain``)
-   * - Fill bandwidth on streaming misses, L2 model at 30 cycles
+   * - Fill bandwidth on streaming misses, L2 model at 30 cycles (from a request on the link to its first
+       GrantData beat on the link)
      - at least 80% of 32 bytes per cycle
      - ``make test`` (``perf_fill_bw_rotate``)
    * - Committed loads carrying a used prediction, strided-array kernels
@@ -232,7 +233,8 @@ Reset clears flops only. The tag and data macros, the value-table data macros an
 their contents, which are unreachable behind cleared valid bits, so one reset cycle is enough for them.
 The address table keeps its valid bits in its macros, so after reset it writes one invalid row a cycle
 in every bank for 128 cycles. Until that sweep ends, every read of the table counts as invalid, lookups
-make no prediction and update writes are dropped (``spec_predictor.rst``).
+make no prediction and the bank writes of updates are dropped. An update still enters the write-through
+buffer, so an entry that the buffer holds when the sweep ends keeps its training (``spec_predictor.rst``).
 
 The core must be reset together with the LSU. The LDQ, the STQ and the predictor's in-flight counts hold
 entries for instructions that only the core's ROB commits or flushes, so a core reset alone would leave

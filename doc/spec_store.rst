@@ -267,8 +267,8 @@ Ownership errors
 If the fill for a line's ownership request comes back with its error flag, the line can never be written
 under ownership. In the cycle of that fill the store buffer discards every byte of the line except those
 of a store joining it in that cycle, releases its pin and clears the value table
-(``spec_predictor.rst``). The line is freed in the next cycle unless a store joined it, and the line address is logged as an imprecise
-error one cycle after the fill. A failed Upgrade leaves the cache's copy in S. Without this rule the store
+(``spec_predictor.rst``). The line is freed in the next cycle unless a store joined it, and the line address is reported as an imprecise
+error in the cycles that ``registers.rst`` (Error log) gives. A failed Upgrade leaves the cache's copy in S. Without this rule the store
 buffer would never empty and every FENCE would wait forever.
 
 The error counts only on an MSHR that asked for ownership. An ownership request that finds a load's or a

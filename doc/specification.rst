@@ -157,7 +157,7 @@ The README gives the measured results with the run that produced them.
 
 The bandwidth stream loads one doubleword per line and rotates that doubleword through the line, so the
 banks share the load traffic. We budget it as follows. With a 30-cycle L2 an MSHR is busy for about 37
-cycles: about 2 from allocation to the request, 32 to beat 0, one more beat and 2 to ``fill_done``. Counting
+cycles: about 2 from allocation to the request, 32 from the request to beat 0 (30 of them between the two on the link), one more beat and 2 to ``fill_done``. Counting
 the cycle before it is allocated again, 16 MSHRs carry at most 16 x 64 / 38, about 26.9 bytes per cycle,
 which is 84% of the fill path. A line costs each bank one fill write, and the miss pass of its load costs
 one bank a read. The loads waiting for the line take their data straight from the fill beat

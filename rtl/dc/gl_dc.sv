@@ -374,6 +374,8 @@ module gl_dc
       .i_fill_data(fill_data),
       .i_fill_set(i_fill.set),
       .i_fill_way(i_fill.way),
+      .i_fill_beat(i_fill.beat),
+      .i_fill_last(i_fill.last),
       .o_victim_data_valid(o_victim_data_valid),
       .o_victim_data_wbb_id(o_victim_data_wbb_id),
       .o_victim_data_tag(o_victim_data_tag),

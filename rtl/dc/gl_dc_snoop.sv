@@ -53,6 +53,8 @@ module gl_dc_snoop
     input logic i_fill_data,
     input dc_set_t i_fill_set,
     input dc_way_t i_fill_way,
+    input logic i_fill_beat,
+    input logic i_fill_last,
 
     // Results
     output logic o_victim_data_valid,
@@ -392,24 +394,41 @@ module gl_dc_snoop
   end
 
 `ifndef SYNTHESIS
-  // Lines whose data the engine still has to read, so no fill may overwrite them
-  way_mask_t reading_r[DC_SETS];
+  // Reads the engine still owes: the tag of every queued eviction and both halves of a dirty
+  // victim or of a line that a snoop found in M. A fill beat may write a half, and the last beat
+  // the tag, from the cycle after that read is granted.
+  way_mask_t tag_unread_r[DC_SETS];
+  way_mask_t half_unread_r[DC_SETS][DC_HALVES];
   logic snoop_reads;
 
   assign snoop_reads = sn1_hit && sn1_found == LINE_M;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reading_r <= '{default: '0};
+      tag_unread_r  <= '{default: '0};
+      half_unread_r <= '{default: '0};
     end else begin
-      if (out_valid_r && (!out_r.snoop || out_r.need_half != '0)) begin
-        reading_r[out_r.set][out_r.way] <= 1'b0;
+      if (i_op_tag_grant) begin
+        tag_unread_r[op.set][op.way] <= 1'b0;
       end
+      for (int h = 0; h < DC_HALVES; h++) begin
+        if (i_op_half_grant[h]) begin
+          half_unread_r[op.set][h][op.way] <= 1'b0;
+        end
+      end
+
       if (i_evict_valid) begin
-        reading_r[i_evict_set][i_evict_way] <= 1'b1;
+        tag_unread_r[i_evict_set][i_evict_way] <= 1'b1;
+        for (int h = 0; h < DC_HALVES; h++) begin
+          if (i_evict_writeback) begin
+            half_unread_r[i_evict_set][h][i_evict_way] <= 1'b1;
+          end
+        end
       end
       if (snoop_reads) begin
-        reading_r[sn1_set_r][sn1_way] <= 1'b1;
+        for (int h = 0; h < DC_HALVES; h++) begin
+          half_unread_r[sn1_set_r][h][sn1_way] <= 1'b1;
+        end
       end
     end
   end
@@ -419,11 +438,15 @@ module gl_dc_snoop
     i_evict_valid |-> !queue_valid_r[queue_tail_r]);
   a_fill_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fill_data |-> !reading_r[i_fill_set][i_fill_way]);
+    i_fill_data |-> !half_unread_r[i_fill_set][i_fill_beat][i_fill_way] &&
+        !(i_fill_last && tag_unread_r[i_fill_set][i_fill_way]));
   a_snoop_accept_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_accept |-> o_snp_allowed);
   a_snoop_hit_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sn1_hit |-> $onehot(sn1_hit_ways));
+  a_snoop_data_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_snp_rsp_valid |-> o_snp_rsp_has_data == (out_r.need_half == '1));
   a_snoop_response_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snp_rsp_valid |-> snoop_busy_r);
   a_snoop_op_single :

@@ -862,7 +862,7 @@ void Bench::sample_link(L2In &in) {
   const L2Out &o = l2_->out();
   // (keyed by line and colour, since a copy under another colour is the L2's to snoop out)
   if (o.rsp_valid && o.rsp_op == RSP_GRANT_DATA && o.rsp_beat && !o.rsp_error && o.rsp_id < MSHRS)
-    l1_lines_.insert(req_line_[o.rsp_id] << 2 | req_colour_[o.rsp_id]);
+    l1_lines_[req_line_[o.rsp_id] << 2 | req_colour_[o.rsp_id]] = cycle_;
   if (ev.line_left) l1_lines_.erase(ev.left_line << 2 | (ev.left_set >> 6));
   // An error on the grant of a ReadUnique or Upgrade is logged as imprecise
   if (o.rsp_valid && o.rsp_error && o.rsp_id < MSHRS &&
@@ -877,8 +877,11 @@ void Bench::sample_link(L2In &in) {
       dup_checks_.push_back({cycle_ + 6, (in.req_addr >> 6) << 2 | in.req_colour | uint64_t(in.req_op) << 62});
   }
   while (!dup_checks_.empty() && dup_checks_.front().first <= cycle_) {
+    // A grant at or after the request is the request's own, which a short L2 latency can bring in
+    // before the check is due
     uint64_t key = dup_checks_.front().second & ~(uint64_t{3} << 62);
-    if (l1_lines_.count(key))
+    auto held = l1_lines_.find(key);
+    if (held != l1_lines_.end() && held->second + 6 < dup_checks_.front().first)
       fail(std::string(req_name(unsigned(dup_checks_.front().second >> 62))) + " for line " + hex(key >> 2) +
            " while the L1 still holds it (no line_left since its fill)");
     dup_checks_.pop_front();

@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <set>
@@ -282,7 +283,7 @@ class Bench {
   };
   std::vector<Refused> unexplained_;
   // Lines the L1 holds, from grants and line_left, to catch a second copy of a line
-  std::set<uint64_t> l1_lines_;
+  std::map<uint64_t, uint64_t> l1_lines_;   // line and colour, cycle of the grant
   uint64_t req_line_[MSHRS] = {};
   uint8_t req_op_[MSHRS] = {};
   uint8_t req_colour_[MSHRS] = {};

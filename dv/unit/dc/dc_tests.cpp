@@ -1421,6 +1421,41 @@ bool test_reset_fresh_victim(Ctx &c) {
   return b.final_check();
 }
 
+// Loads to three sets of twelve lines each, so that nearly every miss evicts, beside a few stores,
+// a SnpShared or SnpInvalid of one of those lines about every ten cycles and an L2 that answers in
+// 2 to 12 cycles. Fills then often land on a way whose eviction waited in the queue behind a snoop
+bool test_evict_snoop_churn(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  cfg.l2.latency = 2;
+  cfg.l2.delay_rate = 0.05;
+  cfg.l2.delay_max = 10;
+  cfg.l2.modified_rate = 0.3;
+  Bench b(cfg, c.argc, c.argv);
+  std::vector<uint64_t> pool;
+  for (unsigned set = 0; set < 3; set++)
+    for (unsigned tag = 0; tag < 12; tag++) pool.push_back(pa_of(set, tag));
+  auto &rng = b.rng();
+  unsigned snoops = 0;
+  for (unsigned k = 0; k < 40000 && !b.failed(); k++) {
+    for (int n = 0; n < 2; n++)
+      if (b.loads_queued() < 4 && rng() % 10 < 7) b.load(pool[rng() % pool.size()] + 8 * (rng() % 8));
+    if (rng() % 100 < 3) b.store(pool[rng() % pool.size()] + 8 * (rng() % 8), 3, rng());
+    if (rng() % 10 == 0) {
+      b.l2().force_snoop(line_of(pool[rng() % pool.size()]), rng() % 2 ? SNP_SHARED : SNP_INVALID);
+      snoops++;
+    }
+    b.step();
+  }
+  if (b.failed()) return false;
+  bool ok = b.final_check();
+  const L2Stats &s = b.l2().stats();
+  printf("  %llu loads (%llu miss passes), %u snoops forced, %llu sent (%llu with data), %llu WriteBacks\n",
+         (unsigned long long)b.completed, (unsigned long long)b.misses, snoops, (unsigned long long)s.snoops,
+         (unsigned long long)s.snoop_data, (unsigned long long)s.requests[REQ_WB]);
+  return ok;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1460,6 +1495,7 @@ int main(int argc, char **argv) {
       {"bw_stream_miss", test_bw_stream_miss},
       {"bw_unit_stride", test_bw_unit_stride},
       {"reset_fresh_victim", test_reset_fresh_victim},
+      {"evict_snoop_churn", test_evict_snoop_churn},
   };
   std::string name;
   uint64_t seed = 1;

@@ -71,7 +71,11 @@ DCU_TESTS := \
   reset_mid_traffic_relookup:9 \
   reset_fresh_victim:1 \
   bw_stream_miss:1 \
-  bw_unit_stride:1
+  bw_unit_stride:1 \
+  evict_snoop_churn:1 \
+  evict_snoop_churn:2 \
+  evict_snoop_churn:3 \
+  evict_snoop_churn:4
 
 # Compiled like the top-level harness: -O1, and -O0 for the run-once code
 DCU_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1

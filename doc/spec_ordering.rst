@@ -436,10 +436,11 @@ Atomics
 An atomic (LR, SC or AMO) takes an LDQ entry and an STQ entry under one ROB id. Its address arrives on the
 store-address port and, for SC and AMO, its data on the store-data port. Translation checks R for LR and
 W for SC and AMO, and the exception is reported on ``o_st_cmpl_exc`` once the address is translated.
-The STQ adds two checks of its own when the address arrives: an atomic that is not aligned to its size
-raises address-misaligned, and an atomic to an I/O region raises an access fault. LR reports the load
-causes (4, 5 and 13) and SC and AMO the store causes. Without an exception an atomic completes only on
-the head port.
+The store-address pipe checks an atomic's alignment to its size with the other address checks, so an
+atomic that is not aligned to its size raises address-misaligned ahead of any page or access fault and
+starts no walk (``spec_translation.rst``). The STQ adds one check of its own when the address arrives: an
+atomic to an I/O region raises an access fault. LR reports the load causes (4, 5 and 13) and SC and AMO
+the store causes. Without an exception an atomic completes only on the head port.
 
 The STQ keeps no virtual address once a store is translated, but the exception value of an atomic that
 fails at the head must be its virtual address (``interface.rst``). One register is enough, because the

@@ -117,7 +117,8 @@ Exceptions
 
 When several exceptions apply, the first in this order is taken:
 
-#. address misaligned,
+#. address misaligned, from an access that crosses a doubleword boundary or an atomic not aligned to its
+   size,
 #. page fault, from a non-canonical address, a permission failure or a recorded walk page fault,
 #. access fault, from a recorded walk access fault, a physical address in no PMA region, or an
    untranslated address with any of bits 63:48 set.

@@ -870,6 +870,7 @@ class DirectedCore : public Driver {
     bool addr_sent = false;
     uint64_t addr_cycle = 0;
     bool data_sent = false;
+    bool atomic = false;  // load lane and store lane under one ROB id, tracked on the store side
     bool issued = false;
     uint64_t issue_cycle = 0;
     int pipe = -1;
@@ -958,6 +959,7 @@ class DirectedCore : public Driver {
       Entry fresh;
       fresh.op = window_[i].op;
       fresh.load = window_[i].load;
+      fresh.atomic = window_[i].atomic;
       fresh.early = window_[i].early;
       window_[i] = fresh;
     }
@@ -1096,7 +1098,8 @@ class DirectedCore : public Driver {
     std::vector<size_t> data_candidates;
     for (size_t i = 0; i < window_.size(); i++) {
       if (!window_[i].dispatched) break;
-      if (!window_[i].load && !window_[i].data_sent) data_candidates.push_back(i);
+      if (!window_[i].load && !window_[i].data_sent && ops_[window_[i].op].access.kind != AccessKind::lr)
+        data_candidates.push_back(i);
     }
     if (!data_candidates.empty() && !roll(config_.hold_rate)) {
       size_t i = data_candidates[rng_() % std::min<size_t>(data_candidates.size(), 3)];
@@ -1142,6 +1145,38 @@ class DirectedCore : public Driver {
 
   static uint8_t size_code(unsigned size) { return size == 1 ? 0 : size == 2 ? 1 : size == 4 ? 2 : 3; }
 
+  // An atomic takes load lane k and the store lane, with i_disp_st_older[k] low. Only its address
+  // (and the data of an SC or AMO) is issued, on the store ports
+  bool dispatch_atomic(const LsuOutputs &now, LsuInputs &in, Entry &entry, unsigned &lane, bool &store) {
+    const MemAccess &access = ops_[entry.op].access;
+    if (lane == DEC_LOADS || store || !now.disp_ld_ready || !now.disp_st_ready) return false;
+    uint8_t kind = access.kind == AccessKind::lr ? 1 : access.kind == AccessKind::sc ? 2 : 3;
+    uint8_t amo_op = access.kind == AccessKind::amo && access.amo == AmoOp::add ? 1 : 0;
+    in.disp_ld_valid[lane] = true;
+    in.disp_ld_rob_id[lane] = next_rob_;
+    in.disp_ld_has_dest[lane] = true;
+    in.disp_ld_ptag[lane] = next_rob_;
+    in.disp_ld_size[lane] = size_code(access.size);
+    in.disp_ld_signed[lane] = true;
+    in.disp_ld_atomic[lane] = kind;
+    in.disp_ld_amo_op[lane] = amo_op;
+    in.disp_ld_pc[lane] = 0x1000 + 4 * entry.op;
+    in.disp_st_older[lane] = false;
+    entry.ldq = now.disp_ldq_idx[lane];
+    in.disp_st_valid = true;
+    in.disp_st_rob_id = next_rob_;
+    in.disp_st_size = size_code(access.size);
+    in.disp_st_atomic = kind;
+    in.disp_st_amo_op = amo_op;
+    in.disp_st_pc = 0x1000 + 4 * entry.op;
+    entry.stq = now.disp_stq_idx;
+    lane++;
+    store = true;
+    decided_.loads++;
+    decided_.store = true;
+    return true;
+  }
+
   void dispatch(const LsuOutputs &now, LsuInputs &in) {
     if (last_flush_ && cycle_ <= last_flush_ + config_.flush_gap) return;
 
@@ -1172,6 +1207,8 @@ class DirectedCore : public Driver {
       Entry entry;
       entry.op = next_op_++;
       entry.load = op.access.kind == AccessKind::load;
+      entry.atomic = op.access.kind == AccessKind::amo || op.access.kind == AccessKind::lr ||
+                     op.access.kind == AccessKind::sc;
       entry.early = roll(config_.early_rate);
       window_.push_back(entry);
     }
@@ -1182,7 +1219,9 @@ class DirectedCore : public Driver {
     for (Entry &entry : window_) {
       if (entry.dispatched) continue;
       const MemAccess &access = ops_[entry.op].access;
-      if (entry.load) {
+      if (entry.atomic) {
+        if (!dispatch_atomic(now, in, entry, lane, store)) break;
+      } else if (entry.load) {
         if (lane == DEC_LOADS || !now.disp_ld_ready) break;
         in.disp_ld_valid[lane] = true;
         in.disp_ld_rob_id[lane] = next_rob_;
@@ -1305,6 +1344,7 @@ struct DirectedTest {
   uint64_t va_end = DIRECTED_BASE;
   std::vector<std::pair<uint64_t, uint64_t>> pointers;  // VA, value written before the run
   std::vector<std::pair<uint64_t, uint64_t>> aliases;   // VA page mapped onto the PA of another VA page
+  std::vector<uint64_t> read_only;                      // VA pages mapped without write permission
 };
 
 DirectedOp load_op(uint64_t va, unsigned size, bool sign = false, int producer = -1) {
@@ -1330,6 +1370,31 @@ DirectedOp fence_op() {
   DirectedOp op;
   op.kind = DirectedOp::Kind::fence;
   return op;
+}
+
+// Word and doubleword AMO, LR and SC not aligned to their size, on a page mapped read-only, on an
+// unmapped page and at addresses that are non-canonical under Sv39. Each must fault with address
+// misaligned, ahead of the page or access fault that its translation would give, and start no walk
+void misaligned_atomics(DirectedTest &test) {
+  const uint64_t read_only = 0x5000'1000;
+  const uint64_t pages[] = {read_only, 0x5000'2000, 0x80'0000'0000ull, 0xffff'8000'0000'0000ull};
+  test.va_begin = read_only;
+  test.va_end = read_only + 0x1000;
+  test.read_only.push_back(read_only);
+  for (uint64_t page : pages) {
+    for (unsigned offset : {0x101u, 0x102u, 0x103u, 0x105u, 0x10cu}) {
+      unsigned size = offset == 0x10c ? 8 : 4;
+      for (AccessKind kind : {AccessKind::amo, AccessKind::sc, AccessKind::lr}) {
+        DirectedOp op;
+        op.access.kind = kind;
+        op.access.addr = page + offset;
+        op.access.size = size;
+        op.access.data = kind == AccessKind::lr ? 0 : 0x1234;
+        op.access.amo = kind == AccessKind::amo ? AmoOp::add : AmoOp::none;
+        test.ops.push_back(op);
+      }
+    }
+  }
 }
 
 DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
@@ -1558,6 +1623,8 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       else test.ops.push_back(load_op(va, size, rng() % 2));
     }
     test.va_end = base + 64 * 8;
+  } else if (name == "misaligned_atomic") {
+    misaligned_atomics(test);
   } else if (name == "io") {
     // Uncached accesses to the I/O region, in program order
     uint64_t io = 0x40'0000'0000ull;
@@ -1846,6 +1913,7 @@ int main(int argc, char **argv) {
         builder->map_range(directed.va_begin, directed.va_end, options.mxr >= 0 ? PTE_X : PTE_R | PTE_W | PTE_X);
         for (auto &alias : directed.aliases)
           builder->map_page(alias.first, alias.second + options.pa_offset, 0, PTE_R | PTE_W | PTE_X);
+        for (uint64_t page : directed.read_only) builder->clear_bits(page, PTE_W);
       }
     } catch (const std::exception &error) {
       std::printf("FAIL %s: page tables: %s\n", options.name.c_str(), error.what());

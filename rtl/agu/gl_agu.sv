@@ -69,6 +69,7 @@ module gl_agu
     input vaddr_t i_st_replay_va,
     input mem_size_e i_st_replay_size,
     input logic [STQ_DEPTH-1:0] i_st_lr,
+    input logic [STQ_DEPTH-1:0] i_st_atomic,
     output st_ls2_t o_st_ls2,
     output va_high_t o_st_ls2_va_high,
 
@@ -383,10 +384,15 @@ module gl_agu
     end
   end
 
-  // An LR on the store-address pipe needs read permission, not write
+  // An LR on the store-address pipe needs read permission, not write. Only that pipe carries
+  // atomics.
+  logic [PORTS-1:0] ls1_atomic;
+
   always_comb begin
     lookup_read = '0;
     lookup_read[ST_PORT] = i_st_lr[st1_stq_idx_r];
+    ls1_atomic = '0;
+    ls1_atomic[ST_PORT] = i_st_atomic[st1_stq_idx_r];
   end
 
   gl_agu_dtlb #(
@@ -434,6 +440,8 @@ module gl_agu
         .i_va(ls1_va_r[p]),
         .i_va_high(ls1_va_high_r[p]),
         .i_misaligned(ls1_misaligned_r[p]),
+        .i_size(ls1_size_r[p]),
+        .i_atomic(ls1_atomic[p]),
         .i_translate(ls1_translate_r),
         .i_sv39(ls1_sv39_r),
         .i_tlb_hit(tlb_hit[p]),

@@ -13,6 +13,8 @@ module gl_agu_check
     input vaddr_t i_va,
     input va_high_t i_va_high,
     input logic i_misaligned,
+    input mem_size_e i_size,
+    input logic i_atomic,
 
     // Mode
     input logic i_translate,
@@ -40,6 +42,12 @@ module gl_agu_check
   localparam exc_cause_e CAUSE_MISALIGNED = STORE ? EXC_ST_MISALIGNED : EXC_LD_MISALIGNED;
   localparam exc_cause_e CAUSE_PAGE = STORE ? EXC_ST_PAGE : EXC_LD_PAGE;
   localparam exc_cause_e CAUSE_ACCESS = STORE ? EXC_ST_ACCESS : EXC_LD_ACCESS;
+
+  // An atomic must also be aligned to its own size
+  logic misaligned;
+
+  assign misaligned = i_misaligned ||
+      (i_atomic && ((i_va[DW_OFFSET_WIDTH-1:0] & ((DW_OFFSET_WIDTH'(1) << i_size) - 1'b1)) != '0));
 
   // Canonical form
   logic [XLEN-SV39_SIGN_BIT-1:0] sign_bits;
@@ -79,7 +87,7 @@ module gl_agu_check
     o_tlb_miss = 1'b0;
     o_exc = 1'b1;
     o_exc_cause = EXC_NONE;
-    if (i_misaligned) begin
+    if (misaligned) begin
       o_exc_cause = CAUSE_MISALIGNED;
     end else if (i_translate && !canonical) begin
       o_exc_cause = CAUSE_PAGE;

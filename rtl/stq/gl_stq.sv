@@ -63,6 +63,7 @@ module gl_stq
     // head engine, and the head atomic having run
     output gl_sbuf_pkg::head_st_t o_head,
     output logic [STQ_DEPTH-1:0] o_lr,
+    output logic [STQ_DEPTH-1:0] o_atomic,
     input logic i_head_taken,
     input logic i_head_done,
 
@@ -196,8 +197,9 @@ module gl_stq
   stq_vec_t ls2_onehot;
   byte_mask_t ls2_mask;
 
-  // An atomic must be aligned to its size and may not reach an I/O region. LR
-  // reports the load causes.
+  // An atomic may not reach an I/O region. Its alignment to its size is checked
+  // with the other address checks in the store-address pipe, ahead of the
+  // translation faults. LR reports the load causes.
   logic ls2_atomic;
   logic ls2_lr;
   logic ls2_atomic_fault;
@@ -208,15 +210,9 @@ module gl_stq
     ls2_lr = atomic_r[i_st_ls2.stq_idx] == ATOMIC_LR;
     ls2_atomic_fault = 1'b0;
     ls2_cause = i_st_ls2.exc_cause;
-    if (ls2_atomic && !i_st_ls2.tlb_miss && !i_st_ls2.exc) begin
-      if ((i_st_ls2.pa[DW_OFFSET_WIDTH-1:0] & ((DW_OFFSET_WIDTH'(1) << i_st_ls2.size) - 1'b1)) != '0)
-      begin
-        ls2_atomic_fault = 1'b1;
-        ls2_cause = EXC_ST_MISALIGNED;
-      end else if (i_st_ls2.io) begin
-        ls2_atomic_fault = 1'b1;
-        ls2_cause = EXC_ST_ACCESS;
-      end
+    if (ls2_atomic && !i_st_ls2.tlb_miss && !i_st_ls2.exc && i_st_ls2.io) begin
+      ls2_atomic_fault = 1'b1;
+      ls2_cause = EXC_ST_ACCESS;
     end
     if (ls2_lr) begin
       case (ls2_cause)
@@ -419,6 +415,7 @@ module gl_stq
 
   assign head_idx = head_r.idx;
   assign o_lr = lr_vec;
+  assign o_atomic = atomic_vec;
 
   // Value predictor tap
   assign o_vp_addr_valid = valid_r & addr_valid_r;
@@ -811,6 +808,13 @@ module gl_stq
   a_atomic_address_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_taken |-> atomic_va_idx_r == head_idx);
+
+  // The store-address pipe faults an atomic that is not aligned to its size, so
+  // no translated or missing atomic address is misaligned
+  a_atomic_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ls2_write && ls2_atomic && !i_st_ls2.exc |->
+      (i_st_ls2.va[DW_OFFSET_WIDTH-1:0] & ((DW_OFFSET_WIDTH'(1) << i_st_ls2.size) - 1'b1)) == '0);
 `endif
 
   if (ENTRIES < MIN_ENTRIES || ENTRIES > STQ_DEPTH) begin : g_entries_check

@@ -462,6 +462,7 @@ module gl_lsu
   line_addr_t snoop_check_line;
   vt_update_t vt_update_amo;
   logic [STQ_DEPTH-1:0] stq_lr;
+  logic [STQ_DEPTH-1:0] stq_atomic;
   logic [STQ_DEPTH-1:0] stq_vp_addr_valid;
   logic [STQ_DEPTH-1:0] stq_vp_addr_pending;
   logic [PAGE_OFFSET_WIDTH-1:DW_OFFSET_WIDTH] stq_vp_dw[STQ_DEPTH];
@@ -559,6 +560,7 @@ module gl_lsu
       .i_st_replay_va(st_replay_va),
       .i_st_replay_size(st_replay_size),
       .i_st_lr(stq_lr),
+      .i_st_atomic(stq_atomic),
       .o_st_ls2(st_ls2),
       .o_st_ls2_va_high(st_ls2_va_high),
       .o_tlb_wake(tlb_wake),
@@ -720,6 +722,7 @@ module gl_lsu
       .o_st_search(st_search),
       .o_head(head_st),
       .o_lr(stq_lr),
+      .o_atomic(stq_atomic),
       .o_vp_addr_valid(stq_vp_addr_valid),
       .o_vp_addr_pending(stq_vp_addr_pending),
       .o_vp_dw(stq_vp_dw),

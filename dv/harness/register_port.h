@@ -49,6 +49,20 @@ enum Counter : unsigned {
 
 inline uint16_t counter_addr(unsigned counter) { return uint16_t(REG_COUNTERS + 8 * counter); }
 
+// Whether the build, given as BUILD reads it, has the counter. The others read 0 and keep no write
+inline bool counter_built(unsigned counter, uint64_t build) {
+  switch (counter) {
+    case CNT_PRED_MADE:
+    case CNT_PRED_USED:
+    case CNT_PRED_WRONG:
+    case CNT_VT_HITS: return (build & CTRL_VP) != 0;
+    case CNT_PF_ISSUED:
+    case CNT_PF_DROPPED:
+    case CNT_PF_FILLED: return (build & CTRL_VPF) != 0;
+    default: return true;
+  }
+}
+
 inline const char *counter_name(unsigned counter) {
   static const char *names[COUNTERS] = {"loads",          "stores",          "hits",       "misses",
                                         "fill_bytes",     "pred_made",       "pred_used",  "pred_wrong",

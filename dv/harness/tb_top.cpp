@@ -162,6 +162,7 @@ struct Options {
   // Error log read and cleared in the run, and the unlisted and read-only addresses probed at power-on
   bool err_poll = false;
   bool reg_probe = false;
+  bool absent_counters = false;  // counters of features left out of the build, written and read at power-on
 
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
@@ -191,7 +192,7 @@ struct Options {
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
                "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1 --walk-access-fault VA\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
-               "          --err-poll --reg-probe\n"
+               "          --err-poll --reg-probe --absent-counters\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
@@ -241,7 +242,8 @@ Options parse(int argc, char **argv) {
                      key == "agent-written" || key == "agent-write" || key == "verbose" ||
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
                      key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads" ||
-                     key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe";
+                     key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe" ||
+                     key == "absent-counters";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -277,6 +279,7 @@ Options parse(int argc, char **argv) {
       else if (key == "protocol-error-at") options.protocol_error_at = parse_number(value);
       else if (key == "err-poll") options.err_poll = true;
       else if (key == "reg-probe") options.reg_probe = true;
+      else if (key == "absent-counters") options.absent_counters = true;
       else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line" && key != "error-own")
         options.error_rates[size_t(rsp_op_of(key.substr(6)))] = std::stod(value);
       else if (key == "error-at" || key == "error-line") {
@@ -426,6 +429,8 @@ Options parse(int argc, char **argv) {
     usage("--err-poll goes without --reg-traffic, --counter-reads and --reset-at, which use the port or clear the log");
   if (options.reg_probe && (options.reg_traffic || options.reset_at))
     usage("--reg-probe goes without --reg-traffic and --reset-at");
+  if (options.absent_counters && (options.build_bits < 0 || options.reg_traffic || options.reset_at))
+    usage("--absent-counters needs --build-bits and goes without --reg-traffic and --reset-at");
   if (!options.ownership_error_symbol.empty() && options.elf.empty()) usage("--error-own-first needs a program");
   if (!options.counter_writes.empty() && !options.counter_reads)
     usage("--counter-at needs --counter-reads, whose exact check allows for the writes");
@@ -1770,6 +1775,21 @@ std::vector<AgentStep> litmus_script(const std::string &name, unsigned gap, uint
   usage("unknown litmus test " + name);
 }
 
+// Each counter that the build leaves out is written with a pattern and read in the next cycle, and
+// must read 0. Returns the number of counters probed
+unsigned probe_absent_counters(uint64_t build, const std::function<void(uint16_t, uint64_t)> &write,
+                               const std::function<void(uint16_t, uint64_t, const std::string &)> &expect) {
+  const uint64_t pattern = 0x1234'5678'90ab'cdefull;
+  unsigned probed = 0;
+  for (unsigned counter = 0; counter < COUNTERS; counter++) {
+    if (counter_built(counter, build)) continue;
+    write(counter_addr(counter), pattern);
+    expect(counter_addr(counter), 0, "in the cycle after a write of " + hex(pattern) + " in a build without its feature");
+    probed++;
+  }
+  return probed;
+}
+
 double figure(const std::string &name, double cycles, double loads, double fill_bw, double load_to_use, bool &known) {
   known = true;
   if (name == "lpc") return cycles ? loads / cycles : 0;
@@ -2420,6 +2440,8 @@ int main(int argc, char **argv) {
   uint64_t ctrl_queued = CTRL_RESET;
   uint64_t ctrl_before_reset = CTRL_RESET;
   uint64_t floors[COUNTERS] = {};
+  // A run without --build-bits is on a harness of the full build
+  const uint64_t build_options = options.build_bits >= 0 ? uint64_t(options.build_bits) : CTRL_RESET;
   uint64_t accepted_at_reset = 0;
   bool holding = false;
   uint64_t background = 0;
@@ -2537,9 +2559,11 @@ int main(int argc, char **argv) {
   };
   auto write = [&](uint16_t addr, uint64_t value, std::function<void()> then = nullptr) {
     if (addr == REG_CTRL) ctrl_queued = value & CTRL_RESET;
-    port.write(addr, value, [&set_ctrl, &floors, addr, then](uint64_t taken, uint64_t data) {
+    port.write(addr, value, [&set_ctrl, &floors, build_options, addr, then](uint64_t taken, uint64_t data) {
       if (addr == REG_CTRL) set_ctrl(taken, data);
-      if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS)) floors[(addr - REG_COUNTERS) / 8] = data;
+      if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS) &&
+          counter_built(unsigned(addr - REG_COUNTERS) / 8, build_options))
+        floors[(addr - REG_COUNTERS) / 8] = data;
       if (then) then();
     });
   };
@@ -2574,7 +2598,7 @@ int main(int argc, char **argv) {
       for (unsigned counter = 0; counter < COUNTERS; counter++) {
         uint64_t pattern = 0x0123'4567'0000'00a5ull | (uint64_t{counter} << 8);
         write(counter_addr(counter), pattern);
-        expect(counter_addr(counter), pattern, "after a write");
+        expect(counter_addr(counter), counter_built(counter, build_options) ? pattern : 0, "after a write");
         write(counter_addr(counter), 0);
         expect(counter_addr(counter), 0, "after a write");
       }
@@ -2617,6 +2641,14 @@ int main(int argc, char **argv) {
     write(REG_CTRL, ones & ~CTRL_RESET);
     expect(REG_CTRL, 0, "after a write of ones to the unlisted bits only");
     write(REG_CTRL, ones);
+    read(REG_CTRL, [&holding](uint64_t) { holding = false; });
+  }
+
+  if (options.absent_counters) {
+    holding = true;
+    unsigned probed = probe_absent_counters(
+        build_options, [&](uint16_t addr, uint64_t value) { write(addr, value); }, expect);
+    if (probed == 0) failures.fail(cycle, "registers", "--absent-counters: the build has every counter");
     read(REG_CTRL, [&holding](uint64_t) { holding = false; });
   }
 

@@ -98,26 +98,42 @@ module gl_regs
 
   // Counters. The events are registered before the add, because several of them come late in
   // the cycle from the allocator and the prefetch engine.
-  logic [EVENT_COUNT_WIDTH-1:0] event_r[EVENTS];
+  function automatic bit counter_built(input event_e counter);
+    case (counter)
+      EVT_PRED_MADE, EVT_PRED_USED, EVT_PRED_WRONG, EVT_VT_HITS: return VP_EN;
+      EVT_PF_ISSUED, EVT_PF_DROPPED, EVT_PF_FILLED: return VPF_EN;
+      default: return 1'b1;
+    endcase
+  endfunction
 
   for (genvar event_index = 0; event_index < EVENTS; event_index++) begin : g_counter
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        event_r[event_index] <= '0;
-      end else begin
-        event_r[event_index] <= i_event[event_index];
-      end
-    end
+    if (counter_built(event_e'(event_index))) begin : g_built
+      logic [EVENT_COUNT_WIDTH-1:0] event_r;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        counter_r[event_index] <= '0;
-      end else if (write && (i_reg_addr >= REG_COUNTER_BASE) &&
-                   (counter_word == WORD_WIDTH'(event_index))) begin
-        counter_r[event_index] <= i_reg_wdata;
-      end else begin
-        counter_r[event_index] <= counter_r[event_index] + XLEN'(event_r[event_index]);
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          event_r <= '0;
+        end else begin
+          event_r <= i_event[event_index];
+        end
       end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          counter_r[event_index] <= '0;
+        end else if (write && (i_reg_addr >= REG_COUNTER_BASE) &&
+                     (counter_word == WORD_WIDTH'(event_index))) begin
+          counter_r[event_index] <= i_reg_wdata;
+        end else begin
+          counter_r[event_index] <= counter_r[event_index] + XLEN'(event_r);
+        end
+      end
+    end else begin : g_absent
+      // A feature left out of the build keeps no counter, which reads 0 and ignores writes
+      logic unused_event;
+
+      assign unused_event = ^i_event[event_index];
+      assign counter_r[event_index] = '0;
     end
   end
 

@@ -162,6 +162,7 @@ struct Options {
   // Error log read and cleared in the run, and the unlisted and read-only addresses probed at power-on
   bool err_poll = false;
   bool reg_probe = false;
+  bool absent_counters = false;  // counters of features left out of the build, written and read at power-on
 
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
@@ -191,7 +192,7 @@ struct Options {
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
                "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1 --walk-access-fault VA\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
-               "          --err-poll --reg-probe\n"
+               "          --err-poll --reg-probe --absent-counters\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
@@ -241,7 +242,8 @@ Options parse(int argc, char **argv) {
                      key == "agent-written" || key == "agent-write" || key == "verbose" ||
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
                      key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads" ||
-                     key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe";
+                     key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe" ||
+                     key == "absent-counters";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -277,6 +279,7 @@ Options parse(int argc, char **argv) {
       else if (key == "protocol-error-at") options.protocol_error_at = parse_number(value);
       else if (key == "err-poll") options.err_poll = true;
       else if (key == "reg-probe") options.reg_probe = true;
+      else if (key == "absent-counters") options.absent_counters = true;
       else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line" && key != "error-own")
         options.error_rates[size_t(rsp_op_of(key.substr(6)))] = std::stod(value);
       else if (key == "error-at" || key == "error-line") {
@@ -426,6 +429,8 @@ Options parse(int argc, char **argv) {
     usage("--err-poll goes without --reg-traffic, --counter-reads and --reset-at, which use the port or clear the log");
   if (options.reg_probe && (options.reg_traffic || options.reset_at))
     usage("--reg-probe goes without --reg-traffic and --reset-at");
+  if (options.absent_counters && (options.build_bits < 0 || options.reg_traffic || options.reset_at))
+    usage("--absent-counters needs --build-bits and goes without --reg-traffic and --reset-at");
   if (!options.ownership_error_symbol.empty() && options.elf.empty()) usage("--error-own-first needs a program");
   if (!options.counter_writes.empty() && !options.counter_reads)
     usage("--counter-at needs --counter-reads, whose exact check allows for the writes");
@@ -870,6 +875,7 @@ class DirectedCore : public Driver {
     bool addr_sent = false;
     uint64_t addr_cycle = 0;
     bool data_sent = false;
+    bool atomic = false;  // load lane and store lane under one ROB id, tracked on the store side
     bool issued = false;
     uint64_t issue_cycle = 0;
     int pipe = -1;
@@ -958,6 +964,7 @@ class DirectedCore : public Driver {
       Entry fresh;
       fresh.op = window_[i].op;
       fresh.load = window_[i].load;
+      fresh.atomic = window_[i].atomic;
       fresh.early = window_[i].early;
       window_[i] = fresh;
     }
@@ -1096,7 +1103,8 @@ class DirectedCore : public Driver {
     std::vector<size_t> data_candidates;
     for (size_t i = 0; i < window_.size(); i++) {
       if (!window_[i].dispatched) break;
-      if (!window_[i].load && !window_[i].data_sent) data_candidates.push_back(i);
+      if (!window_[i].load && !window_[i].data_sent && ops_[window_[i].op].access.kind != AccessKind::lr)
+        data_candidates.push_back(i);
     }
     if (!data_candidates.empty() && !roll(config_.hold_rate)) {
       size_t i = data_candidates[rng_() % std::min<size_t>(data_candidates.size(), 3)];
@@ -1142,6 +1150,38 @@ class DirectedCore : public Driver {
 
   static uint8_t size_code(unsigned size) { return size == 1 ? 0 : size == 2 ? 1 : size == 4 ? 2 : 3; }
 
+  // An atomic takes load lane k and the store lane, with i_disp_st_older[k] low. Only its address
+  // (and the data of an SC or AMO) is issued, on the store ports
+  bool dispatch_atomic(const LsuOutputs &now, LsuInputs &in, Entry &entry, unsigned &lane, bool &store) {
+    const MemAccess &access = ops_[entry.op].access;
+    if (lane == DEC_LOADS || store || !now.disp_ld_ready || !now.disp_st_ready) return false;
+    uint8_t kind = access.kind == AccessKind::lr ? 1 : access.kind == AccessKind::sc ? 2 : 3;
+    uint8_t amo_op = access.kind == AccessKind::amo && access.amo == AmoOp::add ? 1 : 0;
+    in.disp_ld_valid[lane] = true;
+    in.disp_ld_rob_id[lane] = next_rob_;
+    in.disp_ld_has_dest[lane] = true;
+    in.disp_ld_ptag[lane] = next_rob_;
+    in.disp_ld_size[lane] = size_code(access.size);
+    in.disp_ld_signed[lane] = true;
+    in.disp_ld_atomic[lane] = kind;
+    in.disp_ld_amo_op[lane] = amo_op;
+    in.disp_ld_pc[lane] = 0x1000 + 4 * entry.op;
+    in.disp_st_older[lane] = false;
+    entry.ldq = now.disp_ldq_idx[lane];
+    in.disp_st_valid = true;
+    in.disp_st_rob_id = next_rob_;
+    in.disp_st_size = size_code(access.size);
+    in.disp_st_atomic = kind;
+    in.disp_st_amo_op = amo_op;
+    in.disp_st_pc = 0x1000 + 4 * entry.op;
+    entry.stq = now.disp_stq_idx;
+    lane++;
+    store = true;
+    decided_.loads++;
+    decided_.store = true;
+    return true;
+  }
+
   void dispatch(const LsuOutputs &now, LsuInputs &in) {
     if (last_flush_ && cycle_ <= last_flush_ + config_.flush_gap) return;
 
@@ -1172,6 +1212,8 @@ class DirectedCore : public Driver {
       Entry entry;
       entry.op = next_op_++;
       entry.load = op.access.kind == AccessKind::load;
+      entry.atomic = op.access.kind == AccessKind::amo || op.access.kind == AccessKind::lr ||
+                     op.access.kind == AccessKind::sc;
       entry.early = roll(config_.early_rate);
       window_.push_back(entry);
     }
@@ -1182,7 +1224,9 @@ class DirectedCore : public Driver {
     for (Entry &entry : window_) {
       if (entry.dispatched) continue;
       const MemAccess &access = ops_[entry.op].access;
-      if (entry.load) {
+      if (entry.atomic) {
+        if (!dispatch_atomic(now, in, entry, lane, store)) break;
+      } else if (entry.load) {
         if (lane == DEC_LOADS || !now.disp_ld_ready) break;
         in.disp_ld_valid[lane] = true;
         in.disp_ld_rob_id[lane] = next_rob_;
@@ -1305,6 +1349,7 @@ struct DirectedTest {
   uint64_t va_end = DIRECTED_BASE;
   std::vector<std::pair<uint64_t, uint64_t>> pointers;  // VA, value written before the run
   std::vector<std::pair<uint64_t, uint64_t>> aliases;   // VA page mapped onto the PA of another VA page
+  std::vector<uint64_t> read_only;                      // VA pages mapped without write permission
 };
 
 DirectedOp load_op(uint64_t va, unsigned size, bool sign = false, int producer = -1) {
@@ -1330,6 +1375,31 @@ DirectedOp fence_op() {
   DirectedOp op;
   op.kind = DirectedOp::Kind::fence;
   return op;
+}
+
+// Word and doubleword AMO, LR and SC not aligned to their size, on a page mapped read-only, on an
+// unmapped page and at addresses that are non-canonical under Sv39. Each must fault with address
+// misaligned, ahead of the page or access fault that its translation would give, and start no walk
+void misaligned_atomics(DirectedTest &test) {
+  const uint64_t read_only = 0x5000'1000;
+  const uint64_t pages[] = {read_only, 0x5000'2000, 0x80'0000'0000ull, 0xffff'8000'0000'0000ull};
+  test.va_begin = read_only;
+  test.va_end = read_only + 0x1000;
+  test.read_only.push_back(read_only);
+  for (uint64_t page : pages) {
+    for (unsigned offset : {0x101u, 0x102u, 0x103u, 0x105u, 0x10cu}) {
+      unsigned size = offset == 0x10c ? 8 : 4;
+      for (AccessKind kind : {AccessKind::amo, AccessKind::sc, AccessKind::lr}) {
+        DirectedOp op;
+        op.access.kind = kind;
+        op.access.addr = page + offset;
+        op.access.size = size;
+        op.access.data = kind == AccessKind::lr ? 0 : 0x1234;
+        op.access.amo = kind == AccessKind::amo ? AmoOp::add : AmoOp::none;
+        test.ops.push_back(op);
+      }
+    }
+  }
 }
 
 DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
@@ -1558,6 +1628,8 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       else test.ops.push_back(load_op(va, size, rng() % 2));
     }
     test.va_end = base + 64 * 8;
+  } else if (name == "misaligned_atomic") {
+    misaligned_atomics(test);
   } else if (name == "io") {
     // Uncached accesses to the I/O region, in program order
     uint64_t io = 0x40'0000'0000ull;
@@ -1703,6 +1775,21 @@ std::vector<AgentStep> litmus_script(const std::string &name, unsigned gap, uint
   usage("unknown litmus test " + name);
 }
 
+// Each counter that the build leaves out is written with a pattern and read in the next cycle, and
+// must read 0. Returns the number of counters probed
+unsigned probe_absent_counters(uint64_t build, const std::function<void(uint16_t, uint64_t)> &write,
+                               const std::function<void(uint16_t, uint64_t, const std::string &)> &expect) {
+  const uint64_t pattern = 0x1234'5678'90ab'cdefull;
+  unsigned probed = 0;
+  for (unsigned counter = 0; counter < COUNTERS; counter++) {
+    if (counter_built(counter, build)) continue;
+    write(counter_addr(counter), pattern);
+    expect(counter_addr(counter), 0, "in the cycle after a write of " + hex(pattern) + " in a build without its feature");
+    probed++;
+  }
+  return probed;
+}
+
 double figure(const std::string &name, double cycles, double loads, double fill_bw, double load_to_use, bool &known) {
   known = true;
   if (name == "lpc") return cycles ? loads / cycles : 0;
@@ -1846,6 +1933,7 @@ int main(int argc, char **argv) {
         builder->map_range(directed.va_begin, directed.va_end, options.mxr >= 0 ? PTE_X : PTE_R | PTE_W | PTE_X);
         for (auto &alias : directed.aliases)
           builder->map_page(alias.first, alias.second + options.pa_offset, 0, PTE_R | PTE_W | PTE_X);
+        for (uint64_t page : directed.read_only) builder->clear_bits(page, PTE_W);
       }
     } catch (const std::exception &error) {
       std::printf("FAIL %s: page tables: %s\n", options.name.c_str(), error.what());
@@ -2352,6 +2440,8 @@ int main(int argc, char **argv) {
   uint64_t ctrl_queued = CTRL_RESET;
   uint64_t ctrl_before_reset = CTRL_RESET;
   uint64_t floors[COUNTERS] = {};
+  // A run without --build-bits is on a harness of the full build
+  const uint64_t build_options = options.build_bits >= 0 ? uint64_t(options.build_bits) : CTRL_RESET;
   uint64_t accepted_at_reset = 0;
   bool holding = false;
   uint64_t background = 0;
@@ -2469,9 +2559,11 @@ int main(int argc, char **argv) {
   };
   auto write = [&](uint16_t addr, uint64_t value, std::function<void()> then = nullptr) {
     if (addr == REG_CTRL) ctrl_queued = value & CTRL_RESET;
-    port.write(addr, value, [&set_ctrl, &floors, addr, then](uint64_t taken, uint64_t data) {
+    port.write(addr, value, [&set_ctrl, &floors, build_options, addr, then](uint64_t taken, uint64_t data) {
       if (addr == REG_CTRL) set_ctrl(taken, data);
-      if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS)) floors[(addr - REG_COUNTERS) / 8] = data;
+      if (addr >= REG_COUNTERS && addr < counter_addr(COUNTERS) &&
+          counter_built(unsigned(addr - REG_COUNTERS) / 8, build_options))
+        floors[(addr - REG_COUNTERS) / 8] = data;
       if (then) then();
     });
   };
@@ -2506,7 +2598,7 @@ int main(int argc, char **argv) {
       for (unsigned counter = 0; counter < COUNTERS; counter++) {
         uint64_t pattern = 0x0123'4567'0000'00a5ull | (uint64_t{counter} << 8);
         write(counter_addr(counter), pattern);
-        expect(counter_addr(counter), pattern, "after a write");
+        expect(counter_addr(counter), counter_built(counter, build_options) ? pattern : 0, "after a write");
         write(counter_addr(counter), 0);
         expect(counter_addr(counter), 0, "after a write");
       }
@@ -2549,6 +2641,14 @@ int main(int argc, char **argv) {
     write(REG_CTRL, ones & ~CTRL_RESET);
     expect(REG_CTRL, 0, "after a write of ones to the unlisted bits only");
     write(REG_CTRL, ones);
+    read(REG_CTRL, [&holding](uint64_t) { holding = false; });
+  }
+
+  if (options.absent_counters) {
+    holding = true;
+    unsigned probed = probe_absent_counters(
+        build_options, [&](uint16_t addr, uint64_t value) { write(addr, value); }, expect);
+    if (probed == 0) failures.fail(cycle, "registers", "--absent-counters: the build has every counter");
     read(REG_CTRL, [&holding](uint64_t) { holding = false; });
   }
 

@@ -373,6 +373,11 @@ and prefetches, ReadUnique for the store buffer when the line is absent, and Upg
 present in S. An MSHR with a dirty victim sends its request only after the victim's data and tag have
 reached the write-back buffer.
 
+An MSHR also holds its request while any write-back entry of its line waits for its WriteBackAck,
+including an entry made after the MSHR when another miss evicts the line from under another colour.
+Each MSHR keeps one wait bit per write-back entry, set in the cycle after the later of the two is made
+(on PA[11:6] alone until the entry's tag has arrived) and cleared by that entry's WriteBackAck.
+
 Fill sequencing
 ~~~~~~~~~~~~~~~
 

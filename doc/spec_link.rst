@@ -110,7 +110,9 @@ Rules of the L1
 * Every link output comes from a flop. A request or data message accepted in cycle c is on the link in
   c+1.
 * Clean lines are evicted silently. Only a dirty victim sends a WriteBack.
-* A miss to a line in the write-back buffer is not sent until the WriteBackAck.
+* A miss to a line in the write-back buffer is not sent until the WriteBackAck, also when the line was
+  evicted after the miss's MSHR was allocated. A request sent before its line was evicted may still
+  reach the L2 ahead of the WriteBack.
 * Two misses to one line under different colours are never outstanding together.
 * Snoops are answered one at a time, in order, and never wait behind requests. A snoop is delayed only
   by the LR hold-off and the head hold of an atomic (``spec_ordering.rst``), by the drain hold of a

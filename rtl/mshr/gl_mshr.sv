@@ -576,6 +576,67 @@ module gl_mshr
     o_nc_rsp_data  <= i_rsp.data[XLEN-1:0];
   end
 
+  // Write-back entries of each MSHR's line. A read waits for the WriteBackAck of every entry of
+  // its line, and an entry can be made after the MSHR, when another miss evicts the line from
+  // under another colour. So each MSHR holds one bit per entry, set by one compare per MSHR in the
+  // cycle after the later of the two is made. Until an entry's tag arrives we compare only the
+  // line bits below the colour, and the tag then clears the bits of other lines.
+  logic [WBB_NUM-1:0] wbb_hold_r[MSHR_NUM];
+  logic [MSHR_NUM-1:0] fresh_r;
+  line_addr_t fresh_line_r;
+  logic wbb_made_r;
+  wbb_id_t wbb_made_id_r;
+  logic [SET_LINE_BITS-1:0] wbb_made_low_r;
+  logic wbb_tag_in_r;
+  wbb_id_t wbb_tag_in_id_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+      wbb_made_r <= 1'b0;
+      wbb_tag_in_r <= 1'b0;
+    end else begin
+      fresh_r <= alloc_new.valid ? (MSHR_NUM'(1) << alloc_new.id) : '0;
+      wbb_made_r <= wbb_new.valid;
+      wbb_tag_in_r <= i_victim_data_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fresh_line_r <= alloc_new.line;
+    wbb_made_id_r <= wbb_new.id;
+    wbb_made_low_r <= wbb_new.set[SET_LINE_BITS-1:0];
+    wbb_tag_in_id_r <= i_victim_data_wbb_id;
+  end
+
+  // Compares of the new MSHR and the new entry
+  logic [ WBB_NUM-1:0] fresh_low_match;
+  logic [ WBB_NUM-1:0] fresh_match;
+  logic [MSHR_NUM-1:0] made_low_match;
+  logic [ WBB_NUM-1:0] wbb_ack_onehot;
+  logic [MSHR_NUM-1:0] wbb_hold;
+
+  always_comb begin
+    for (int j = 0; j < WBB_NUM; j++) begin
+      fresh_low_match[j] = wbb_valid[j] &&
+          (wbb_set[j][SET_LINE_BITS-1:0] == fresh_line_r[SET_LINE_BITS-1:0]);
+      fresh_match[j] = fresh_low_match[j] && (!wbb_known[j] || (wbb_line[j] == fresh_line_r));
+    end
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      made_low_match[k] = wbb_made_r && (line_r[k][SET_LINE_BITS-1:0] == wbb_made_low_r);
+    end
+    wbb_ack_onehot = wbb_freed ? (WBB_NUM'(1) << i_rsp.id[WBB_ID_WIDTH-1:0]) : '0;
+  end
+
+  // In the cycle after a new MSHR or entry is made, reads are held on PA[11:6] alone, which keeps
+  // the full line compare off the request path
+  always_comb begin
+    for (int k = 0; k < MSHR_NUM; k++) begin
+      wbb_hold[k] = (wbb_hold_r[k] != '0) || (fresh_r[k] && (fresh_low_match != '0)) ||
+          made_low_match[k];
+    end
+  end
+
   // Requests to the L2 in the order GrantAck, WriteBack, uncached, then reads
   // round-robin
   logic [MSHR_NUM-1:0] read_pending;
@@ -588,7 +649,7 @@ module gl_mshr
 
   always_comb begin
     for (int k = 0; k < MSHR_NUM; k++) begin
-      read_pending[k] = valid_r[k] && (phase_r[k] == MSHR_SEND) && !wbb_wait_r[k];
+      read_pending[k] = valid_r[k] && (phase_r[k] == MSHR_SEND) && !wbb_wait_r[k] && !wbb_hold[k];
     end
   end
 
@@ -746,6 +807,37 @@ module gl_mshr
         end
       end
 
+      // The MSHR's own victim is another line and is waited for by wbb_wait_r
+      logic [WBB_NUM-1:0] own_victim;
+      logic tag_line_match;
+      logic [WBB_NUM-1:0] hold_nxt;
+
+      assign own_victim = wbb_wait_r[k] ? (WBB_NUM'(1) << wbb_id_r[k]) : '0;
+      assign tag_line_match = (line_r[k] == wbb_line[wbb_tag_in_id_r]);
+
+      always_comb begin
+        if (fresh_r[k]) begin
+          hold_nxt = fresh_match;
+        end else begin
+          hold_nxt = wbb_hold_r[k];
+          if (made_low_match[k]) begin
+            hold_nxt[wbb_made_id_r] = 1'b1;
+          end
+          if (wbb_tag_in_r && !tag_line_match) begin
+            hold_nxt[wbb_tag_in_id_r] = 1'b0;
+          end
+        end
+        hold_nxt = hold_nxt & ~own_victim & ~wbb_ack_onehot;
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          wbb_hold_r[k] <= '0;
+        end else begin
+          wbb_hold_r[k] <= hold_nxt;
+        end
+      end
+
       always_ff @(posedge i_clk) begin
         if (alloc_here) begin
           line_r[k] <= alloc_new.line;
@@ -764,6 +856,7 @@ module gl_mshr
       assign error_r[k] = 1'b0;
       assign lost_r[k] = 1'b0;
       assign wbb_wait_r[k] = 1'b0;
+      assign wbb_hold_r[k] = '0;
       assign ack_pending_r[k] = 1'b0;
       assign line_r[k] = '0;
       assign colour_r[k] = '0;
@@ -860,6 +953,51 @@ module gl_mshr
   ));
   a_read_after_victim_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_taken |-> !wbb_wait_r[read_id]);
+
+  // No read leaves while a write-back entry of its line waits for its WriteBackAck. An entry whose
+  // tag is still to come is checked when the tag arrives, against the reads sent since the entry
+  // was made.
+  logic read_meets_wbb;
+  logic [MSHR_NUM-1:0] check_sent_r[WBB_NUM];
+  logic [WBB_NUM-1:0] check_known_r;
+  logic [WBB_NUM-1:0] tag_meets_read;
+
+  always_comb begin
+    read_meets_wbb = 1'b0;
+    for (int j = 0; j < WBB_NUM; j++) begin
+      read_meets_wbb |= wbb_valid[j] && wbb_known[j] && (wbb_line[j] == line_r[read_id]);
+      tag_meets_read[j] = 1'b0;
+      for (int k = 0; k < MSHR_NUM; k++) begin
+        tag_meets_read[j] |= wbb_valid[j] && wbb_known[j] && !check_known_r[j] &&
+            check_sent_r[j][k] && valid_r[k] && (line_r[k] == wbb_line[j]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_known_r <= '0;
+    end else begin
+      check_known_r <= wbb_valid & wbb_known;
+    end
+    for (int j = 0; j < WBB_NUM; j++) begin
+      if (wbb_new.valid && (wbb_new.id == wbb_id_t'(j))) begin
+        check_sent_r[j] <= '0;
+      end else begin
+        if (read_taken && wbb_valid[j] && !wbb_known[j]) begin
+          check_sent_r[j][read_id] <= 1'b1;
+        end
+        if (alloc_new.valid) begin
+          check_sent_r[j][alloc_new.id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_read_clear_of_wbb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_taken |-> !read_meets_wbb);
+  a_read_clear_of_new_wbb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_meets_read == '0);
 
   // The decode made a cycle ahead agrees with the state the response meets
   logic check_data_expected;

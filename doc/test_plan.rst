@@ -1025,6 +1025,13 @@ Cache and MSHRs
      - ``snoop_hits_wbb``
 
        Properties ``c_snoop_hits_wbb``, ``c_load_to_wbb_line``.
+   * - A miss whose line is evicted from under another colour after its MSHR is allocated, with the
+       WriteBackAck held back, for a load and for a store, and the same orders in random traffic with
+       every access under a random colour. The bench's L2 fails any read that arrives between a
+       WriteBack of its line and that WriteBack's ack
+     - ``alias_read_waits_wb_ack``, ``random_alias``
+
+       No property. Assertions ``a_read_clear_of_wbb`` and ``a_read_clear_of_new_wbb`` in gl_mshr.
    * - A second snoop of a line whose write-back entry already answered one, after the line was granted
        again
      - Not covered: no test reaches it yet.

@@ -108,8 +108,8 @@ unsigned Bench::load(uint64_t va, unsigned size, int pipe, bool queued) {
   return l.id;
 }
 
-unsigned Bench::load_alias(uint64_t va, uint64_t pa, int pipe) {
-  unsigned id = load(va, 3, pipe, false);
+unsigned Bench::load_alias(uint64_t va, uint64_t pa, int pipe, bool queued) {
+  unsigned id = load(va, 3, pipe, queued);
   loads_[id].pa = pa;
   return id;
 }

@@ -90,7 +90,7 @@ struct SbLine {
   unsigned writes = 0;
   int pause_after = -1;
   bool paused = false;
-  unsigned set() const { return unsigned(line & 0xff); }
+  unsigned set() const { return unsigned(colour & 3) << 6 | unsigned(line & 0x3f); }
 };
 
 struct IdTrack {
@@ -107,7 +107,7 @@ class Bench {
   // Loads
   unsigned load(uint64_t va, unsigned size = 3, int pipe = -1, bool queued = true);
   // A load whose translation is not the identity (an alias under another colour)
-  unsigned load_alias(uint64_t va, uint64_t pa, int pipe);
+  unsigned load_alias(uint64_t va, uint64_t pa, int pipe, bool queued = false);
   void issue_now(unsigned pipe, unsigned id) { directed_[pipe] = int(id); }
   Load &ld(unsigned id) { return loads_[id]; }
   size_t load_count() const { return loads_.size(); }

@@ -87,10 +87,11 @@ uint64_t L2Model::last_invalidate(uint64_t line) const {
 }
 
 bool L2Model::snoop_active_on_set(unsigned set, uint64_t within) const {
+  auto snooped_set = [](const Snoop &s) { return unsigned(s.colour & 3) << 6 | unsigned(s.line & 0x3f); };
   for (auto &s : snoops_)
-    if (s.busy && (s.line & 0xff) == set) return true;
+    if (s.busy && snooped_set(s) == set) return true;
   for (auto &s : snoop_queue_)
-    if ((s.line & 0xff) == set) return true;
+    if (snooped_set(s) == set) return true;
   auto it = set_snoop_done_.find(set);
   return it != set_snoop_done_.end() && it->second + within >= cycle_;
 }
@@ -200,6 +201,14 @@ void L2Model::take_request(const L2In &in) {
   }
   stats_.requests[in.req_op]++;
   if (req_buf_.size() >= cfg_.req_credits) fail("request buffer overflow");
+  // No read of a line may arrive between the line's WriteBack and its WriteBackAck. A read that
+  // arrives before the WriteBack was sent before its line was evicted, which is a legal race.
+  if (in.req_op == REQ_RS || in.req_op == REQ_RU || in.req_op == REQ_UPG)
+    for (unsigned i = 0; i < WB_ENTRIES; i++)
+      if (wb_[i].busy && wb_[i].line == line)
+        fail(std::string(req_name(in.req_op)) + " for line " + hex(line) + " on MSHR " +
+             std::to_string(in.req_id) + " while WriteBack " + std::to_string(WB_BASE + i) +
+             " of the line waits for its WriteBackAck");
   req_buf_.push_back({in, cycle_ + 1 + delay()});
   if (in.req_op == REQ_WB) {
     if (in.req_id < WB_BASE || in.req_id >= WB_BASE + WB_ENTRIES) {
@@ -212,6 +221,7 @@ void L2Model::take_request(const L2In &in) {
     w.busy = true;
     w.req = true;
     w.line = line;
+    w.colour = in.req_colour;
     wb_lines_seen_.insert(line);
     if (in.req_addr & 0x3f) fail("WriteBack address not line aligned");
   }
@@ -251,13 +261,6 @@ void L2Model::pop_request() {
           fail(std::string(req_name(in.req_op)) + " for line " + hex(line) + " on MSHR " +
                std::to_string(in.req_id) + " while MSHR " + std::to_string(i) + " has " +
                req_name(mshr_[i].op) + " for it");
-      Dir &d = dir(line);
-      bool wb_busy = d.wb_pending != 0;
-      for (auto &w : wb_)
-        if (w.busy && w.line == line) wb_busy = true;
-      if (wb_busy)
-        fail(std::string(req_name(in.req_op)) + " for line " + hex(line) +
-             " before its WriteBackAck");
       Mshr &m = mshr_[in.req_id];
       m.state = MshrState::QUEUED;
       m.line = line;
@@ -274,14 +277,19 @@ void L2Model::pop_request() {
       Wb &w = wb_[in.req_id - WB_BASE];
       w.popped = true;
       Dir &d = dir(line);
+      bool owner = d.l1 == ST_E && d.colour == w.colour;
       if (d.future_drop) {
         d.future_drop--;
         w.drop = true;
-      } else if (!w.drop && d.l1 != ST_E) {
-        fail("WriteBack of line " + hex(line) + " that the L1 does not own (directory " +
-             state_name(d.l1) + ")");
+      } else if (!w.drop && !owner) {
+        // A snoop that met the eviction in the cache took the data, and the line has been granted
+        // again under another colour since
+        if (d.l1 == ST_I || d.colour == w.colour)
+          fail("WriteBack of line " + hex(line) + " that the L1 does not own (directory " +
+               state_name(d.l1) + ")");
+        w.drop = true;
       }
-      d.l1 = ST_I;
+      if (owner && !w.drop) d.l1 = ST_I;
       d.wb_pending++;
       try_complete_wb(in.req_id - WB_BASE);
       return;
@@ -438,7 +446,7 @@ void L2Model::finish_snoop(unsigned id) {
   d.snoop_busy = false;
   rec.done = true;
   rec.answered = cycle_;
-  set_snoop_done_[unsigned(s.line & 0xff)] = cycle_;
+  set_snoop_done_[unsigned(s.colour & 3) << 6 | unsigned(s.line & 0x3f)] = cycle_;
 
   if (s.agent) {
     agent_granted(s.line, s.agent_unique, -1, 0, true);
@@ -713,7 +721,7 @@ void L2Model::send_snoop() {
 }
 
 void L2Model::return_credits() {
-  if (!req_ret_.empty() && req_ret_.front() <= cycle_) {
+  if (!req_credit_hold_ && !req_ret_.empty() && req_ret_.front() <= cycle_) {
     req_ret_.pop_front();
     out_.req_credit = true;
   }

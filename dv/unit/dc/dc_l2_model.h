@@ -116,6 +116,7 @@ class L2Model {
   // Directed controls
   void hold_line(uint64_t line, bool hold);           // requests to the line wait while held
   void hold_wb_ack(uint64_t line, bool hold);         // WriteBackAck for the line waits while held
+  void hold_req_credits(bool hold) { req_credit_hold_ = hold; }   // request credits are kept while held
   void share_line(uint64_t line) { shared_lines_.insert(line); }
   void error_once(uint64_t line, int req_op);         // next grant for the line (and op, -1 any)
   // Protocol fault: the next Upgrade of the line gets a Grant without data, whatever the directory shows
@@ -183,6 +184,7 @@ class L2Model {
   struct Wb {
     bool busy = false;
     uint64_t line = 0;
+    uint8_t colour = 0;
     bool req = false, popped = false;
     bool beat[2] = {false, false};
     uint64_t data[8] = {};
@@ -284,6 +286,7 @@ class L2Model {
   uint64_t current_seq_ = 0;
   bool have_current_ = false;
   bool agent_stopped_ = false;
+  bool req_credit_hold_ = false;
 };
 
 }  // namespace dcu

@@ -1421,6 +1421,147 @@ bool test_reset_fresh_victim(Ctx &c) {
   return b.final_check();
 }
 
+// A miss is allocated while its line is dirty in the cache under another colour, and that copy is
+// then evicted while no request credit is free. The miss's read must wait for the WriteBackAck of
+// the copy, for a load (ReadShared) and for a store (ReadUnique). The load variant goes on with a
+// store through the new colour and another hart's write to the line, and both must reach memory.
+bool test_alias_read_waits_wb_ack(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  cfg.l2.req_credits = 1;
+  Bench b(cfg, c.argc, c.argv);
+  b.alias_mode = true;
+  auto under = [](uint64_t pa, unsigned colour) {
+    return (pa & ~uint64_t{0x3000}) | (uint64_t(colour) << 12);
+  };
+  const unsigned colour2 = 2;
+  for (unsigned variant = 0; variant < 2; variant++) {
+    // Line L under colour 1 (sets 0x40 to 0x7f), dirty, with the other three ways filled
+    unsigned set = 0x4d + 2 * variant;
+    uint64_t pa = pa_of(set, 1);
+    uint64_t line = line_of(pa);
+    uint64_t other = pa_of(0x10 + variant, 9);
+    b.store(pa + 8, 3, 0x0123456789abcdefull + variant);
+    if (!b.run_until([&] { return b.sb_empty(); }, 3000, "store through colour 1")) return false;
+    if (!preload(b, {pa_of(set, 2), pa_of(set, 3), pa_of(set, 4)})) return false;
+    b.run(40);
+
+    // The only request credit goes to an unrelated read and stays with the L2
+    b.l2().hold_wb_ack(line, true);
+    b.l2().hold_req_credits(true);
+    unsigned lo = issue(b, 0, other);
+    if (!b.run_until([&] { return b.l2().count(line_of(other), REQ_RS) == 1; }, 200, "unrelated read"))
+      return false;
+    unsigned reads = b.l2().count(line, REQ_RS) + b.l2().count(line, REQ_RU);
+
+    // Miss to L under colour 2 while the colour-1 copy is still in the cache
+    int la = -1;
+    if (variant == 0) {
+      la = int(b.load_alias(under(pa, colour2) + 16, pa + 16, 0));
+      b.issue_now(0, unsigned(la));
+      if (!b.run_until([&] { return !b.ld(unsigned(la)).history.empty(); }, 50, "colour-2 miss"))
+        return false;
+      const Pass &first = b.ld(unsigned(la)).history[0];
+      if (!check(b, first.miss_sent && first.result == MISS_ALLOC,
+                 "colour-2 load allocates an MSHR: " + pass_text(first)))
+        return false;
+    } else {
+      b.store(pa + 24, 3, 0x5a5a5a5a0f0f0f0full, int(colour2));
+      if (!b.run_until(
+              [&] {
+                SbLine *s = b.sb_find(line);
+                return s && s->st == SbLine::OWN_WAIT;
+              },
+              300, "colour-2 ownership request"))
+        return false;
+    }
+
+    // Misses in the colour-1 set until L is evicted into the write-back buffer
+    bool left = false;
+    for (unsigned tag = 5; tag < 10 && !left; tag++) {
+      b.load(pa_of(set, tag));
+      b.run(30);
+      for (auto &e : b.line_left_log)
+        if (e.first == line) left = true;
+    }
+    if (!check(b, left, "line " + hex(line) + " evicted from its colour-1 set")) return false;
+    b.run(10);
+
+    // The WriteBack goes out first, and L's read waits for its ack
+    b.l2().hold_req_credits(false);
+    if (!b.run_until([&] { return b.l2().wb_seen(line); }, 300, "WriteBack of L")) return false;
+    b.run(300);
+    check(b, b.l2().count(line, REQ_RS) + b.l2().count(line, REQ_RU) == reads,
+          "no read of line " + hex(line) + " while its WriteBack waits for the WriteBackAck");
+    b.l2().hold_wb_ack(line, false);
+    if (variant == 0) {
+      if (!wait_load(b, unsigned(la), 1000)) return false;
+    } else if (!b.run_until([&] { return b.sb_empty(); }, 1000, "colour-2 store")) {
+      return false;
+    }
+    if (!wait_load(b, lo, 1000)) return false;
+    check(b, b.l2().count(line, REQ_RS) + b.l2().count(line, REQ_RU) == reads + 1,
+          "one read of line " + hex(line) + " after the WriteBackAck");
+    if (b.failed()) return false;
+
+    if (variant == 0) {
+      // A store through colour 2, then another hart's write of another doubleword
+      b.store(pa + 40, 3, 0x0fedcba987654321ull, int(colour2));
+      if (!b.run_until([&] { return b.sb_empty(); }, 2000, "colour-2 store")) return false;
+      int token = b.l2().force_snoop(line, SNP_INVALID, 3, 0x7777000011112222ull);
+      if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 500, "other hart's write"))
+        return false;
+      unsigned lb = b.load_alias(under(pa, colour2) + 24, pa + 24, 1);
+      b.issue_now(1, lb);
+      if (!wait_load(b, lb)) return false;
+    }
+  }
+  return b.final_check();
+}
+
+// Random traffic in which every load and store picks the colour of its line at random, with slow
+// WriteBackAcks, so misses meet evictions of their lines under other colours in every order
+bool test_random_alias(Ctx &c) {
+  BenchConfig cfg = random_config(c.seed, false);
+  cfg.l2.wb_ack_latency = 20 + c.seed * 37 % 120;
+  Bench b(cfg, c.argc, c.argv);
+  b.alias_mode = true;
+  std::vector<uint64_t> pool;
+  for (unsigned set = 0; set < 4; set++)
+    for (unsigned tag = 0; tag < 6; tag++) pool.push_back(pa_of(set * 29 % 64 + 0x40, tag));
+  std::vector<uint64_t> lines;
+  for (uint64_t pa : pool) lines.push_back(line_of(pa));
+  b.l2().set_agent_lines(lines);
+  auto &rng = b.rng();
+  auto pick = [&](unsigned size) {
+    uint64_t off = (rng() % 64) & ~uint64_t((1u << size) - 1);
+    return (pool[rng() % pool.size()] & ~uint64_t(63)) + off;
+  };
+  auto colour = [&] { return unsigned(rng() % 4); };
+  for (unsigned k = 0; k < 40000 && !b.failed(); k++) {
+    for (int n = 0; n < 2; n++)
+      if (std::uniform_real_distribution<double>(0, 1)(rng) < 0.6 && b.loads_queued() < 4) {
+        uint64_t pa = pick(3);
+        b.load_alias((pa & ~uint64_t{0x3000}) | (uint64_t(colour()) << 12), pa, -1, true);
+      }
+    if (std::uniform_real_distribution<double>(0, 1)(rng) < 0.15) {
+      unsigned size = unsigned(rng() % 4);
+      b.store(pick(size), size, rng(), int(colour()));
+    }
+    b.step();
+  }
+  if (b.failed()) return false;
+  bool ok = b.final_check();
+  const L2Stats &s = b.l2().stats();
+  printf("  %llu loads, %llu drain writes, %llu WriteBacks (%llu dropped), %llu colour snoops, "
+         "%llu snoops, %llu agent writes\n",
+         (unsigned long long)b.completed, (unsigned long long)b.sb_writes_ok,
+         (unsigned long long)s.requests[REQ_WB], (unsigned long long)s.dropped_wb,
+         (unsigned long long)s.colour_snoops, (unsigned long long)s.snoops,
+         (unsigned long long)s.agent_writes);
+  return ok;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1460,6 +1601,8 @@ int main(int argc, char **argv) {
       {"bw_stream_miss", test_bw_stream_miss},
       {"bw_unit_stride", test_bw_unit_stride},
       {"reset_fresh_victim", test_reset_fresh_victim},
+      {"alias_read_waits_wb_ack", test_alias_read_waits_wb_ack},
+      {"random_alias", test_random_alias},
   };
   std::string name;
   uint64_t seed = 1;

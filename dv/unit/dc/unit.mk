@@ -70,6 +70,10 @@ DCU_TESTS := \
   reset_mid_traffic_relookup:8 \
   reset_mid_traffic_relookup:9 \
   reset_fresh_victim:1 \
+  alias_read_waits_wb_ack:1 \
+  random_alias:1 \
+  random_alias:2 \
+  random_alias:3 \
   bw_stream_miss:1 \
   bw_unit_stride:1
 

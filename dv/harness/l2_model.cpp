@@ -311,8 +311,17 @@ void L2Model::clock(const LsuToL2 &in) {
 
   // Request buffer: one message leaves per cycle and frees its credit
   if (!req_buffer_.empty() && req_buffer_.front().ready <= cycle_) {
+    const LsuToL2 &left = req_buffer_.front().msg;
+    bool hold = !credit_held_ && config_.credit_hold_line >= 0 && left.req_op != REQ_GRANT_ACK &&
+                line_of(left.req_addr & PA_MASK) == uint64_t(config_.credit_hold_line);
     req_buffer_.pop_front();
-    owe_credit(req_return_);
+    if (hold) {
+      credit_held_ = true;
+      req_return_.at.push_back(cycle_ + config_.credit_hold_cycles);
+      std::sort(req_return_.at.begin(), req_return_.at.end());
+    } else {
+      owe_credit(req_return_);
+    }
   }
 
   advance_lines();
@@ -369,8 +378,15 @@ void L2Model::take_request(const LsuToL2 &in) {
       for (unsigned other = 0; other < MSHR_COUNT; other++)
         if (mshr_line_[other] == int64_t(line_addr) && !mshr_granted_[other])
           return fail(what + ": MSHR " + std::to_string(other) + " already has a request for this line");
+      // A miss to a line in the write-back buffer waits for the WriteBackAck. A read driven in the
+      // cycle of the WriteBackAck was decided before the LSU could see it, so it breaks the rule too
       DirEntry &entry = dir(line_addr);
-      if (entry.wb_id >= 0) return fail(what + ": the line's WriteBack has not been acknowledged");
+      if (entry.wb_id >= 0)
+        return fail(what + " colour " + std::to_string(in.req_colour & 3) + ": the line's WriteBack id " +
+                    std::to_string(entry.wb_id) + " has not been acknowledged");
+      if (entry.wb_ack_cycle == cycle_)
+        return fail(what + " colour " + std::to_string(in.req_colour & 3) +
+                    ": sent in the cycle of the line's WriteBackAck");
       mshr_line_[id] = int64_t(line_addr);
       mshr_granted_[id] = false;
       Pending pending;
@@ -397,6 +413,7 @@ void L2Model::take_request(const LsuToL2 &in) {
       WriteBack &writeback = writebacks_[id];
       writeback.line = line_addr;
       writeback.request_taken = true;
+      writeback.colour = in.req_colour & 3;
       entry.wb_id = id;
       wb_arrived_.insert(id);
       unsigned taken = 0;
@@ -526,7 +543,9 @@ void L2Model::finish_writeback(uint8_t id) {
   DirEntry &entry = dir(writeback.line);
   std::string what = "WriteBack id " + std::to_string(id) + " of " + line_text(writeback.line);
 
-  if (entry.state == LineState::E || entry.state == LineState::M) {
+  // A copy granted under another colour since the snoop that took this line is not the WriteBack's
+  bool owner = (entry.state == LineState::E || entry.state == LineState::M) && entry.colour == writeback.colour;
+  if (owner) {
     memory_.write_line(writeback.line, writeback.data);
     entry.state = LineState::I;
     // A snoop of this line, sent or still queued, may be answered from the write-back buffer
@@ -534,15 +553,18 @@ void L2Model::finish_writeback(uint8_t id) {
       if (snoop.second.line == writeback.line) snoop.second.wb_during = true;
     for (Snoop &snoop : snoop_queue_)
       if (snoop.line == writeback.line) snoop.wb_during = true;
-  } else if (entry.wb_drop_expected) {
+  } else if (entry.wb_drop_expected && entry.wb_drop_colour == writeback.colour) {
     if (entry.snooped != writeback.data)
       fail(what + ": dropped WriteBack data differs from the snoop response that took the line");
     entry.wb_drop_expected = false;
     line_events_.back().dropped = true;
     stats_.dropped_writebacks++;
-  } else {
+  } else if (entry.state == LineState::I || entry.colour == writeback.colour) {
     fail(what + ": the directory holds the line in " + state_name(entry.state) +
          (entry.state == LineState::I ? " and no snoop took it from the write-back buffer" : ", which is clean"));
+  } else {
+    fail(what + " colour " + std::to_string(writeback.colour) + ": the directory holds the line under colour " +
+         std::to_string(entry.colour) + " and no snoop took it from the write-back buffer");
   }
 
   RspJob job;
@@ -554,7 +576,7 @@ void L2Model::finish_writeback(uint8_t id) {
   message.id = id;
   message.error = pick_error(RSP_WB_ACK, REQ_WRITEBACK, writeback.line);
   job.messages.push_back(message);
-  job.ready = cycle_ + std::max(1u, config_.latency / 3);
+  job.ready = cycle_ + std::max(1u, config_.latency / 3) + config_.wback_ack_delay;
   if (config_.wback_error_behind_own) job.held_until = job.ready + 100;
   schedule(job, 0);
 }
@@ -633,6 +655,7 @@ void L2Model::finish_snoop(uint8_t id) {
           // The data may have come from the write-back buffer, whose WriteBack is then dropped. The
           // state reported for such a hit is not fixed, so any data response arms the drop
           entry.wb_drop_expected = true;
+          entry.wb_drop_colour = snoop.colour;
           entry.snooped = snoop.data;
         }
       }
@@ -858,7 +881,8 @@ void L2Model::send_response() {
     DirEntry &entry = dir(job.line);
     bool error = job.messages.back().error;
     bool data = job.messages.back().op == RSP_GRANT_DATA;
-    entry.wb_drop_expected = false;
+    // A WriteBack of a copy under another colour may still follow the snoop that took it
+    if (entry.wb_drop_colour == job.colour) entry.wb_drop_expected = false;
     if (!error) {
       entry.state = job.grant_state;
       entry.colour = job.colour;
@@ -875,6 +899,7 @@ void L2Model::send_response() {
     auto found = writebacks_.find(uint8_t(job.wb_id));
     if (found != writebacks_.end()) {
       dir(found->second.line).wb_id = -1;
+      dir(found->second.line).wb_ack_cycle = cycle_;
       writebacks_.erase(found);
     }
     wb_arrived_.erase(uint8_t(job.wb_id));

@@ -167,6 +167,11 @@ struct L2Config {
   // state of the LSU expects
   uint64_t protocol_error_at = UINT64_MAX;
   uint64_t seed = 1;
+
+  // Slow write-back acknowledgement and one held request credit
+  unsigned wback_ack_delay = 0;          // cycles added to every WriteBackAck
+  int64_t credit_hold_line = -1;         // the first request for this line
+  unsigned credit_hold_cycles = 0;       // returns its request credit this late
 };
 
 // One response the L2 sent with its error flag set
@@ -280,6 +285,11 @@ class L2Model {
   const PhysMemory &memory() const { return memory_; }
   const L2Config &config() const { return config_; }
   void add_ownership_error_line(uint64_t line_addr) { config_.ownership_error_lines.push_back(line_addr); }
+  void hold_request_credit(uint64_t line_addr, unsigned cycles) {
+    config_.credit_hold_line = int64_t(line_addr);
+    config_.credit_hold_cycles = cycles;
+  }
+  bool request_credit_held() const { return credit_held_; }
   void set_agent(std::unique_ptr<L2Agent> agent) { agent_ = std::move(agent); }
   L2Agent *agent() { return agent_.get(); }
 
@@ -341,8 +351,10 @@ class L2Model {
     bool busy = false;            // a request, snoop or agent hold owns the line
     bool agent_held = false;
     bool wb_drop_expected = false;  // a snoop took the data from the write-back buffer
+    uint8_t wb_drop_colour = 0;     // colour of that snoop
     PhysMemory::Line snooped{};  // what that snoop returned, which the agent may since have overwritten
     int wb_id = -1;               // WriteBack in flight for the line
+    uint64_t wb_ack_cycle = UINT64_MAX;  // cycle whose response was the line's last WriteBackAck
     uint64_t grant_cycle = 0;
   };
 
@@ -402,6 +414,7 @@ class L2Model {
   struct WriteBack {
     uint64_t line = 0;
     bool request_taken = false;
+    uint8_t colour = 0;
     bool beat_seen[2] = {false, false};
     PhysMemory::Line data{};
     bool done = false;
@@ -490,6 +503,7 @@ class L2Model {
   std::array<std::deque<uint64_t>, L1_SETS> flush_queue_;  // lines still to snoop, by L1 set
   std::array<unsigned, L1_SETS> flush_present_{};
   bool agent_stopped_ = false;
+  bool credit_held_ = false;
 };
 
 }  // namespace gl

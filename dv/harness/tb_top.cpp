@@ -19,6 +19,7 @@
 #include "agent.h"
 #include "core_model.h"
 #include "counter_check.h"
+#include "directed_writer.h"
 #include "error_log.h"
 #include "holdoff_monitor.h"
 #include "io_device.h"
@@ -81,6 +82,8 @@ struct Options {
   unsigned ownership_error_lines = 0;
   bool wback_error_behind_own = false;
   uint64_t protocol_error_at = UINT64_MAX;
+  unsigned wback_ack_delay = 0;
+  unsigned credit_hold = 0;
   double delay_rate = 0;
   unsigned delay_max = 8;
   bool beat_gap = false;
@@ -90,6 +93,8 @@ struct Options {
   // Second hart
   bool agent = false;
   unsigned agent_period = 200;
+  unsigned agent_hold_min = 4;
+  unsigned agent_hold_max = 60;
   bool agent_written_lines = false;
   std::vector<std::string> agent_symbols;
   bool release_agent = false;
@@ -119,6 +124,8 @@ struct Options {
   // Translation
   std::string satp = "bare";
   unsigned page_level = 0;
+  std::string alias_symbol;  // trace runs: groups of four pages from here, each mapped onto its first page
+  unsigned alias_groups = 0;
   uint64_t pa_offset = 0x8000'0000ull;
   bool accessed = true;
   bool dirty = true;
@@ -164,6 +171,7 @@ struct Options {
   bool reg_probe = false;
 
   std::vector<Target> targets;
+  int64_t trace_line = -1;  // physical line whose link messages are printed
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
   uint64_t window_to = 0;
   bool verbose = false;
@@ -177,11 +185,11 @@ struct Options {
                "          --snp-credits N --error-rate P --error-OP P (OP grant|grantdata|wback|ncdata|ncack)\n"
                "          --error-req REQ --error-at OP:N[:REQ] --error-line OP:LINE_PA --error-own N[,N...]\n"
                "          --error-own-first SYMBOL:LINES --error-wback-behind-own --protocol-error-at CYCLE\n"
-               "          --delay-rate P --delay-max N\n"
+               "          --delay-rate P --delay-max N --wback-ack-delay N --credit-hold N\n"
                "          --beat-gap\n"
                "          --grant-shared P --grant-modified P\n"
                "  agent:  --agent --agent-period N --agent-written --agent-symbols S1,S2 --release-agent OLD\n"
-               "          --check-holdoff --agent-write --agent-lines N\n"
+               "          --check-holdoff --agent-write --agent-lines N --agent-hold MIN:MAX\n"
                "          --agent-litmus mp|mp_fence|mp_ptr|corr|sb|lb --agent-gap N\n"
                "  core:   --flush-rate P --backpressure P --window N --reset-at CYCLE --reset-cycles N\n"
                "          --max-cycles N --watchdog N --interrupt-sweep N --early-loads P\n"
@@ -189,10 +197,10 @@ struct Options {
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
-               "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1 --walk-access-fault VA\n"
+               "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1 --walk-access-fault VA --alias-groups SYMBOL:N\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
                "          --err-poll --reg-probe\n"
-               "  tests:  --ops N --lines N --window-loads FROM:TO --verbose\n"
+               "  tests:  --ops N --lines N --window-loads FROM:TO --verbose --trace-line PA\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
                "          exposed, mdp_on_violations, mdp_off_violations, mdp_off_violation_pct, agent_values,\n"
@@ -201,7 +209,7 @@ struct Options {
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
                "          flushed_atomic_errors, error_log_entries, error_log_lag, ldq_peak, stq_peak, walks,\n"
                "          fills_in_flight_max, read_shared, writebacks_in_flight_max, satp_switches,\n"
-               "          satp_switch_walks, flush_rounds)\n");
+               "          satp_switch_walks, flush_rounds, store_drain_max)\n");
   std::exit(2);
 }
 
@@ -302,6 +310,21 @@ Options parse(int argc, char **argv) {
         }
       } else if (key == "delay-rate") options.delay_rate = std::stod(value);
       else if (key == "delay-max") options.delay_max = unsigned(parse_number(value));
+      else if (key == "wback-ack-delay") options.wback_ack_delay = unsigned(parse_number(value));
+      else if (key == "credit-hold") options.credit_hold = unsigned(parse_number(value));
+      else if (key == "agent-hold") {
+        size_t colon = value.find(':');
+        if (colon == std::string::npos) usage("--agent-hold needs MIN:MAX");
+        options.agent_hold_min = unsigned(parse_number(value.substr(0, colon)));
+        options.agent_hold_max = unsigned(parse_number(value.substr(colon + 1)));
+      } else if (key == "trace-line") {
+        options.trace_line = int64_t(parse_number(value) >> LINE_SHIFT);
+      } else if (key == "alias-groups") {
+        size_t colon = value.rfind(':');
+        if (colon == std::string::npos) usage("--alias-groups needs SYMBOL:N");
+        options.alias_symbol = value.substr(0, colon);
+        options.alias_groups = unsigned(parse_number(value.substr(colon + 1)));
+      }
       else if (key == "beat-gap") options.beat_gap = true;
       else if (key == "grant-shared") options.grant_exclusive = 1.0 - std::stod(value);
       else if (key == "grant-modified") options.grant_modified = std::stod(value);
@@ -700,7 +723,7 @@ class CoreDriver : public Driver {
 // Directed driver: a small in-order-commit window that sends a list of accesses straight at the
 // ports, checks each at commit with the scoreboard, and takes random flushes
 struct DirectedOp {
-  enum class Kind { access, fence, sfence };
+  enum class Kind { access, fence, sfence, hold };
   Kind kind = Kind::access;
   MemAccess access;
   int producer = -1;  // op whose loaded value is this load's base register
@@ -712,6 +735,8 @@ struct DirectedOp {
   uint64_t sfence_vaddr = 0;
   // Instead of the SFENCE.VMA, a change of satp to the other of two page tables
   bool satp_switch = false;
+  // A hold waits like a fence and then until on_hold returns true. The second hart writes access.data
+  // to the doubleword at access.addr meanwhile
 };
 
 struct DirectedConfig {
@@ -751,6 +776,7 @@ class DirectedCore : public Driver {
   bool hung() const override { return hung_; }
   std::function<void(const DirectedOp &)> on_sfence;
   std::function<uint64_t()> on_satp_switch;  // returns the new satp
+  std::function<bool(const DirectedOp &)> on_hold;
   uint64_t loads_committed() const override { return loads_committed_; }
   uint64_t stores_committed() const override { return stores_committed_; }
 
@@ -1153,6 +1179,12 @@ class DirectedCore : public Driver {
         next_op_++;
         continue;
       }
+      if (op.kind == DirectedOp::Kind::hold) {
+        if (!window_.empty() || !now.store_path_empty || (on_hold && !on_hold(op))) break;
+        next_op_++;
+        last_progress_ = cycle_;
+        continue;
+      }
       if (op.kind == DirectedOp::Kind::sfence) {
         if (!window_.empty() || !now.store_path_empty) break;
         next_op_++;
@@ -1305,6 +1337,7 @@ struct DirectedTest {
   uint64_t va_end = DIRECTED_BASE;
   std::vector<std::pair<uint64_t, uint64_t>> pointers;  // VA, value written before the run
   std::vector<std::pair<uint64_t, uint64_t>> aliases;   // VA page mapped onto the PA of another VA page
+  uint64_t credit_hold_va = 0;  // --credit-hold applies to the first request for this line
 };
 
 DirectedOp load_op(uint64_t va, unsigned size, bool sign = false, int producer = -1) {
@@ -1330,6 +1363,96 @@ DirectedOp fence_op() {
   DirectedOp op;
   op.kind = DirectedOp::Kind::fence;
   return op;
+}
+
+DirectedOp hold_op(uint64_t va, uint64_t data) {
+  DirectedOp op;
+  op.kind = DirectedOp::Kind::hold;
+  op.access.kind = AccessKind::store;
+  op.access.addr = va;
+  op.access.size = 8;
+  op.access.data = data;
+  return op;
+}
+
+// Lines met under more than one colour, and sets that every miss evicts from
+bool build_colour_test(const std::string &name, const Options &options, std::mt19937_64 &rng, DirectedTest &test) {
+  uint64_t base = DIRECTED_BASE;
+  auto sizes = [&rng]() { return 1u << (rng() % 4); };
+
+  if (name == "wbb_alias") {
+    // L is dirty under colour 1 and missed under colour 2 while the only request credit is held. The
+    // fourth line of L's colour-1 set then evicts it, so L is in the write-back buffer before its
+    // colour-2 read can go out
+    uint64_t page = base + 0x1000;
+    uint64_t alias = base + 0x6000;
+    uint64_t line = 0x140;
+    uint64_t l_c1 = page + line;
+    uint64_t l_c2 = alias + line;
+    uint64_t other = base + 0x3200;
+    auto way = [&](unsigned k) { return page + 0x4000 * uint64_t(k) + line; };
+    test.aliases.push_back({alias, page});
+    test.credit_hold_va = other;
+
+    test.ops.push_back(store_op(l_c1, 8, rng()));
+    test.ops.push_back(fence_op());
+    for (unsigned k = 1; k <= 3; k++) test.ops.push_back(load_op(way(k) + 8 * k, 8));
+    test.ops.push_back(fence_op());
+    for (unsigned k = 1; k <= 3; k++) test.ops.push_back(load_op(way(k), 8));
+    test.ops.push_back(fence_op());
+
+    test.ops.push_back(load_op(other, 8));
+    test.ops.push_back(fence_op());
+
+    // Hits between the two misses keep them in separate cycles and leave L the PLRU way
+    test.ops.push_back(load_op(l_c2 + 8, 8));
+    for (unsigned k = 0; k < 6; k++) test.ops.push_back(load_op(way(1 + k % 3) + 16, 8));
+    test.ops.push_back(load_op(way(4), 8));
+    test.ops.push_back(fence_op());
+
+    test.ops.push_back(store_op(l_c2 + 24, 8, rng()));
+    test.ops.push_back(fence_op());
+    test.ops.push_back(hold_op(l_c2 + 16, rng()));
+    test.ops.push_back(load_op(l_c2 + 16, 8));
+    test.ops.push_back(load_op(l_c2 + 24, 8));
+    test.ops.push_back(load_op(l_c1, 8));
+    test.ops.push_back(load_op(l_c1 + 16, 8));
+    test.ops.push_back(fence_op());
+    test.va_end = base + 0x12000;
+    return true;
+  }
+
+  if (name == "alias_colours") {
+    // Eight pages, each mapped under all four colours. Two lines of each page put eight tags into
+    // every set they use, so dirty lines are evicted while the same line misses under another colour
+    unsigned pages = 8;
+    for (unsigned p = 0; p < pages; p++)
+      for (unsigned colour = 1; colour < 4; colour++)
+        test.aliases.push_back({base + 0x4000 * uint64_t(p) + 0x1000 * colour, base + 0x4000 * uint64_t(p)});
+    for (unsigned i = 0; i < options.ops; i++) {
+      uint64_t va = base + 0x4000 * (rng() % pages) + 0x1000 * (rng() % 4) + 64 * (rng() % 2);
+      unsigned size = sizes();
+      va += (rng() % (64 / size)) * size;
+      unsigned roll = unsigned(rng() % 100);
+      if (roll < 2) test.ops.push_back(fence_op());
+      else if (roll < 45) test.ops.push_back(store_op(va, size, rng()));
+      else test.ops.push_back(load_op(va, size, rng() % 2));
+    }
+    test.va_end = base + 0x4000 * uint64_t(pages);
+    return true;
+  }
+
+  if (name == "set_churn") {
+    // Loads to three sets with twelve tags each, so that every miss evicts
+    for (unsigned i = 0; i < options.ops; i++) {
+      unsigned size = sizes();
+      uint64_t va = base + 64 * (rng() % 3) + 0x4000 * (rng() % 12) + (rng() % (64 / size)) * size;
+      test.ops.push_back(load_op(va, size, rng() % 2));
+    }
+    test.va_end = base + 0x4000 * 12;
+    return true;
+  }
+  return false;
 }
 
 DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
@@ -1567,11 +1690,107 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
     test.ops.push_back(load_op(io + 12, 2, true));
     test.ops.push_back(load_op(io + 8, 8));
     test.va_end = base + 64;
-  } else {
+  } else if (!build_colour_test(name, options, rng, test)) {
     usage("unknown directed test " + name);
   }
   return test;
 }
+
+// Trace runs with aliases: every group of four pages from the symbol on is mapped onto the frame of
+// its first page, one colour per page. QEMU ran the copies apart, so they must start out equal
+void map_alias_groups(PageTableBuilder &builder, const Program &program, const Options &options) {
+  constexpr uint64_t GROUP = 4 * MemoryImage::PAGE_BYTES;
+  uint64_t first = program.symbol(options.alias_symbol);
+  if (first % GROUP || builder.page_bytes() != MemoryImage::PAGE_BYTES)
+    throw std::invalid_argument("--alias-groups needs 4k pages and a symbol aligned to 16 KiB");
+  MemoryImage image = program.initial_image();
+  for (unsigned group = 0; group < options.alias_groups; group++) {
+    uint64_t frame = first + GROUP * group;
+    for (uint64_t page = frame + MemoryImage::PAGE_BYTES; page < frame + GROUP; page += MemoryImage::PAGE_BYTES) {
+      for (uint64_t offset = 0; offset < MemoryImage::PAGE_BYTES; offset++)
+        if (image.byte(page + offset) != image.byte(frame + offset))
+          throw std::invalid_argument("alias page " + hex(page) + " differs from " + hex(frame) + " in the image");
+      builder.map_page(page, frame + builder.config().pa_offset, 0, PTE_R | PTE_W | PTE_X);
+    }
+  }
+}
+
+// Longest time from a store's commit to the next cycle with the store path empty. A store committed
+// while an older one waits counts from the older one's commit
+class StoreDrainMonitor {
+ public:
+  void clock(uint64_t cycle, const LsuInputs &in, const LsuOutputs &out) {
+    if (in.commit_st_valid && out.commit_st_ready && pending_ == NONE) pending_ = cycle;
+    if (!out.store_path_empty || pending_ == NONE || cycle <= pending_) return;
+    uint64_t time = cycle - pending_;
+    drains_++;
+    total_ += time;
+    if (time > longest_) {
+      longest_ = time;
+      longest_commit_ = pending_;
+    }
+    pending_ = NONE;
+  }
+  void restart() { pending_ = NONE; }
+  uint64_t longest() const { return longest_; }
+  uint64_t drains() const { return drains_; }
+  std::string summary() const {
+    char text[160];
+    std::snprintf(text, sizeof text,
+                  "store drains: %" PRIu64 ", longest %" PRIu64 " cycles (store committed in cycle %" PRIu64
+                  "), mean %.1f",
+                  drains_, longest_, longest_commit_, drains_ ? double(total_) / double(drains_) : 0.0);
+    return text;
+  }
+
+ private:
+  static constexpr uint64_t NONE = UINT64_MAX;
+  uint64_t pending_ = NONE;
+  uint64_t drains_ = 0;
+  uint64_t total_ = 0;
+  uint64_t longest_ = 0;
+  uint64_t longest_commit_ = 0;
+};
+
+// Link messages of one line, with the responses of the ids that its requests used
+class LineTracer {
+ public:
+  explicit LineTracer(int64_t line) : line_(line) {}
+
+  void clock(uint64_t cycle, const LsuToL2 &link, const L2ToLsu &l2) {
+    if (line_ < 0) return;
+    if (link.req_valid && line_of(link.req_addr & PA_MASK) == uint64_t(line_)) {
+      ids_.insert(link.req_id);
+      std::printf("cycle %" PRIu64 " line %s: %s id %u colour %u\n", cycle, hex(uint64_t(line_) << LINE_SHIFT).c_str(),
+                  req_name(link.req_op), link.req_id, link.req_colour);
+    } else if (link.req_valid && link.req_op != REQ_GRANT_ACK) {
+      ids_.erase(link.req_id);
+    } else if (link.req_valid && ids_.count(link.req_id)) {
+      std::printf("cycle %" PRIu64 " line %s: GrantAck id %u\n", cycle, hex(uint64_t(line_) << LINE_SHIFT).c_str(),
+                  link.req_id);
+    }
+    if (l2.rsp_valid && ids_.count(l2.rsp_id))
+      std::printf("cycle %" PRIu64 " line %s: %s id %u beat %u state %u\n", cycle,
+                  hex(uint64_t(line_) << LINE_SHIFT).c_str(), rsp_name(l2.rsp_op), l2.rsp_id, unsigned(l2.rsp_beat),
+                  l2.rsp_state);
+    if (l2.snp_valid && l2.snp_line == uint64_t(line_)) {
+      snoops_.insert(l2.snp_id);
+      std::printf("cycle %" PRIu64 " line %s: %s id %u colour %u\n", cycle, hex(uint64_t(line_) << LINE_SHIFT).c_str(),
+                  l2.snp_op == SNP_INVALID ? "SnpInvalid" : "SnpShared", l2.snp_id, l2.snp_colour);
+    }
+    if (link.dat_valid && link.dat_op != DAT_WB && snoops_.count(link.dat_id)) {
+      std::printf("cycle %" PRIu64 " line %s: snoop response id %u state %u%s\n", cycle,
+                  hex(uint64_t(line_) << LINE_SHIFT).c_str(), link.dat_id, link.dat_state,
+                  link.dat_op == DAT_SNP_DATA ? " with data" : "");
+      if (link.dat_op == DAT_SNP_ACK || link.dat_beat) snoops_.erase(link.dat_id);
+    }
+  }
+
+ private:
+  int64_t line_;
+  std::set<uint8_t> ids_;
+  std::set<uint8_t> snoops_;
+};
 
 // Mapping changes at a mid-run reset. Each moved page gets fresh contents in its new frame and the
 // old frame keeps the old ones, so a load through a translation kept across the reset reads a
@@ -1822,6 +2041,7 @@ int main(int argc, char **argv) {
   l2_config.directed_errors = options.errors;
   l2_config.wback_error_behind_own = options.wback_error_behind_own;
   l2_config.protocol_error_at = options.protocol_error_at;
+  l2_config.wback_ack_delay = options.wback_ack_delay;
   l2_config.seed = options.seed * 7919 + 1;
   L2Model l2(l2_config, pma, failures);
   PhysMemory &memory = l2.memory();
@@ -1842,6 +2062,7 @@ int main(int argc, char **argv) {
       builder = std::make_unique<PageTableBuilder>(memory, map_config);
       if (traced) {
         for (const Segment &segment : program.segments) builder->map_range(segment.vaddr, segment.vaddr + segment.memsz);
+        if (options.alias_groups) map_alias_groups(*builder, program, options);
       } else {
         builder->map_range(directed.va_begin, directed.va_end, options.mxr >= 0 ? PTE_X : PTE_R | PTE_W | PTE_X);
         for (auto &alias : directed.aliases)
@@ -1927,6 +2148,13 @@ int main(int argc, char **argv) {
   PhysMemory initial = memory;
   ref.reset(initial);
 
+  // Held request credit of a directed list
+  if (options.credit_hold) {
+    if (traced || !directed.credit_hold_va) usage("--credit-hold needs a directed test that names its line");
+    Translation translation = ref.translate(directed.credit_hold_va, false, false);
+    l2.hold_request_credit(line_of(translation.pa), options.credit_hold);
+  }
+
   IoDevice device;
   l2.set_device(&device);
 
@@ -1971,6 +2199,8 @@ int main(int argc, char **argv) {
     if (options.agent && !options.agent_write && options.litmus.empty()) {
       SnoopAgentConfig agent_config;
       agent_config.period = options.agent_period;
+      agent_config.hold_min = options.agent_hold_min;
+      agent_config.hold_max = std::max(options.agent_hold_min, options.agent_hold_max);
       agent_config.seed = options.seed * 31 + 5;
       std::vector<uint64_t> lines;
       for (const std::string &name : options.agent_symbols) lines.push_back(line_of(symbol_pa(name)));
@@ -1980,6 +2210,18 @@ int main(int argc, char **argv) {
   } catch (const std::exception &error) {
     std::printf("FAIL %s: agent setup: %s\n", options.name.c_str(), error.what());
     return 1;
+  }
+
+  // Second hart of the hold ops: its writes reach the reference model as they reach memory
+  DirectedWriter *directed_writer = nullptr;
+  bool holds = false;
+  for (const DirectedOp &op : directed.ops) holds |= op.kind == DirectedOp::Kind::hold;
+  if (holds) {
+    if (l2.agent()) usage("directed test " + options.directed + " has a second hart of its own");
+    auto writer = std::make_unique<DirectedWriter>();
+    directed_writer = writer.get();
+    l2.set_agent(std::move(writer));
+    l2.on_agent_write = [&ref](uint64_t pa, unsigned size, uint64_t value) { ref.write_physical(pa, size, value); };
   }
 
   // Rounds of the release agent: agent_flag_N (a word) and, if present, agent_data_N (a doubleword).
@@ -2189,6 +2431,23 @@ int main(int argc, char **argv) {
       directed_config.privilege = privilege;
       directed_config.verbose = options.verbose;
       auto directed_core = std::make_unique<DirectedCore>(directed.ops, directed_config, scoreboard, failures);
+      if (directed_writer)
+        directed_core->on_hold = [&ref, &l2, &options, directed_writer, started = uint64_t{0}](
+                                     const DirectedOp &op) mutable {
+          if (!started) {
+            started = l2.cycle();
+            directed_writer->write(ref.translate(op.access.addr, true, false).pa, op.access.data);
+            return false;
+          }
+          if (directed_writer->idle()) {
+            started = 0;
+            return true;
+          }
+          if (l2.cycle() > started + options.watchdog)
+            throw std::runtime_error("the second hart's write of " + hex(op.access.addr) + " waited " +
+                                     std::to_string(options.watchdog) + " cycles for its line");
+          return false;
+        };
       // Pages covered by an SFENCE.VMA move to frames 1 GiB higher with fresh contents, so that a
       // translation the fence should have removed reads a wrong value
       if (builder)
@@ -2343,6 +2602,8 @@ int main(int argc, char **argv) {
   std::string abort_reason;
   ChainObserver chain;
   QueueOccupancy occupancy;
+  StoreDrainMonitor drains;
+  LineTracer line_tracer(options.trace_line);
 
   // Register port. Every read is checked against what the register block must hold: CTRL as last
   // written, BUILD, and counters that never fall unless written or reset
@@ -2616,6 +2877,7 @@ int main(int argc, char **argv) {
       if (vp) vp->reset();
       ports.restart();
       occupancy.restart();
+      drains.restart();
       port_history.clear();
       port.clear();
       ctrl_before_reset = ctrl;
@@ -2754,6 +3016,7 @@ int main(int argc, char **argv) {
       if (fetches.size() > 4096) fetches.pop_front();
       if (options.check_holdoff) holdoff.fetch(fetches.back().line, fetches.back().set, l2.cycle());
     }
+    if (!in_reset) line_tracer.clock(l2.cycle(), link, from_l2);
     if (!in_reset && in.flush_valid) last_flush = cycle;
     if (!in_reset && link.req_valid && link.req_op == REQ_READ_SHARED && last_flush != UINT64_MAX &&
         cycle - last_flush <= 3)
@@ -2797,6 +3060,7 @@ int main(int argc, char **argv) {
       abort_reason = "core model stopped";
     }
     if (core_running) chain.clock(cycle, in, settled);
+    if (core_running) drains.clock(cycle, in, settled);
     if (!in_reset) occupancy.clock(in, settled);
     if (vp && core_running) vp->clock(cycle, in, settled);
     if (!in_reset) {
@@ -3118,6 +3382,10 @@ int main(int argc, char **argv) {
       known = true;
       value = double(ports.counts().refetches);
     }
+    if (target.figure == "store_drain_max") {
+      known = drains.drains() != 0;
+      value = double(drains.longest());
+    }
     if (!known && (target.figure.rfind("vp_", 0) == 0 || target.figure == "pred_latency"))
       known = vp && vp->figure(target.figure, value);
     if (!known) {
@@ -3140,6 +3408,7 @@ int main(int argc, char **argv) {
   if (options.flush_rate > 0)
     std::printf("ReadShared requests in the 3 cycles after a flush: %" PRIu64 "\n", flush_misses);
   if (device.pops()) std::printf("device FIFO reads %" PRIu64 "\n", device.pops());
+  if (drains.drains()) std::printf("%s\n", drains.summary().c_str());
   if (core_model) std::printf("%s\n", checker.summary().c_str());
   if (!options.ctrl_writes.empty())
     std::printf("violations with store sets enabled %" PRIu64 ", disabled %" PRIu64 " in %" PRIu64 " committed loads\n",

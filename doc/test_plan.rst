@@ -735,6 +735,70 @@ not part of ``make test``.
    * - ``stress_holdoff_evict_snoop``
      - ``lrsc_evict`` with the snoop agent every 20 cycles and the hold-off monitor.
 
+Lines under several colours
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A miss to a line in the write-back buffer must wait for the WriteBackAck (``spec_link.rst``), and the L2
+model checks this in every run. A ReadShared, ReadUnique or Upgrade (prefetches included) of a line whose
+WriteBack the L2 has taken and not yet acknowledged fails the run, and so does one that the LSU drives in
+the cycle of the line's WriteBackAck, because it was decided before the LSU could see the
+acknowledgement. Two L2 options make an early read easier to meet. ``--wback-ack-delay N`` sends every
+WriteBackAck N cycles later than usual, and ``--credit-hold N`` returns the request credit of the first
+request for a line that the directed list names N cycles late.
+
+Trace runs reach one line under several colours through ``--alias-groups SYMBOL:N``. From the symbol on,
+each group of four pages is mapped onto the frame of its first page, so page k of a group has colour k.
+QEMU runs the four copies as separate memory, so the programs that use this (``colour.inc`` in
+``dv/tests/cases``) read a doubleword only through the colour that last wrote it, and copy every
+written doubleword to all four pages before they end. The harness fails the run if the copies differ in
+the program image.
+
+The specification gives no bound on the time an atomic or a store buffer line may wait for ownership.
+The tests below take 2,000 cycles. That is well above a miss at the longest L2 latency they use (22
+cycles) plus the fill, GrantAck and drain, so a pass has margin, while a line that keeps losing to loads
+under other colours stays unowned for as long as the loads keep coming. For atomics the bound is the
+core's watchdog (``--watchdog 2000``, no commit for 2,000 cycles), because nothing younger commits
+before the atomic. For a store it is the figure ``store_drain_max``, the longest time from a store's
+commit to the next cycle with ``o_store_path_empty`` high, counted from the oldest waiting store. Every
+run prints this figure when a store committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it runs
+   * - ``col_wbb_alias``
+     - Sv39 with one page mapped under colours 1 and 2, one request credit and WriteBackAcks 400 cycles
+       late. A store makes L dirty under colour 1 and three loads fill the other ways of its set. A load
+       of another line takes the credit, which comes back 200 cycles late. A load of L under colour 2
+       misses, and a fourth line of the colour-1 set evicts L. Then a store to L under colour 2, a write
+       of another doubleword of L by the second hart, and loads of both doublewords under both colours.
+       Every load and the final memory are checked against the reference model.
+   * - ``col_alias_random_*``
+     - Random loads and stores on eight pages, each mapped under all four colours, two lines a page, so
+       that every set used holds eight tags. The L2 runs as usual (``_plain``), with WriteBackAcks 400
+       cycles late, the same with the snoop agent and flushes, and with one credit per channel and
+       delayed responses.
+   * - ``col_amo_*``, ``col_lrsc_*``
+     - ``colour_amo`` and ``colour_lrsc``: an ``amoadd.d`` or an LR/SC increment of line L under one
+       colour, and younger loads of L under the two other colours, in 128 rounds on new lines. The
+       colours turn with the round, and four variants move the loads against the atomic (an older miss,
+       ALU operations between). L2 latencies 4, 8, 13, 17, 19 and 22 cycles are spread over the tests.
+   * - ``col_store_amo_*``
+     - ``colour_store_amo``: a store to L, an AMO to a line of its own, and younger loads of L under the
+       two other colours. The AMO starts only after the store has drained.
+   * - ``col_poll_*``
+     - ``colour_poll``: a store to L, then 600 loads of L alternating between two other colours, eight
+       rounds, with ``store_drain_max`` at most 2,000 cycles. ``col_poll_same_lat8`` gives the first of
+       the two loads the store's colour, for comparison.
+   * - ``col_set_churn_*``
+     - 6,000 loads to three sets with twelve tags each, so that every miss evicts, from a 64-entry
+       window with every load issued early. The L2 answers after 2 cycles, and 10% of its messages
+       wait up to 10 cycles more. The snoop agent takes a line of those sets, shared or unique, about
+       every 10 cycles and gives it back within 2 cycles. One seed runs on ``gl_lsu_vp0_vpf0_mdp0``. No
+       RTL assertion may fire, and every load and the final memory are checked.
+
 Code coverage
 -------------
 

@@ -1,0 +1,2 @@
+#define POLL_SAME 0
+#include "colour_poll.inc"

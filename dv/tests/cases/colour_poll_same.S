@@ -1,0 +1,2 @@
+#define POLL_SAME 1
+#include "colour_poll.inc"

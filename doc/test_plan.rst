@@ -31,10 +31,18 @@ whose options include ``--tb NAME`` runs on a harness of its own build: ``mdp0``
 default build with a short store-set clear period, and the other five builds go by their file names (for
 example ``--tb vp0_vpf1_mdp0``). Only the harnesses that the selected tests name are built, and the
 runner fails before it starts when a test names a harness that is missing. Tests of all benches run
-in parallel. A test passes when it exits with status 0 and prints its ``PASS`` line. A test that fails
-and is listed in ``dv/tests/known_failures.txt`` is reported as XFAIL and does not fail ``make test``. A
-listed test that passes is reported as XPASS, so that the list gets updated. A crash, a time-out or a
-missing result line is a failure even for a listed test. ``make test-summary`` then prints the counts of
+in parallel. A test passes when it exits with status 0 and prints its ``PASS`` line. Before its result
+line a failing top-level run prints one ``CHECK-FAILED`` line for each check that failed, with the test
+name, the check (``target:FIGURE`` for a target that was missed or not measured, else the source of the
+check, such as ``scoreboard``, ``rvwmo``, ``vp`` or ``counters``) and its failure count.
+``dv/tests/known_failures.txt`` names each test that fails today with the figures it misses and the
+reason. The runner reports a listed test as XFAIL, which does not fail ``make test``, only when every
+failing check of the run is the target of one of its listed figures and the counts add up to the failure
+count of the result line. Any other failing check fails the run, and so does a crash, a time-out or a
+missing result line. For example, ``vp_stride_nest_w8`` is listed for ``vp_coverage`` and
+``vp_accuracy``, so a wrong committed value in that run fails ``make test``. The unit benches print no
+such lines, so none of their tests can be an expected failure. A listed test that passes is reported as
+XPASS, and a listed figure that the run meets is reported, so that the list gets updated. ``make test-summary`` then prints the counts of
 the top-level, cache-cluster and store-set benches and each measured target next to its requirement, and
 says when a figure is below its target.
 

@@ -23,9 +23,11 @@ std::string hex(uint64_t value) {
 
 }  // namespace
 
-void FailureLog::fail(uint64_t cycle, const std::string &source, const std::string &message) {
+void FailureLog::fail(uint64_t cycle, const std::string &source, const std::string &message,
+                      const std::string &check) {
   std::string text = "cycle " + std::to_string(cycle) + " " + source + ": " + message;
   if (count_ == 0) first_ = text;
+  checks_[check.empty() ? source : check]++;
   if (count_ < print_limit_) std::fprintf(stderr, "FAIL-CHECK %s\n", text.c_str());
   count_++;
 }

@@ -11,19 +11,22 @@
 
 namespace gl {
 
-// Every check in the harness reports here; one entry fails the test
+// Every check in the harness reports here; one entry fails the test. Each failure is also counted
+// under its check, the source unless the caller names one (target:FIGURE for a missed target)
 class FailureLog {
  public:
-  void fail(uint64_t cycle, const std::string &source, const std::string &message);
+  void fail(uint64_t cycle, const std::string &source, const std::string &message, const std::string &check = "");
   bool failed() const { return count_ != 0; }
   uint64_t count() const { return count_; }
   const std::string &first() const { return first_; }
+  const std::map<std::string, uint64_t> &checks() const { return checks_; }
   void set_print_limit(unsigned limit) { print_limit_ = limit; }
 
  private:
   uint64_t count_ = 0;
   unsigned print_limit_ = 20;
   std::string first_;
+  std::map<std::string, uint64_t> checks_;
 };
 
 class L2Model;

@@ -3121,13 +3121,15 @@ int main(int argc, char **argv) {
     if (!known && (target.figure.rfind("vp_", 0) == 0 || target.figure == "pred_latency"))
       known = vp && vp->figure(target.figure, value);
     if (!known) {
-      failures.fail(cycle, "target", "figure " + target.figure + " was not measured");
+      failures.fail(cycle, "target", "figure " + target.figure + " was not measured", "target:" + target.figure);
       continue;
     }
     bool met = target.at_least ? value >= target.value : value <= target.value;
     if (!met)
-      failures.fail(cycle, "target", target.figure + " = " + std::to_string(value) + ", target " +
-                                        (target.at_least ? ">= " : "<= ") + std::to_string(target.value));
+      failures.fail(cycle, "target",
+                    target.figure + " = " + std::to_string(value) + ", target " + (target.at_least ? ">= " : "<= ") +
+                        std::to_string(target.value),
+                    "target:" + target.figure);
   }
 
   std::printf("%s\n", driver->summary().c_str());
@@ -3178,6 +3180,13 @@ int main(int argc, char **argv) {
     figures += text;
   }
   if (vp) figures += vp->figures();
+  // Every failing check by name, for the runner's known-failures match
+  for (const auto &check : failures.checks()) {
+    std::string key = check.first;
+    for (char &letter : key)
+      if (letter == ' ') letter = '_';
+    std::printf("CHECK-FAILED %s %s %" PRIu64 "\n", options.name.c_str(), key.c_str(), check.second);
+  }
   if (failures.failed()) {
     std::printf("FAIL %s %s: %" PRIu64 " failures, first: %s\n", options.name.c_str(), figures.c_str(), failures.count(),
                 failures.first().c_str());

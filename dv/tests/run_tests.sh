@@ -2,8 +2,10 @@
 # Runs one bench's tests in parallel and sorts the results against the known-failures list
 #
 # usage: run_tests.sh BENCH RESULTS_DIR KNOWN_FAILURES JOBS TIMEOUT_SECONDS < LIST
-# LIST has one test a line: its name, then the command that runs it. Exit status 1 when the program of
-# a test is missing or a test that is not listed as a known failure fails, 2 on a usage error.
+# LIST has one test a line: its name, then the command that runs it. KNOWN_FAILURES has one test a
+# line: its name, the figures it misses (comma-separated, as in --target FIGURE), then the reason.
+# Exit status 1 when the program of a test is missing or a test fails other than as listed, 2 on a
+# usage error.
 set -u
 
 if [ $# -lt 5 ] || { [ $# -ne 5 ] && [ "${RUN_TESTS_ONE:-}" != 1 ]; }; then
@@ -89,6 +91,29 @@ while read -r name command; do
 done < "$list" | tr '\n' '\0' |
   RUN_TESTS_ONE=1 xargs -0 -n 2 -P "$jobs" sh "$0" "$bench" "$results" "$known" "$jobs" "$limit"
 
+# A listed failure is expected only when the run names its failing checks (CHECK-FAILED lines before the
+# result line), they add up to the failure count of the result line, and each one is the target of a
+# listed figure. Prints what else failed, or the listed figures that the run met
+expected_failure() {
+  awk -v name="$1" -v figures="$2" '
+    BEGIN { count = split(figures, figure, ","); for (i = 1; i <= count; i++) listed["target:" figure[i]] = 1 }
+    $1 == "CHECK-FAILED" && $2 == name && NF == 4 && $4 ~ /^[0-9]+$/ {
+      checks += $4
+      if ($3 in listed) missed[$3] = 1
+      else other = other " " $3
+    }
+    /^(PASS|FAIL) / { result = $0 }
+    END {
+      failures = -1
+      if (match(result, /: [0-9]+ failures, first: /)) failures = substr(result, RSTART + 2, RLENGTH - 2) + 0
+      if (checks == 0) { print "the run names no failing check"; exit 1 }
+      if (checks != failures) { print "the run names " checks " failing checks of " failures; exit 1 }
+      if (other != "") { print "also failed:" other; exit 1 }
+      for (check in listed) if (!(check in missed)) met = met " " substr(check, 8)
+      if (met != "") print "now meets:" met
+    }' "$3"
+}
+
 # Sort against the known-failures list, in list order
 passed=0
 failed=0
@@ -98,8 +123,11 @@ failed_names=""
 summary=$results/results.txt
 : > "$summary"
 while read -r name command; do
-  reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
+  entry=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
   listed=$(awk -v name="$name" '$1 == name { print "yes"; exit }' "$known")
+  figures=${entry%% *}
+  reason=${entry#"$figures"}
+  reason=${reason# }
   if [ -f "$results/$name.status" ]; then
     read -r verdict seconds line < "$results/$name.status"
   else
@@ -107,12 +135,13 @@ while read -r name command; do
     seconds=0
     line="FAIL $name: the runner left no status"
   fi
+  note=""
   if [ "$verdict" = PASS ] && [ -n "$listed" ]; then
     verdict=XPASS
     unexpected=$((unexpected + 1))
   elif [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-  elif [ "$verdict" = FAIL ] && [ -n "$listed" ]; then
+  elif [ "$verdict" = FAIL ] && [ -n "$listed" ] && note=$(expected_failure "$name" "$figures" "$results/$name.log"); then
     verdict=XFAIL
     expected=$((expected + 1))
   else
@@ -122,9 +151,11 @@ while read -r name command; do
   fi
   printf '%s %s %s\n' "$verdict" "$name" "$line" >> "$summary"
   case $verdict in
-    XFAIL) printf 'XFAIL %s, known: %s\n      seen: %s\n' "$name" "$reason" "$line" ;;
+    XFAIL) printf 'XFAIL %s, known to miss %s: %s\n      seen: %s\n' "$name" "$figures" "$reason" "$line"
+           [ -z "$note" ] || printf '      %s, update the list\n' "$note" ;;
     XPASS) printf 'XPASS %s passes but is listed in %s as a known failure: update the list\n' "$name" "$known" ;;
-    FAIL) printf 'FAIL  %s\n' "${line#FAIL }" ;;
+    FAIL) printf 'FAIL  %s\n' "${line#FAIL }"
+          [ -z "$note" ] || printf '      listed for %s, but %s\n' "$figures" "$note" ;;
   esac
 done < "$list"
 

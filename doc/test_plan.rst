@@ -1176,9 +1176,10 @@ Translation
        Properties ``c_reset_walk_in_flight``, ``c_walk_response_in_reset``. Moving the pages is the L2
        TLB model's.
    * - satp change and SFENCE.VMA with a walk in flight (DR-8)
-     - Stimulated by ``prog_page_cross_pagefault_sv48`` for SFENCE.VMA. A satp change with a walk in
-       flight is not covered, because ``vp_switch``, the only test that changes satp, does so once no
-       access is in flight.
+     - Stimulated by ``prog_page_cross_pagefault_sv48`` for SFENCE.VMA. In ``audit_satp_switch_sv39``
+       every satp change comes just after a wrong-path load to a page that no round touches, which the
+       driver flushes four cycles after its issue, so its walk of 30 to 120 cycles may still be in
+       flight. The test asks for at least one such change (``satp_switch_walks>=1``).
 
        Properties ``c_satp_change_walk_in_flight``, ``c_sfence_walk_in_flight``.
 

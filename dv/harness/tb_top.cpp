@@ -712,6 +712,8 @@ struct DirectedOp {
   uint64_t sfence_vaddr = 0;
   // Instead of the SFENCE.VMA, a change of satp to the other of two page tables
   bool satp_switch = false;
+  // A load on a mispredicted path: flushed for good a few cycles after its issue, never committed
+  bool wrong_path = false;
 };
 
 struct DirectedConfig {
@@ -1022,6 +1024,10 @@ class DirectedCore : public Driver {
 
   void commit(const LsuOutputs &now, LsuInputs &in) {
     if (roll(config_.hold_rate)) return;
+    if (!window_.empty() && window_.front().dispatched && ops_[window_.front().op].wrong_path) {
+      flush_wrong_path(in);
+      return;
+    }
     unsigned loads = 0;
     bool store = false;
     size_t count = 0;
@@ -1212,6 +1218,20 @@ class DirectedCore : public Driver {
       trace("dispatch", entry);
       next_rob_++;
     }
+  }
+
+  // A wrong-path load at the head leaves once it has had the cycles to miss the DTLB and ask for its
+  // walk, which it leaves in flight
+  void flush_wrong_path(LsuInputs &in) {
+    constexpr uint64_t MISS_CYCLES = 4;
+    Entry &head = window_.front();
+    if (!head.issued || cycle_ < head.issue_cycle + MISS_CYCLES) return;
+    in.flush_valid = true;
+    in.flush_rob_id = head.rob;
+    in.flush_inclusive = true;
+    squash_from(0);
+    window_.pop_front();
+    last_progress_ = cycle_;
   }
 
   // Wakeup in t+1 and exactly one of writeback or cancel in t+3 on the issuing pipe
@@ -1506,16 +1526,21 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
     }
     test.va_end = base + 0x1000 * pages;
   } else if (name == "satp_switch") {
-    // The same rounds, each ended by a change of satp between two page tables whose frames differ
+    // The same rounds, each ended by a change of satp between two page tables whose frames differ. Just
+    // before the change, a wrong-path load of a ninth page, which no round touches, leaves its walk in
+    // flight
     unsigned pages = 8;
     for (unsigned round = 0; round < 16; round++) {
       random_round(pages);
+      DirectedOp wrong = load_op(base + 0x1000 * pages + 8 * (rng() % 512), 8);
+      wrong.wrong_path = true;
+      test.ops.push_back(wrong);
       DirectedOp change;
       change.kind = DirectedOp::Kind::sfence;
       change.satp_switch = true;
       test.ops.push_back(change);
     }
-    test.va_end = base + 0x1000 * pages;
+    test.va_end = base + 0x1000 * (pages + 1);
   } else if (name == "reuse") {
     // Every line of a contiguous range loaded, then loaded again after a fence. Up to 64 KiB, each set
     // holds at most four of the lines, so the second pass must hit

@@ -184,6 +184,16 @@ accuracy over the used predictions of all trace runs against the 99.5% target. T
 and ``vp_tight_loop`` also carry both targets themselves, and ``vp_record_fields`` carries a stricter
 coverage floor (see the cover points).
 
+Two tests check that a prefetch held back by gl_agu costs one cycle and does not hold back the engine.
+``vp_pf_stall`` runs a strided loop whose last confident lookups prefetch past the end of its array into
+lines that miss, then a loop-invariant load of bank 0 in set 0 at one instance a cycle with the other
+load pipe idle. The figure ``vp_coverage_range``, the coverage of the loads whose PCs lie between two
+program symbols (``--vp-range``), must reach the 40% of the strided kernels on that loop. ``vp_pf_stride64``
+loads a new set of bank 0 at one instance a cycle and must reach 40% over the run. ``vp_pf_stall_alone``
+(the invariant loop alone) and ``vp_pf_stride64_slow`` (one iteration in two cycles) run the same loops
+without the stall and carry the same targets. The figure ``pf_issued`` gives PF_ISSUED at the end of a
+run.
+
 The model does not check the following:
 
 * the rule for a byte from the STQ, the prefetch distance and the prefetch addresses, because none of
@@ -1163,6 +1173,14 @@ Translation
      - Not covered: no test program or directed list forms one.
 
        Property ``c_non_canonical``.
+   * - Misaligned atomics on faulting, unmapped and good pages and at non-canonical addresses
+     - ``atomic_misaligned_sv39``, ``atomic_misaligned_recorded_sv39``
+
+       Word AMO, SC and LR aligned to 1, 2 or 3 bytes inside one doubleword, one at a time, each checked
+       against the reference model, which takes address misaligned ahead of every page and access fault
+       (cause 6, or 4 for LR). The first test must start no walk (``walks<=0``). The second loads from
+       each page first, so the translation or the walk's fault is held when the atomics come, and only
+       those four loads may walk (``walks<=4``).
    * - ASID 0 and global pages
      - ``dir_reset_walk_remap_asid0``, ``dir_reset_walk_remap_global``, ``dir_random_reset_walk_early``,
        ``dir_random_reset_walk_late``
@@ -1772,6 +1790,11 @@ its tests checks that BUILD reads the build's options:
    * - ``dir_random_reset_*``
      - Directed random loads and stores with flushes, backpressure, the second hart and a reset in the
        middle of the run.
+
+Every build without VP_EN or VPF_EN, and the default build, also runs ``counter_probe_*``. With the core
+held, the harness writes 0x1234567890abcdef to PRED_MADE, PRED_USED, PRED_WRONG, VT_HITS, PF_ISSUED,
+PF_DROPPED and PF_FILLED and reads each in the cycle after its write. A counter of a feature that the
+build lacks must read 0, and the others the written value. Zero is written back before the run goes on.
 
 The build with value prediction but without the prefetch engine also runs the three ``vp_vpf0_`` tests,
 because only there do demand loads fill the value table, and the build without ``MDP_EN`` runs the

@@ -163,6 +163,13 @@ struct Options {
   bool err_poll = false;
   bool reg_probe = false;
 
+  // The predictor counters written at power-on and read in the next cycle
+  bool counter_probe = false;
+
+  // Loads whose PC lies between two program symbols, for the figure vp_coverage_range
+  std::string vp_range_from;
+  std::string vp_range_to;
+
   std::vector<Target> targets;
   uint64_t window_from = 0;  // loads-per-cycle window, in committed loads
   uint64_t window_to = 0;
@@ -241,7 +248,8 @@ Options parse(int argc, char **argv) {
                      key == "agent-written" || key == "agent-write" || key == "verbose" ||
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
                      key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads" ||
-                     key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe";
+                     key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe" ||
+                     key == "counter-probe";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -277,6 +285,13 @@ Options parse(int argc, char **argv) {
       else if (key == "protocol-error-at") options.protocol_error_at = parse_number(value);
       else if (key == "err-poll") options.err_poll = true;
       else if (key == "reg-probe") options.reg_probe = true;
+      else if (key == "counter-probe") options.counter_probe = true;
+      else if (key == "vp-range") {
+        size_t colon = value.find(':');
+        if (colon == std::string::npos) usage("--vp-range needs FROM:TO");
+        options.vp_range_from = value.substr(0, colon);
+        options.vp_range_to = value.substr(colon + 1);
+      }
       else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line" && key != "error-own")
         options.error_rates[size_t(rsp_op_of(key.substr(6)))] = std::stod(value);
       else if (key == "error-at" || key == "error-line") {
@@ -426,6 +441,9 @@ Options parse(int argc, char **argv) {
     usage("--err-poll goes without --reg-traffic, --counter-reads and --reset-at, which use the port or clear the log");
   if (options.reg_probe && (options.reg_traffic || options.reset_at))
     usage("--reg-probe goes without --reg-traffic and --reset-at");
+  if (options.counter_probe && (options.reg_traffic || options.reset_at || options.counter_reads))
+    usage("--counter-probe goes without --reg-traffic, --reset-at and --counter-reads");
+  if (!options.vp_range_from.empty() && options.elf.empty()) usage("--vp-range needs a program");
   if (!options.ownership_error_symbol.empty() && options.elf.empty()) usage("--error-own-first needs a program");
   if (!options.counter_writes.empty() && !options.counter_reads)
     usage("--counter-at needs --counter-reads, whose exact check allows for the writes");
@@ -862,6 +880,7 @@ class DirectedCore : public Driver {
   struct Entry {
     size_t op = 0;
     bool load = false;
+    bool atomic = false;  // store-like: its exception comes on the store port
     bool early = false;
     bool dispatched = false;
     uint8_t rob = 0;
@@ -908,7 +927,8 @@ class DirectedCore : public Driver {
                        " size " + std::to_string(access.size);
     if (!entry.dispatched) return text + " (not dispatched)";
     if (entry.load && !entry.issued) return text + " (not issued)";
-    if (!entry.load && (!entry.addr_sent || !entry.data_sent)) return text + " (address or data not sent)";
+    if (!entry.load && (!entry.addr_sent || (!entry.data_sent && access.kind != AccessKind::lr)))
+      return text + " (address or data not sent)";
     if (!entry.completed) return text + " (not completed)";
     if (entry.load && !entry.wb) return text + " (no writeback)";
     return text;
@@ -960,6 +980,7 @@ class DirectedCore : public Driver {
       Entry fresh;
       fresh.op = window_[i].op;
       fresh.load = window_[i].load;
+      fresh.atomic = window_[i].atomic;
       fresh.early = window_[i].early;
       window_[i] = fresh;
     }
@@ -1039,6 +1060,11 @@ class DirectedCore : public Driver {
       const MemAccess &access = ops_[entry.op].access;
       Observed observed;
       observed.dispatch_cycle = entry.dispatch_cycle;
+      if (entry.atomic) {
+        if (count) break;
+        commit_atomic(entry, in);
+        return;
+      }
       if (entry.load) {
         if (!entry.wb || loads == LD_PIPES) break;
         observed.has_value = true;
@@ -1102,7 +1128,8 @@ class DirectedCore : public Driver {
     std::vector<size_t> data_candidates;
     for (size_t i = 0; i < window_.size(); i++) {
       if (!window_[i].dispatched) break;
-      if (!window_[i].load && !window_[i].data_sent) data_candidates.push_back(i);
+      if (!window_[i].load && !window_[i].data_sent && ops_[window_[i].op].access.kind != AccessKind::lr)
+        data_candidates.push_back(i);
     }
     if (!data_candidates.empty() && !roll(config_.hold_rate)) {
       size_t i = data_candidates[rng_() % std::min<size_t>(data_candidates.size(), 3)];
@@ -1178,6 +1205,8 @@ class DirectedCore : public Driver {
       Entry entry;
       entry.op = next_op_++;
       entry.load = op.access.kind == AccessKind::load;
+      entry.atomic = op.access.kind == AccessKind::amo || op.access.kind == AccessKind::lr ||
+                     op.access.kind == AccessKind::sc;
       entry.early = roll(config_.early_rate);
       window_.push_back(entry);
     }
@@ -1188,6 +1217,13 @@ class DirectedCore : public Driver {
     for (Entry &entry : window_) {
       if (entry.dispatched) continue;
       const MemAccess &access = ops_[entry.op].access;
+      if (entry.atomic) {
+        if (lane == DEC_LOADS || store || !now.disp_ld_ready || !now.disp_st_ready) break;
+        dispatch_atomic(entry, lane, now, in);
+        decided_.loads++;
+        decided_.store = true;
+        break;
+      }
       if (entry.load) {
         if (lane == DEC_LOADS || !now.disp_ld_ready) break;
         in.disp_ld_valid[lane] = true;
@@ -1220,6 +1256,42 @@ class DirectedCore : public Driver {
     }
   }
 
+  // An atomic goes out as load lane and store lane in one group with one ROB id, and is issued on the
+  // store-address port (and store-data port for SC and AMO) like a store
+  void dispatch_atomic(Entry &entry, unsigned lane, const LsuOutputs &now, LsuInputs &in) {
+    const MemAccess &access = ops_[entry.op].access;
+    uint8_t kind = access.kind == AccessKind::lr ? 1 : access.kind == AccessKind::sc ? 2 : 3;
+    // gl_pkg amo_op_e
+    static const std::map<AmoOp, uint8_t> amo_codes = {
+        {AmoOp::swap, 0}, {AmoOp::add, 1}, {AmoOp::bit_xor, 2}, {AmoOp::bit_and, 3}, {AmoOp::bit_or, 4},
+        {AmoOp::min, 5},  {AmoOp::max, 6}, {AmoOp::minu, 7},    {AmoOp::maxu, 8}};
+    uint8_t amo = access.kind == AccessKind::amo ? amo_codes.at(access.amo) : 0;
+    in.disp_ld_valid[lane] = true;
+    in.disp_ld_rob_id[lane] = next_rob_;
+    in.disp_ld_has_dest[lane] = true;
+    in.disp_ld_ptag[lane] = next_rob_;
+    in.disp_ld_size[lane] = size_code(access.size);
+    in.disp_ld_signed[lane] = true;
+    in.disp_ld_atomic[lane] = kind;
+    in.disp_ld_amo_op[lane] = amo;
+    in.disp_ld_pc[lane] = 0x1000 + 4 * entry.op;
+    in.disp_st_older[lane] = false;
+    in.disp_st_valid = true;
+    in.disp_st_rob_id = next_rob_;
+    in.disp_st_size = size_code(access.size);
+    in.disp_st_atomic = kind;
+    in.disp_st_amo_op = amo;
+    in.disp_st_pc = 0x1000 + 4 * entry.op;
+    entry.ldq = now.disp_ldq_idx[lane];
+    entry.stq = now.disp_stq_idx;
+    entry.dispatched = true;
+    entry.rob = next_rob_;
+    entry.ptag = next_rob_;
+    entry.dispatch_cycle = scoreboard_.cycle();
+    trace("dispatch", entry);
+    next_rob_++;
+  }
+
   // A wrong-path load at the head leaves once it has had the cycles to miss the DTLB and ask for its
   // walk, which it leaves in flight
   void flush_wrong_path(LsuInputs &in) {
@@ -1228,6 +1300,20 @@ class DirectedCore : public Driver {
     if (!head.issued || cycle_ < head.issue_cycle + MISS_CYCLES) return;
     in.flush_valid = true;
     in.flush_rob_id = head.rob;
+    in.flush_inclusive = true;
+    squash_from(0);
+    window_.pop_front();
+    last_progress_ = cycle_;
+  }
+
+  // Directed lists hold only atomics that must fault, so one that completes without an exception is
+  // checked against the model, which fails it, and then flushed in place of a commit
+  void commit_atomic(Entry &entry, LsuInputs &in) {
+    Observed observed;
+    observed.dispatch_cycle = entry.dispatch_cycle;
+    scoreboard_.check_access(ops_[entry.op].access, observed, "op " + std::to_string(entry.op));
+    in.flush_valid = true;
+    in.flush_rob_id = entry.rob;
     in.flush_inclusive = true;
     squash_from(0);
     window_.pop_front();
@@ -1325,6 +1411,7 @@ struct DirectedTest {
   uint64_t va_end = DIRECTED_BASE;
   std::vector<std::pair<uint64_t, uint64_t>> pointers;  // VA, value written before the run
   std::vector<std::pair<uint64_t, uint64_t>> aliases;   // VA page mapped onto the PA of another VA page
+  std::vector<std::pair<uint64_t, uint8_t>> pages;      // 4 KiB VA page and its leaf permissions
 };
 
 DirectedOp load_op(uint64_t va, unsigned size, bool sign = false, int producer = -1) {
@@ -1343,6 +1430,17 @@ DirectedOp store_op(uint64_t va, unsigned size, uint64_t data) {
   op.access.addr = va;
   op.access.size = size;
   op.access.data = size == 8 ? data : data & ((uint64_t{1} << (8 * size)) - 1);
+  return op;
+}
+
+DirectedOp atomic_op(AccessKind kind, uint64_t va, unsigned size, uint64_t data) {
+  DirectedOp op;
+  op.access.kind = kind;
+  op.access.addr = va;
+  op.access.size = size;
+  op.access.sign = true;
+  op.access.data = data;
+  op.access.amo = kind == AccessKind::amo ? AmoOp::add : AmoOp::none;
   return op;
 }
 
@@ -1583,6 +1681,29 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       else test.ops.push_back(load_op(va, size, rng() % 2));
     }
     test.va_end = base + 64 * 8;
+  } else if (name == "misaligned_atomic" || name == "misaligned_atomic_recorded") {
+    // Word atomics aligned to 1, 2 or 3 bytes inside one doubleword, one at a time: on a read-only
+    // page, an unmapped page, a page whose walk (under --walk-access-fault 0x50203000) ends in an
+    // access fault, a writable page, and two addresses that are not canonical under Sv39. Every one
+    // must take the misaligned cause and start no walk. The _recorded list first loads a doubleword
+    // of each page, so the translation or the walk's fault is already held when the atomics come
+    const uint64_t read_only = 0x5000'1000ull;
+    const uint64_t unmapped = 0x5000'2000ull;
+    const uint64_t walk_fault = 0x5020'3000ull;
+    const uint64_t writable = 0x5000'3000ull;
+    test.pages = {{read_only, PTE_R}, {walk_fault, PTE_R | PTE_W}, {writable, PTE_R | PTE_W}};
+    if (name == "misaligned_atomic_recorded")
+      for (uint64_t page : {read_only, unmapped, walk_fault, writable}) {
+        test.ops.push_back(load_op(page + 0x100, 8));
+        test.ops.push_back(fence_op());
+      }
+    const uint64_t targets[] = {walk_fault + 0x102, read_only + 0x101, unmapped + 0x102, 0x80'0000'0103ull,
+                                0xffff'8000'0000'0102ull, writable + 0x103};
+    for (AccessKind kind : {AccessKind::amo, AccessKind::sc, AccessKind::lr})
+      for (uint64_t va : targets) {
+        test.ops.push_back(atomic_op(kind, va, 4, kind == AccessKind::lr ? 0 : rng()));
+        test.ops.push_back(fence_op());
+      }
   } else if (name == "io") {
     // Uncached accesses to the I/O region, in program order
     uint64_t io = 0x40'0000'0000ull;
@@ -1824,7 +1945,7 @@ int main(int argc, char **argv) {
     std::printf("FAIL %s: setup: %s\n", options.name.c_str(), error.what());
     return 1;
   }
-  if (!directed.aliases.empty() && (options.satp == "bare" || options.page_level != 0))
+  if ((!directed.aliases.empty() || !directed.pages.empty()) && (options.satp == "bare" || options.page_level != 0))
     usage("directed test " + options.directed + " needs --satp sv39 or sv48 with 4k pages");
 
   // Memory, translation and the models
@@ -1871,6 +1992,7 @@ int main(int argc, char **argv) {
         builder->map_range(directed.va_begin, directed.va_end, options.mxr >= 0 ? PTE_X : PTE_R | PTE_W | PTE_X);
         for (auto &alias : directed.aliases)
           builder->map_page(alias.first, alias.second + options.pa_offset, 0, PTE_R | PTE_W | PTE_X);
+        for (auto &page : directed.pages) builder->map_page(page.first, page.first + options.pa_offset, 0, page.second);
       }
     } catch (const std::exception &error) {
       std::printf("FAIL %s: page tables: %s\n", options.name.c_str(), error.what());
@@ -2275,6 +2397,15 @@ int main(int argc, char **argv) {
   // Predictor model, on trace runs, where the core looks up and uses predictions
   std::unique_ptr<VpModel> vp;
   MemoryImage program_image;
+  std::pair<uint64_t, uint64_t> vp_range{0, 0};
+  if (!options.vp_range_from.empty()) {
+    try {
+      vp_range = {program.symbol(options.vp_range_from), program.symbol(options.vp_range_to)};
+    } catch (const std::exception &error) {
+      std::printf("FAIL %s: --vp-range: %s\n", options.name.c_str(), error.what());
+      return 1;
+    }
+  }
   if (traced) {
     program_image = program.initial_image();
     vp = std::make_unique<VpModel>(failures);
@@ -2574,6 +2705,36 @@ int main(int argc, char **argv) {
     write(REG_CTRL, ones & ~CTRL_RESET);
     expect(REG_CTRL, 0, "after a write of ones to the unlisted bits only");
     write(REG_CTRL, ones);
+    read(REG_CTRL, [&holding](uint64_t) { holding = false; });
+  }
+
+  // Predictor counters at power-on: each written with a pattern and read in the next cycle, which
+  // returns the pattern, or 0 for a counter of a feature that the build lacks. Zero is written back,
+  // so the counters start the run from 0 as after reset
+  std::array<uint64_t, COUNTERS> probe_written{};
+  if (options.counter_probe) {
+    holding = true;
+    const uint64_t pattern = 0x1234'5678'90ab'cdefull;
+    uint64_t build = options.build_bits >= 0 ? uint64_t(options.build_bits) : CTRL_RESET;
+    for (unsigned counter : {CNT_PRED_MADE, CNT_PRED_USED, CNT_PRED_WRONG, CNT_VT_HITS, CNT_PF_ISSUED, CNT_PF_DROPPED,
+                             CNT_PF_FILLED}) {
+      bool predictor = counter <= CNT_VT_HITS;
+      bool present = (build & (predictor ? CTRL_VP : CTRL_VPF)) != 0;
+      uint64_t expected = present ? pattern : 0;
+      std::string rule = present ? "the written value" : predictor ? "no value predictor in the build"
+                                                                   : "no prefetch engine in the build";
+      port.write(counter_addr(counter), pattern,
+                 [&probe_written, counter](uint64_t taken, uint64_t) { probe_written[counter] = taken; });
+      port.read(counter_addr(counter), [&, counter, expected, rule](uint64_t taken, uint64_t value) {
+        std::string what = std::string(counter_name(counter)) + " counter read in cycle " + std::to_string(taken);
+        if (taken != probe_written[counter] + 1)
+          failures.fail(cycle, "counters", what + " was not taken in the cycle after its write");
+        else if (value != expected)
+          failures.fail(cycle, "counters", what + ", the cycle after a write of " + hex(pattern) + ", returns " +
+                                               hex(value) + ", expected " + hex(expected) + " (" + rule + ")");
+      });
+      port.write(counter_addr(counter), 0);
+    }
     read(REG_CTRL, [&holding](uint64_t) { holding = false; });
   }
 
@@ -3094,10 +3255,12 @@ int main(int argc, char **argv) {
       known = core_model != nullptr && mdp_off_loads != 0;
       value = known ? 100.0 * double(mdp_off_violations) / double(mdp_off_loads) : 0;
     }
-    if (target.figure == "pf_filled") {
+    if (target.figure == "pf_filled" || target.figure == "pf_issued") {
       known = phase == Phase::done;
-      value = double(values[counter_addr(CNT_PF_FILLED)]);
+      value = double(values[counter_addr(target.figure == "pf_filled" ? CNT_PF_FILLED : CNT_PF_ISSUED)]);
     }
+    if (target.figure == "vp_coverage_range")
+      known = vp && vp_range.second && vp->range_coverage(vp_range.first, vp_range.second, value);
     if (target.figure == "violations" || target.figure == "exposed" || target.figure == "agent_values") {
       known = core_model != nullptr;
       value = target.figure == "violations" ? double(driver->violations())
@@ -3160,6 +3323,10 @@ int main(int argc, char **argv) {
   std::printf("%s\n", driver->summary().c_str());
   std::printf("%s\n", l2.summary().c_str());
   if (vp) std::printf("%s\n", vp->summary().c_str());
+  double range_coverage = 0;
+  if (vp && vp_range.second && vp->range_coverage(vp_range.first, vp_range.second, range_coverage))
+    std::printf("vp_coverage_range=%.2f%% over the loads from %s to %s\n", range_coverage,
+                options.vp_range_from.c_str(), options.vp_range_to.c_str());
   if (options.check_holdoff) std::printf("%s\n", holdoff.summary().c_str());
   if (options.interrupt_sweep)
     std::printf("head interrupts within 4 cycles of an ownership request for the line: %" PRIu64 "\n",

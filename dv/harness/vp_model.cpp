@@ -416,8 +416,10 @@ void VpModel::commit(const LsuInputs &in) {
     if (!load.issued) fail("load at pc " + hex(load.pc) + " commits without an issue");
     last_load_pc_ = load.pc;
     stats_.loads++;
+    committed_by_pc_[load.pc].first++;
     if (load.pred_used) {
       stats_.used++;
+      committed_by_pc_[load.pc].second++;
       if (written_recently(load.va)) stats_.used_written++;
       if (load.wb_seen && load.wb_value == load.pred_value) {
         stats_.correct++;
@@ -635,6 +637,18 @@ bool VpModel::figure(const std::string &name, double &value) const {
   else if (name == "vp_sweep_confident") value = double(s.sweep_confident);
   else if (name == "vp_after_sweep") value = double(s.after_sweep);
   else return false;
+  return true;
+}
+
+bool VpModel::range_coverage(uint64_t begin, uint64_t end, double &value) const {
+  uint64_t loads = 0;
+  uint64_t used = 0;
+  for (auto it = committed_by_pc_.lower_bound(begin); it != committed_by_pc_.end() && it->first < end; ++it) {
+    loads += it->second.first;
+    used += it->second.second;
+  }
+  if (!loads) return false;
+  value = 100.0 * double(used) / double(loads);
   return true;
 }
 

@@ -89,6 +89,8 @@ class VpModel {
   uint64_t last_load_pc() const { return last_load_pc_; }
   // Figures by name, for --target; false when the name is not ours or nothing was measured
   bool figure(const std::string &name, double &value) const;
+  // Share of committed loads with a PC in [begin, end) that carried a used prediction, in percent
+  bool range_coverage(uint64_t begin, uint64_t end, double &value) const;
   std::string figures() const;
   std::string summary() const;
 
@@ -214,6 +216,7 @@ class VpModel {
   uint8_t priv_ = 0;
 
   std::unordered_map<uint64_t, PcEntry> table_;
+  std::map<uint64_t, std::pair<uint64_t, uint64_t>> committed_by_pc_;  // loads, used
   std::set<uint64_t> pcs_;
   std::set<uint64_t> aliased_;
   std::map<uint8_t, Lookup> lookups_;  // by decode tag

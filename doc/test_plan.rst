@@ -31,10 +31,18 @@ whose options include ``--tb NAME`` runs on a harness of its own build: ``mdp0``
 default build with a short store-set clear period, and the other five builds go by their file names (for
 example ``--tb vp0_vpf1_mdp0``). Only the harnesses that the selected tests name are built, and the
 runner fails before it starts when a test names a harness that is missing. Tests of all benches run
-in parallel. A test passes when it exits with status 0 and prints its ``PASS`` line. A test that fails
-and is listed in ``dv/tests/known_failures.txt`` is reported as XFAIL and does not fail ``make test``. A
-listed test that passes is reported as XPASS, so that the list gets updated. A crash, a time-out or a
-missing result line is a failure even for a listed test. ``make test-summary`` then prints the counts of
+in parallel. A test passes when it exits with status 0 and prints its ``PASS`` line. Before its result
+line a failing top-level run prints one ``CHECK-FAILED`` line for each check that failed, with the test
+name, the check (``target:FIGURE`` for a target that was missed or not measured, else the source of the
+check, such as ``scoreboard``, ``rvwmo``, ``vp`` or ``counters``) and its failure count.
+``dv/tests/known_failures.txt`` names each test that fails today with the figures it misses and the
+reason. The runner reports a listed test as XFAIL, which does not fail ``make test``, only when every
+failing check of the run is the target of one of its listed figures and the counts add up to the failure
+count of the result line. Any other failing check fails the run, and so does a crash, a time-out or a
+missing result line. For example, ``vp_stride_nest_w8`` is listed for ``vp_coverage`` and
+``vp_accuracy``, so a wrong committed value in that run fails ``make test``. The unit benches print no
+such lines, so none of their tests can be an expected failure. A listed test that passes is reported as
+XPASS, and a listed figure that the run meets is reported, so that the list gets updated. ``make test-summary`` then prints the counts of
 the top-level, cache-cluster and store-set benches and each measured target next to its requirement, and
 says when a figure is below its target.
 
@@ -176,6 +184,16 @@ reports the coverage of each ``vp_stride_`` test and of ``vp_tight_loop`` agains
 accuracy over the used predictions of all trace runs against the 99.5% target. The strided-array kernels
 and ``vp_tight_loop`` also carry both targets themselves, and ``vp_record_fields`` carries a stricter
 coverage floor (see the cover points).
+
+Two tests check that a prefetch held back by gl_agu costs one cycle and does not hold back the engine.
+``vp_pf_stall`` runs a strided loop whose last confident lookups prefetch past the end of its array into
+lines that miss, then a loop-invariant load of bank 0 in set 0 at one instance a cycle with the other
+load pipe idle. The figure ``vp_coverage_range``, the coverage of the loads whose PCs lie between two
+program symbols (``--vp-range``), must reach the 40% of the strided kernels on that loop. ``vp_pf_stride64``
+loads a new set of bank 0 at one instance a cycle and must reach 40% over the run. ``vp_pf_stall_alone``
+(the invariant loop alone) and ``vp_pf_stride64_slow`` (one iteration in two cycles) run the same loops
+without the stall and carry the same targets. The figure ``pf_issued`` gives PF_ISSUED at the end of a
+run.
 
 The model does not check the following:
 
@@ -1227,6 +1245,14 @@ Translation
      - Not covered: no test program or directed list forms one.
 
        Property ``c_non_canonical``.
+   * - Misaligned atomics on faulting, unmapped and good pages and at non-canonical addresses
+     - ``atomic_misaligned_sv39``, ``atomic_misaligned_recorded_sv39``
+
+       Word AMO, SC and LR aligned to 1, 2 or 3 bytes inside one doubleword, one at a time, each checked
+       against the reference model, which takes address misaligned ahead of every page and access fault
+       (cause 6, or 4 for LR). The first test must start no walk (``walks<=0``). The second loads from
+       each page first, so the translation or the walk's fault is held when the atomics come, and only
+       those four loads may walk (``walks<=4``).
    * - ASID 0 and global pages
      - ``dir_reset_walk_remap_asid0``, ``dir_reset_walk_remap_global``, ``dir_random_reset_walk_early``,
        ``dir_random_reset_walk_late``
@@ -1240,9 +1266,10 @@ Translation
        Properties ``c_reset_walk_in_flight``, ``c_walk_response_in_reset``. Moving the pages is the L2
        TLB model's.
    * - satp change and SFENCE.VMA with a walk in flight (DR-8)
-     - Stimulated by ``prog_page_cross_pagefault_sv48`` for SFENCE.VMA. A satp change with a walk in
-       flight is not covered, because ``vp_switch``, the only test that changes satp, does so once no
-       access is in flight.
+     - Stimulated by ``prog_page_cross_pagefault_sv48`` for SFENCE.VMA. In ``audit_satp_switch_sv39``
+       every satp change comes just after a wrong-path load to a page that no round touches, which the
+       driver flushes four cycles after its issue, so its walk of 30 to 120 cycles may still be in
+       flight. The test asks for at least one such change (``satp_switch_walks>=1``).
 
        Properties ``c_satp_change_walk_in_flight``, ``c_sfence_walk_in_flight``.
 
@@ -1836,6 +1863,11 @@ its tests checks that BUILD reads the build's options:
    * - ``dir_random_reset_*``
      - Directed random loads and stores with flushes, backpressure, the second hart and a reset in the
        middle of the run.
+
+Every build without VP_EN or VPF_EN, and the default build, also runs ``counter_probe_*``. With the core
+held, the harness writes 0x1234567890abcdef to PRED_MADE, PRED_USED, PRED_WRONG, VT_HITS, PF_ISSUED,
+PF_DROPPED and PF_FILLED and reads each in the cycle after its write. A counter of a feature that the
+build lacks must read 0, and the others the written value. Zero is written back before the run goes on.
 
 The build with value prediction but without the prefetch engine also runs the three ``vp_vpf0_`` tests,
 because only there do demand loads fill the value table, and the build without ``MDP_EN`` runs the

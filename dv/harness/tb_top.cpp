@@ -169,7 +169,13 @@ struct Options {
   // Error log read and cleared in the run, and the unlisted and read-only addresses probed at power-on
   bool err_poll = false;
   bool reg_probe = false;
-  bool absent_counters = false;  // counters of features left out of the build, written and read at power-on
+
+  // The predictor counters written at power-on and read in the next cycle
+  bool counter_probe = false;
+
+  // Loads whose PC lies between two program symbols, for the figure vp_coverage_range
+  std::string vp_range_from;
+  std::string vp_range_to;
 
   std::vector<Target> targets;
   int64_t trace_line = -1;  // physical line whose link messages are printed
@@ -200,7 +206,7 @@ struct Options {
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
                "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1 --walk-access-fault VA --alias-groups SYMBOL:N\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
-               "          --err-poll --reg-probe --absent-counters\n"
+               "          --err-poll --reg-probe --counter-probe\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose --trace-line PA\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
@@ -251,7 +257,7 @@ Options parse(int argc, char **argv) {
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
                      key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads" ||
                      key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe" ||
-                     key == "absent-counters";
+                     key == "counter-probe";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -287,7 +293,13 @@ Options parse(int argc, char **argv) {
       else if (key == "protocol-error-at") options.protocol_error_at = parse_number(value);
       else if (key == "err-poll") options.err_poll = true;
       else if (key == "reg-probe") options.reg_probe = true;
-      else if (key == "absent-counters") options.absent_counters = true;
+      else if (key == "counter-probe") options.counter_probe = true;
+      else if (key == "vp-range") {
+        size_t colon = value.find(':');
+        if (colon == std::string::npos) usage("--vp-range needs FROM:TO");
+        options.vp_range_from = value.substr(0, colon);
+        options.vp_range_to = value.substr(colon + 1);
+      }
       else if (key.rfind("error-", 0) == 0 && key != "error-at" && key != "error-line" && key != "error-own")
         options.error_rates[size_t(rsp_op_of(key.substr(6)))] = std::stod(value);
       else if (key == "error-at" || key == "error-line") {
@@ -452,8 +464,9 @@ Options parse(int argc, char **argv) {
     usage("--err-poll goes without --reg-traffic, --counter-reads and --reset-at, which use the port or clear the log");
   if (options.reg_probe && (options.reg_traffic || options.reset_at))
     usage("--reg-probe goes without --reg-traffic and --reset-at");
-  if (options.absent_counters && (options.build_bits < 0 || options.reg_traffic || options.reset_at))
-    usage("--absent-counters needs --build-bits and goes without --reg-traffic and --reset-at");
+  if (options.counter_probe && (options.reg_traffic || options.reset_at || options.counter_reads))
+    usage("--counter-probe goes without --reg-traffic, --reset-at and --counter-reads");
+  if (!options.vp_range_from.empty() && options.elf.empty()) usage("--vp-range needs a program");
   if (!options.ownership_error_symbol.empty() && options.elf.empty()) usage("--error-own-first needs a program");
   if (!options.counter_writes.empty() && !options.counter_reads)
     usage("--counter-at needs --counter-reads, whose exact check allows for the writes");
@@ -728,6 +741,8 @@ class CoreDriver : public Driver {
 // Directed driver: a small in-order-commit window that sends a list of accesses straight at the
 // ports, checks each at commit with the scoreboard, and takes random flushes
 struct DirectedOp {
+  // A hold waits like a fence and then until on_hold returns true. The second hart writes access.data
+  // to the doubleword at access.addr meanwhile
   enum class Kind { access, fence, sfence, hold };
   Kind kind = Kind::access;
   MemAccess access;
@@ -740,8 +755,8 @@ struct DirectedOp {
   uint64_t sfence_vaddr = 0;
   // Instead of the SFENCE.VMA, a change of satp to the other of two page tables
   bool satp_switch = false;
-  // A hold waits like a fence and then until on_hold returns true. The second hart writes access.data
-  // to the doubleword at access.addr meanwhile
+  // A load on a mispredicted path: flushed for good a few cycles after its issue, never committed
+  bool wrong_path = false;
 };
 
 struct DirectedConfig {
@@ -891,6 +906,7 @@ class DirectedCore : public Driver {
   struct Entry {
     size_t op = 0;
     bool load = false;
+    bool atomic = false;  // store-like: its exception comes on the store port
     bool early = false;
     bool dispatched = false;
     uint8_t rob = 0;
@@ -901,7 +917,6 @@ class DirectedCore : public Driver {
     bool addr_sent = false;
     uint64_t addr_cycle = 0;
     bool data_sent = false;
-    bool atomic = false;  // load lane and store lane under one ROB id, tracked on the store side
     bool issued = false;
     uint64_t issue_cycle = 0;
     int pipe = -1;
@@ -938,7 +953,8 @@ class DirectedCore : public Driver {
                        " size " + std::to_string(access.size);
     if (!entry.dispatched) return text + " (not dispatched)";
     if (entry.load && !entry.issued) return text + " (not issued)";
-    if (!entry.load && (!entry.addr_sent || !entry.data_sent)) return text + " (address or data not sent)";
+    if (!entry.load && (!entry.addr_sent || (!entry.data_sent && access.kind != AccessKind::lr)))
+      return text + " (address or data not sent)";
     if (!entry.completed) return text + " (not completed)";
     if (entry.load && !entry.wb) return text + " (no writeback)";
     return text;
@@ -1055,6 +1071,10 @@ class DirectedCore : public Driver {
 
   void commit(const LsuOutputs &now, LsuInputs &in) {
     if (roll(config_.hold_rate)) return;
+    if (!window_.empty() && window_.front().dispatched && ops_[window_.front().op].wrong_path) {
+      flush_wrong_path(in);
+      return;
+    }
     unsigned loads = 0;
     bool store = false;
     size_t count = 0;
@@ -1066,6 +1086,11 @@ class DirectedCore : public Driver {
       const MemAccess &access = ops_[entry.op].access;
       Observed observed;
       observed.dispatch_cycle = entry.dispatch_cycle;
+      if (entry.atomic) {
+        if (count) break;
+        commit_atomic(entry, in);
+        return;
+      }
       if (entry.load) {
         if (!entry.wb || loads == LD_PIPES) break;
         observed.has_value = true;
@@ -1176,38 +1201,6 @@ class DirectedCore : public Driver {
 
   static uint8_t size_code(unsigned size) { return size == 1 ? 0 : size == 2 ? 1 : size == 4 ? 2 : 3; }
 
-  // An atomic takes load lane k and the store lane, with i_disp_st_older[k] low. Only its address
-  // (and the data of an SC or AMO) is issued, on the store ports
-  bool dispatch_atomic(const LsuOutputs &now, LsuInputs &in, Entry &entry, unsigned &lane, bool &store) {
-    const MemAccess &access = ops_[entry.op].access;
-    if (lane == DEC_LOADS || store || !now.disp_ld_ready || !now.disp_st_ready) return false;
-    uint8_t kind = access.kind == AccessKind::lr ? 1 : access.kind == AccessKind::sc ? 2 : 3;
-    uint8_t amo_op = access.kind == AccessKind::amo && access.amo == AmoOp::add ? 1 : 0;
-    in.disp_ld_valid[lane] = true;
-    in.disp_ld_rob_id[lane] = next_rob_;
-    in.disp_ld_has_dest[lane] = true;
-    in.disp_ld_ptag[lane] = next_rob_;
-    in.disp_ld_size[lane] = size_code(access.size);
-    in.disp_ld_signed[lane] = true;
-    in.disp_ld_atomic[lane] = kind;
-    in.disp_ld_amo_op[lane] = amo_op;
-    in.disp_ld_pc[lane] = 0x1000 + 4 * entry.op;
-    in.disp_st_older[lane] = false;
-    entry.ldq = now.disp_ldq_idx[lane];
-    in.disp_st_valid = true;
-    in.disp_st_rob_id = next_rob_;
-    in.disp_st_size = size_code(access.size);
-    in.disp_st_atomic = kind;
-    in.disp_st_amo_op = amo_op;
-    in.disp_st_pc = 0x1000 + 4 * entry.op;
-    entry.stq = now.disp_stq_idx;
-    lane++;
-    store = true;
-    decided_.loads++;
-    decided_.store = true;
-    return true;
-  }
-
   void dispatch(const LsuOutputs &now, LsuInputs &in) {
     if (last_flush_ && cycle_ <= last_flush_ + config_.flush_gap) return;
 
@@ -1257,8 +1250,13 @@ class DirectedCore : public Driver {
       if (entry.dispatched) continue;
       const MemAccess &access = ops_[entry.op].access;
       if (entry.atomic) {
-        if (!dispatch_atomic(now, in, entry, lane, store)) break;
-      } else if (entry.load) {
+        if (lane == DEC_LOADS || store || !now.disp_ld_ready || !now.disp_st_ready) break;
+        dispatch_atomic(entry, lane, now, in);
+        decided_.loads++;
+        decided_.store = true;
+        break;
+      }
+      if (entry.load) {
         if (lane == DEC_LOADS || !now.disp_ld_ready) break;
         in.disp_ld_valid[lane] = true;
         in.disp_ld_rob_id[lane] = next_rob_;
@@ -1288,6 +1286,70 @@ class DirectedCore : public Driver {
       trace("dispatch", entry);
       next_rob_++;
     }
+  }
+
+  // An atomic goes out as load lane and store lane in one group with one ROB id, and is issued on the
+  // store-address port (and store-data port for SC and AMO) like a store
+  void dispatch_atomic(Entry &entry, unsigned lane, const LsuOutputs &now, LsuInputs &in) {
+    const MemAccess &access = ops_[entry.op].access;
+    uint8_t kind = access.kind == AccessKind::lr ? 1 : access.kind == AccessKind::sc ? 2 : 3;
+    // gl_pkg amo_op_e
+    static const std::map<AmoOp, uint8_t> amo_codes = {
+        {AmoOp::swap, 0}, {AmoOp::add, 1}, {AmoOp::bit_xor, 2}, {AmoOp::bit_and, 3}, {AmoOp::bit_or, 4},
+        {AmoOp::min, 5},  {AmoOp::max, 6}, {AmoOp::minu, 7},    {AmoOp::maxu, 8}};
+    uint8_t amo = access.kind == AccessKind::amo ? amo_codes.at(access.amo) : 0;
+    in.disp_ld_valid[lane] = true;
+    in.disp_ld_rob_id[lane] = next_rob_;
+    in.disp_ld_has_dest[lane] = true;
+    in.disp_ld_ptag[lane] = next_rob_;
+    in.disp_ld_size[lane] = size_code(access.size);
+    in.disp_ld_signed[lane] = true;
+    in.disp_ld_atomic[lane] = kind;
+    in.disp_ld_amo_op[lane] = amo;
+    in.disp_ld_pc[lane] = 0x1000 + 4 * entry.op;
+    in.disp_st_older[lane] = false;
+    in.disp_st_valid = true;
+    in.disp_st_rob_id = next_rob_;
+    in.disp_st_size = size_code(access.size);
+    in.disp_st_atomic = kind;
+    in.disp_st_amo_op = amo;
+    in.disp_st_pc = 0x1000 + 4 * entry.op;
+    entry.ldq = now.disp_ldq_idx[lane];
+    entry.stq = now.disp_stq_idx;
+    entry.dispatched = true;
+    entry.rob = next_rob_;
+    entry.ptag = next_rob_;
+    entry.dispatch_cycle = scoreboard_.cycle();
+    trace("dispatch", entry);
+    next_rob_++;
+  }
+
+  // A wrong-path load at the head leaves once it has had the cycles to miss the DTLB and ask for its
+  // walk, which it leaves in flight
+  void flush_wrong_path(LsuInputs &in) {
+    constexpr uint64_t MISS_CYCLES = 4;
+    Entry &head = window_.front();
+    if (!head.issued || cycle_ < head.issue_cycle + MISS_CYCLES) return;
+    in.flush_valid = true;
+    in.flush_rob_id = head.rob;
+    in.flush_inclusive = true;
+    squash_from(0);
+    window_.pop_front();
+    last_progress_ = cycle_;
+  }
+
+  // Directed lists hold only atomics that must fault, so one that completes without an exception is
+  // checked against the model, which fails it, and then flushed in place of a commit
+  void commit_atomic(Entry &entry, LsuInputs &in) {
+    Observed observed;
+    observed.dispatch_cycle = entry.dispatch_cycle;
+    scoreboard_.check_access(ops_[entry.op].access, observed, "op " + std::to_string(entry.op));
+    in.flush_valid = true;
+    in.flush_rob_id = entry.rob;
+    in.flush_inclusive = true;
+    squash_from(0);
+    window_.pop_front();
+    last_progress_ = cycle_;
   }
 
   // Wakeup in t+1 and exactly one of writeback or cancel in t+3 on the issuing pipe
@@ -1381,8 +1443,8 @@ struct DirectedTest {
   uint64_t va_end = DIRECTED_BASE;
   std::vector<std::pair<uint64_t, uint64_t>> pointers;  // VA, value written before the run
   std::vector<std::pair<uint64_t, uint64_t>> aliases;   // VA page mapped onto the PA of another VA page
-  std::vector<uint64_t> read_only;                      // VA pages mapped without write permission
   uint64_t credit_hold_va = 0;  // --credit-hold applies to the first request for this line
+  std::vector<std::pair<uint64_t, uint8_t>> pages;      // 4 KiB VA page and its leaf permissions
 };
 
 DirectedOp load_op(uint64_t va, unsigned size, bool sign = false, int producer = -1) {
@@ -1404,35 +1466,21 @@ DirectedOp store_op(uint64_t va, unsigned size, uint64_t data) {
   return op;
 }
 
+DirectedOp atomic_op(AccessKind kind, uint64_t va, unsigned size, uint64_t data) {
+  DirectedOp op;
+  op.access.kind = kind;
+  op.access.addr = va;
+  op.access.size = size;
+  op.access.sign = true;
+  op.access.data = data;
+  op.access.amo = kind == AccessKind::amo ? AmoOp::add : AmoOp::none;
+  return op;
+}
+
 DirectedOp fence_op() {
   DirectedOp op;
   op.kind = DirectedOp::Kind::fence;
   return op;
-}
-
-// Word and doubleword AMO, LR and SC not aligned to their size, on a page mapped read-only, on an
-// unmapped page and at addresses that are non-canonical under Sv39. Each must fault with address
-// misaligned, ahead of the page or access fault that its translation would give, and start no walk
-void misaligned_atomics(DirectedTest &test) {
-  const uint64_t read_only = 0x5000'1000;
-  const uint64_t pages[] = {read_only, 0x5000'2000, 0x80'0000'0000ull, 0xffff'8000'0000'0000ull};
-  test.va_begin = read_only;
-  test.va_end = read_only + 0x1000;
-  test.read_only.push_back(read_only);
-  for (uint64_t page : pages) {
-    for (unsigned offset : {0x101u, 0x102u, 0x103u, 0x105u, 0x10cu}) {
-      unsigned size = offset == 0x10c ? 8 : 4;
-      for (AccessKind kind : {AccessKind::amo, AccessKind::sc, AccessKind::lr}) {
-        DirectedOp op;
-        op.access.kind = kind;
-        op.access.addr = page + offset;
-        op.access.size = size;
-        op.access.data = kind == AccessKind::lr ? 0 : 0x1234;
-        op.access.amo = kind == AccessKind::amo ? AmoOp::add : AmoOp::none;
-        test.ops.push_back(op);
-      }
-    }
-  }
 }
 
 DirectedOp hold_op(uint64_t va, uint64_t data) {
@@ -1699,16 +1747,21 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
     }
     test.va_end = base + 0x1000 * pages;
   } else if (name == "satp_switch") {
-    // The same rounds, each ended by a change of satp between two page tables whose frames differ
+    // The same rounds, each ended by a change of satp between two page tables whose frames differ. Just
+    // before the change, a wrong-path load of a ninth page, which no round touches, leaves its walk in
+    // flight
     unsigned pages = 8;
     for (unsigned round = 0; round < 16; round++) {
       random_round(pages);
+      DirectedOp wrong = load_op(base + 0x1000 * pages + 8 * (rng() % 512), 8);
+      wrong.wrong_path = true;
+      test.ops.push_back(wrong);
       DirectedOp change;
       change.kind = DirectedOp::Kind::sfence;
       change.satp_switch = true;
       test.ops.push_back(change);
     }
-    test.va_end = base + 0x1000 * pages;
+    test.va_end = base + 0x1000 * (pages + 1);
   } else if (name == "reuse") {
     // Every line of a contiguous range loaded, then loaded again after a fence. Up to 64 KiB, each set
     // holds at most four of the lines, so the second pass must hit
@@ -1751,8 +1804,29 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       else test.ops.push_back(load_op(va, size, rng() % 2));
     }
     test.va_end = base + 64 * 8;
-  } else if (name == "misaligned_atomic") {
-    misaligned_atomics(test);
+  } else if (name == "misaligned_atomic" || name == "misaligned_atomic_recorded") {
+    // Word atomics aligned to 1, 2 or 3 bytes inside one doubleword, one at a time: on a read-only
+    // page, an unmapped page, a page whose walk (under --walk-access-fault 0x50203000) ends in an
+    // access fault, a writable page, and two addresses that are not canonical under Sv39. Every one
+    // must take the misaligned cause and start no walk. The _recorded list first loads a doubleword
+    // of each page, so the translation or the walk's fault is already held when the atomics come
+    const uint64_t read_only = 0x5000'1000ull;
+    const uint64_t unmapped = 0x5000'2000ull;
+    const uint64_t walk_fault = 0x5020'3000ull;
+    const uint64_t writable = 0x5000'3000ull;
+    test.pages = {{read_only, PTE_R}, {walk_fault, PTE_R | PTE_W}, {writable, PTE_R | PTE_W}};
+    if (name == "misaligned_atomic_recorded")
+      for (uint64_t page : {read_only, unmapped, walk_fault, writable}) {
+        test.ops.push_back(load_op(page + 0x100, 8));
+        test.ops.push_back(fence_op());
+      }
+    const uint64_t targets[] = {walk_fault + 0x102, read_only + 0x101, unmapped + 0x102, 0x80'0000'0103ull,
+                                0xffff'8000'0000'0102ull, writable + 0x103};
+    for (AccessKind kind : {AccessKind::amo, AccessKind::sc, AccessKind::lr})
+      for (uint64_t va : targets) {
+        test.ops.push_back(atomic_op(kind, va, 4, kind == AccessKind::lr ? 0 : rng()));
+        test.ops.push_back(fence_op());
+      }
   } else if (name == "io") {
     // Uncached accesses to the I/O region, in program order
     uint64_t io = 0x40'0000'0000ull;
@@ -1994,21 +2068,6 @@ std::vector<AgentStep> litmus_script(const std::string &name, unsigned gap, uint
   usage("unknown litmus test " + name);
 }
 
-// Each counter that the build leaves out is written with a pattern and read in the next cycle, and
-// must read 0. Returns the number of counters probed
-unsigned probe_absent_counters(uint64_t build, const std::function<void(uint16_t, uint64_t)> &write,
-                               const std::function<void(uint16_t, uint64_t, const std::string &)> &expect) {
-  const uint64_t pattern = 0x1234'5678'90ab'cdefull;
-  unsigned probed = 0;
-  for (unsigned counter = 0; counter < COUNTERS; counter++) {
-    if (counter_built(counter, build)) continue;
-    write(counter_addr(counter), pattern);
-    expect(counter_addr(counter), 0, "in the cycle after a write of " + hex(pattern) + " in a build without its feature");
-    probed++;
-  }
-  return probed;
-}
-
 double figure(const std::string &name, double cycles, double loads, double fill_bw, double load_to_use, bool &known) {
   known = true;
   if (name == "lpc") return cycles ? loads / cycles : 0;
@@ -2105,7 +2164,7 @@ int main(int argc, char **argv) {
     std::printf("FAIL %s: setup: %s\n", options.name.c_str(), error.what());
     return 1;
   }
-  if (!directed.aliases.empty() && (options.satp == "bare" || options.page_level != 0))
+  if ((!directed.aliases.empty() || !directed.pages.empty()) && (options.satp == "bare" || options.page_level != 0))
     usage("directed test " + options.directed + " needs --satp sv39 or sv48 with 4k pages");
 
   // Memory, translation and the models
@@ -2154,7 +2213,7 @@ int main(int argc, char **argv) {
         builder->map_range(directed.va_begin, directed.va_end, options.mxr >= 0 ? PTE_X : PTE_R | PTE_W | PTE_X);
         for (auto &alias : directed.aliases)
           builder->map_page(alias.first, alias.second + options.pa_offset, 0, PTE_R | PTE_W | PTE_X);
-        for (uint64_t page : directed.read_only) builder->clear_bits(page, PTE_W);
+        for (auto &page : directed.pages) builder->map_page(page.first, page.first + options.pa_offset, 0, page.second);
       }
     } catch (const std::exception &error) {
       std::printf("FAIL %s: page tables: %s\n", options.name.c_str(), error.what());
@@ -2597,6 +2656,15 @@ int main(int argc, char **argv) {
   // Predictor model, on trace runs, where the core looks up and uses predictions
   std::unique_ptr<VpModel> vp;
   MemoryImage program_image;
+  std::pair<uint64_t, uint64_t> vp_range{0, 0};
+  if (!options.vp_range_from.empty()) {
+    try {
+      vp_range = {program.symbol(options.vp_range_from), program.symbol(options.vp_range_to)};
+    } catch (const std::exception &error) {
+      std::printf("FAIL %s: --vp-range: %s\n", options.name.c_str(), error.what());
+      return 1;
+    }
+  }
   if (traced) {
     program_image = program.initial_image();
     vp = std::make_unique<VpModel>(failures);
@@ -2905,11 +2973,33 @@ int main(int argc, char **argv) {
     read(REG_CTRL, [&holding](uint64_t) { holding = false; });
   }
 
-  if (options.absent_counters) {
+  // Predictor counters at power-on: each written with a pattern and read in the next cycle, which
+  // returns the pattern, or 0 for a counter of a feature that the build lacks. Zero is written back,
+  // so the counters start the run from 0 as after reset
+  std::array<uint64_t, COUNTERS> probe_written{};
+  if (options.counter_probe) {
     holding = true;
-    unsigned probed = probe_absent_counters(
-        build_options, [&](uint16_t addr, uint64_t value) { write(addr, value); }, expect);
-    if (probed == 0) failures.fail(cycle, "registers", "--absent-counters: the build has every counter");
+    const uint64_t pattern = 0x1234'5678'90ab'cdefull;
+    uint64_t build = options.build_bits >= 0 ? uint64_t(options.build_bits) : CTRL_RESET;
+    for (unsigned counter : {CNT_PRED_MADE, CNT_PRED_USED, CNT_PRED_WRONG, CNT_VT_HITS, CNT_PF_ISSUED, CNT_PF_DROPPED,
+                             CNT_PF_FILLED}) {
+      bool predictor = counter <= CNT_VT_HITS;
+      bool present = (build & (predictor ? CTRL_VP : CTRL_VPF)) != 0;
+      uint64_t expected = present ? pattern : 0;
+      std::string rule = present ? "the written value" : predictor ? "no value predictor in the build"
+                                                                   : "no prefetch engine in the build";
+      port.write(counter_addr(counter), pattern,
+                 [&probe_written, counter](uint64_t taken, uint64_t) { probe_written[counter] = taken; });
+      port.read(counter_addr(counter), [&, counter, expected, rule](uint64_t taken, uint64_t value) {
+        std::string what = std::string(counter_name(counter)) + " counter read in cycle " + std::to_string(taken);
+        if (taken != probe_written[counter] + 1)
+          failures.fail(cycle, "counters", what + " was not taken in the cycle after its write");
+        else if (value != expected)
+          failures.fail(cycle, "counters", what + ", the cycle after a write of " + hex(pattern) + ", returns " +
+                                               hex(value) + ", expected " + hex(expected) + " (" + rule + ")");
+      });
+      port.write(counter_addr(counter), 0);
+    }
     read(REG_CTRL, [&holding](uint64_t) { holding = false; });
   }
 
@@ -3433,10 +3523,12 @@ int main(int argc, char **argv) {
       known = core_model != nullptr && mdp_off_loads != 0;
       value = known ? 100.0 * double(mdp_off_violations) / double(mdp_off_loads) : 0;
     }
-    if (target.figure == "pf_filled") {
+    if (target.figure == "pf_filled" || target.figure == "pf_issued") {
       known = phase == Phase::done;
-      value = double(values[counter_addr(CNT_PF_FILLED)]);
+      value = double(values[counter_addr(target.figure == "pf_filled" ? CNT_PF_FILLED : CNT_PF_ISSUED)]);
     }
+    if (target.figure == "vp_coverage_range")
+      known = vp && vp_range.second && vp->range_coverage(vp_range.first, vp_range.second, value);
     if (target.figure == "violations" || target.figure == "exposed" || target.figure == "agent_values") {
       known = core_model != nullptr;
       value = target.figure == "violations" ? double(driver->violations())
@@ -3489,18 +3581,24 @@ int main(int argc, char **argv) {
     if (!known && (target.figure.rfind("vp_", 0) == 0 || target.figure == "pred_latency"))
       known = vp && vp->figure(target.figure, value);
     if (!known) {
-      failures.fail(cycle, "target", "figure " + target.figure + " was not measured");
+      failures.fail(cycle, "target", "figure " + target.figure + " was not measured", "target:" + target.figure);
       continue;
     }
     bool met = target.at_least ? value >= target.value : value <= target.value;
     if (!met)
-      failures.fail(cycle, "target", target.figure + " = " + std::to_string(value) + ", target " +
-                                        (target.at_least ? ">= " : "<= ") + std::to_string(target.value));
+      failures.fail(cycle, "target",
+                    target.figure + " = " + std::to_string(value) + ", target " + (target.at_least ? ">= " : "<= ") +
+                        std::to_string(target.value),
+                    "target:" + target.figure);
   }
 
   std::printf("%s\n", driver->summary().c_str());
   std::printf("%s\n", l2.summary().c_str());
   if (vp) std::printf("%s\n", vp->summary().c_str());
+  double range_coverage = 0;
+  if (vp && vp_range.second && vp->range_coverage(vp_range.first, vp_range.second, range_coverage))
+    std::printf("vp_coverage_range=%.2f%% over the loads from %s to %s\n", range_coverage,
+                options.vp_range_from.c_str(), options.vp_range_to.c_str());
   if (options.check_holdoff) std::printf("%s\n", holdoff.summary().c_str());
   if (options.interrupt_sweep)
     std::printf("head interrupts within 4 cycles of an ownership request for the line: %" PRIu64 "\n",
@@ -3547,6 +3645,13 @@ int main(int argc, char **argv) {
     figures += text;
   }
   if (vp) figures += vp->figures();
+  // Every failing check by name, for the runner's known-failures match
+  for (const auto &check : failures.checks()) {
+    std::string key = check.first;
+    for (char &letter : key)
+      if (letter == ' ') letter = '_';
+    std::printf("CHECK-FAILED %s %s %" PRIu64 "\n", options.name.c_str(), key.c_str(), check.second);
+  }
   if (failures.failed()) {
     std::printf("FAIL %s %s: %" PRIu64 " failures, first: %s\n", options.name.c_str(), figures.c_str(), failures.count(),
                 failures.first().c_str());

@@ -10,8 +10,10 @@ module gl_vpf_cover #(
     input logic [DEC_LOADS-1:0] i_cand_valid,
     input logic o_pf_valid,
     input logic i_pf_ready,
+    input logic i_pf_held,
     input logic cancel,
     input logic [OUTSTANDING-1:0] busy,
+    input logic [$clog2(OUTSTANDING)-1:0] issue_id,
     input logic o_evt_dropped_any,
     input logic miss_alloc,
     input logic miss_refused
@@ -23,6 +25,11 @@ module gl_vpf_cover #(
   c_two_candidates: cover property (disable iff (!i_rst_n) i_cand_valid == '1);
   c_prefetch_issued: cover property (disable iff (!i_rst_n) o_pf_valid && i_pf_ready);
   c_prefetch_waits_for_pipe: cover property (disable iff (!i_rst_n) o_pf_valid && !i_pf_ready);
+  c_prefetch_held_then_issued: cover property (disable iff (!i_rst_n)
+      o_pf_valid && i_pf_held ##1 o_pf_valid && i_pf_ready);
+  c_prefetch_passes_held_entry: cover property (disable iff (!i_rst_n)
+      o_pf_valid && i_pf_held ##1 o_pf_valid && i_pf_held ##1
+      o_pf_valid && i_pf_ready && issue_id != $past(issue_id));
   c_every_entry_busy: cover property (disable iff (!i_rst_n) busy == '1);
   c_cancel_with_prefetches: cover property (disable iff (!i_rst_n) cancel && busy != '0);
   c_prefetch_dropped: cover property (disable iff (!i_rst_n) o_evt_dropped_any);

@@ -33,6 +33,7 @@ module gl_agu
     // Value prefetch, into an idle load-pipe slot
     input  logic   i_pf_valid,
     output logic   o_pf_ready,
+    output logic   o_pf_held,
     input  vaddr_t i_pf_va,
 
     // Fill beat of the next cycle, from the MSHRs
@@ -242,6 +243,7 @@ module gl_agu
   assign o_ld_issue_ready = {LD_PIPES{i_rst_n && active_r && !fill_deny_r}} & ~i_replay_valid;
   assign o_replay_ready = {LD_PIPES{active_r}};
   assign o_pf_ready = |pf_slot_free;
+  assign o_pf_held = !o_pf_ready && ((pipe_idle & ~pf_slot_free) != '0);
 
   // LS0 load address
   vaddr_t ls0_va[LD_PIPES];

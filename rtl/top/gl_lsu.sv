@@ -502,6 +502,7 @@ module gl_lsu
   vt_fill_t vt_demand_fill;
   logic pf_valid;
   logic pf_ready;
+  logic pf_held;
   vaddr_t pf_va;
   miss_req_t vpf_miss[LD_PIPES];
   logic vpf_evt_issued;
@@ -533,6 +534,7 @@ module gl_lsu
       .i_replay_from_fill(replay_from_fill),
       .i_pf_valid(pf_valid),
       .o_pf_ready(pf_ready),
+      .o_pf_held(pf_held),
       .i_pf_va(pf_va),
       .i_fill_next_valid(fill_next_valid),
       .i_fill_next_last(fill_next_last),
@@ -1217,6 +1219,7 @@ module gl_lsu
         .i_probe_hit(vt_probe_hit),
         .o_pf_valid(pf_valid),
         .i_pf_ready(pf_ready),
+        .i_pf_held(pf_held),
         .o_pf_va(pf_va),
         .i_ls2(ls2),
         .i_dc_ls3(dc_ls3),
@@ -1247,7 +1250,9 @@ module gl_lsu
 
     // Without the engine these feed nothing
     logic unused_vpf;
-    assign unused_vpf = ^{context_change, pf_ready, pf_cand_valid, vt_probe_hit, vt_pf_fill_taken};
+    assign unused_vpf = ^{
+      context_change, pf_ready, pf_held, pf_cand_valid, vt_probe_hit, vt_pf_fill_taken
+    };
     for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_unused_lane
       logic unused_vpf_lane;
       assign unused_vpf_lane = ^pf_cand_va[lane];

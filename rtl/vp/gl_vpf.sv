@@ -24,6 +24,7 @@ module gl_vpf
     // Load-pipe slot in LS0
     output logic   o_pf_valid,
     input  logic   i_pf_ready,
+    input  logic   i_pf_held,
     output vaddr_t o_pf_va,
 
     // Load pipes in LS2 and LS3
@@ -132,22 +133,80 @@ module gl_vpf
   end
 
   // Issue, lowest ready entry first
+  // An entry that gl_agu holds back for its bank is offered again in the next cycle, because the
+  // load in the way has usually moved on to the next bank by then. Held back a second time, it is
+  // passed over until no other ready entry is left, so it never hides the others. An offer that
+  // finds no idle slot changes nothing. Which entries may go first is kept as a registered mask,
+  // so the grant reaches it only through flops and the pick stays a masked priority select.
+  logic retry_r;
+  logic [VPF_OUTSTANDING-1:0] passed_r;
+  logic [VPF_OUTSTANDING-1:0] first_r;
+  logic retry_nxt;
+  logic [VPF_OUTSTANDING-1:0] passed_nxt;
+  logic [VPF_OUTSTANDING-1:0] first_nxt;
+  logic [VPF_OUTSTANDING-1:0] ready_first;
+  logic [VPF_OUTSTANDING-1:0] pick_ready;
+  logic [VPF_OUTSTANDING-1:0] pick_first;
+  logic [VPF_OUTSTANDING-1:0] pick;
   logic issue_any;
   vpf_id_t issue_id;
   logic issue;
 
   always_comb begin
+    logic [VPF_OUTSTANDING-1:0] lower_ready;
+    logic [VPF_OUTSTANDING-1:0] lower_first;
+    ready_first = ready & first_r;
+    lower_ready = '0;
+    lower_first = '0;
+    for (int e = 1; e < VPF_OUTSTANDING; e++) begin
+      lower_ready[e] = lower_ready[e-1] || ready[e-1];
+      lower_first[e] = lower_first[e-1] || ready_first[e-1];
+    end
+    pick_ready = ready & ~lower_ready;
+    pick_first = ready_first & ~lower_first;
+    pick = (ready_first != '0) ? pick_first : pick_ready;
+
     issue_id = '0;
-    for (int e = VPF_OUTSTANDING - 1; e >= 0; e--) begin
-      if (ready[e]) begin
-        issue_id = vpf_id_t'(e);
+    o_pf_va = '0;
+    for (int e = 0; e < VPF_OUTSTANDING; e++) begin
+      if (pick[e]) begin
+        issue_id = issue_id | vpf_id_t'(e);
+        o_pf_va  = o_pf_va | {va_r[e], DW_OFFSET_WIDTH'(0)};
       end
+    end
+  end
+
+  // Once every ready entry has been passed over, a new round starts
+  always_comb begin
+    passed_nxt = passed_r;
+    retry_nxt  = retry_r;
+    if (ready_first == '0) begin
+      passed_nxt = '0;
+    end
+    if (i_pf_ready) begin
+      passed_nxt[issue_id] = 1'b0;
+      retry_nxt = 1'b0;
+    end else if (i_pf_held) begin
+      passed_nxt[issue_id] = retry_r;
+      retry_nxt = !retry_r;
+    end
+    first_nxt = retry_nxt ? pick : ~passed_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cancel) begin
+      retry_r  <= 1'b0;
+      passed_r <= '0;
+      first_r  <= '1;
+    end else if (issue_any) begin
+      retry_r  <= retry_nxt;
+      passed_r <= passed_nxt;
+      first_r  <= first_nxt;
     end
   end
 
   assign issue_any = (ready != '0);
   assign o_pf_valid = issue_any;
-  assign o_pf_va = {va_r[issue_id], DW_OFFSET_WIDTH'(0)};
   assign issue = issue_any && i_pf_ready && !cancel;
 
   // Our slots in the pipe, at most one per stage
@@ -458,6 +517,16 @@ module gl_vpf
   a_issue_ready_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pf_valid |-> state_r[issue_id] == VPF_READY);
+  a_retry_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_r |-> $onehot(ready_first));
+  a_one_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pick
+  ) && (issue_any == (pick != '0)));
+  a_held_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pf_held |-> !i_pf_ready);
+  a_passed_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (passed_r & ~ready) == '0);
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {out_drop, out_reissue, out_hit, out_miss}

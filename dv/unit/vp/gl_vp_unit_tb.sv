@@ -40,6 +40,7 @@ module gl_vp_unit_tb;
   logic [LD_PIPES-1:0] issue_ready;
   logic pf_valid;
   logic pf_ready;
+  logic pf_held;
   vaddr_t pf_va;
   dc_ls0_req_t ls0_req[LD_PIPES];
   logic [LD_PIPES-1:0] ls0_valid;
@@ -95,6 +96,7 @@ module gl_vp_unit_tb;
       .i_replay_from_fill('0),
       .i_pf_valid(pf_valid),
       .o_pf_ready(pf_ready),
+      .o_pf_held(pf_held),
       .i_pf_va(pf_va),
       .i_fill_next_valid(1'b0),
       .i_fill_next_last(1'b0),
@@ -581,6 +583,7 @@ module gl_vp_unit_tb;
       .i_probe_hit(probe_hit),
       .o_pf_valid(pf_valid),
       .i_pf_ready(pf_ready),
+      .i_pf_held(pf_held),
       .o_pf_va(pf_va),
       .i_ls2(ls2),
       .i_dc_ls3(dc_ls3),
@@ -1841,6 +1844,92 @@ module gl_vp_unit_tb;
     end
   endtask
 
+  // Cycle in which each prefetch entered a pipe, by its address, sampled after the cycle's inputs
+  int pf_issue_cycle[vaddr_t];
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n && pf_valid && pf_ready) begin
+      pf_issue_cycle[pf_va] = cycle;
+    end
+  end
+
+  task automatic expect_issue_by(input vaddr_t va, input int latest, input string what);
+    vaddr_t dw_va;
+    dw_va = va & ~vaddr_t'(DW_BYTES - 1);
+    if (!pf_issue_cycle.exists(dw_va)) begin
+      fail($sformatf("%s: prefetch of %h never issued", what, va));
+    end else if (pf_issue_cycle[dw_va] > latest) begin
+      fail($sformatf("%s: prefetch of %h issued in cycle %0d, expected by %0d", what, va,
+                     pf_issue_cycle[dw_va], latest));
+    end
+  endtask
+
+  // A loop load on pipe 0 reads bank 0 of set 0x40 in every cycle, so gl_agu must hold back a
+  // prefetch of bank 0 in set 0x8d for the whole loop. Holding it back costs one cycle, so the
+  // loop's own prefetch (same set) and one of bank 1, taken a cycle later, issue at most one and two
+  // cycles later than a lone prefetch would. The held prefetch issues in the first cycle without
+  // the loop load.
+  task automatic test_held_back_prefetch();
+    localparam int LOOP_CYCLES = 60;
+    vaddr_t lone_va;
+    vaddr_t loop_va;
+    vaddr_t held_va;
+    vaddr_t other_va;
+    int alone;
+    int start;
+    int loop_end;
+
+    lone_va = BASE + 48'h13_0010;
+    loop_va = BASE + 48'h14_0000;
+    held_va = BASE + 48'h14_1340;
+    other_va = BASE + 48'h15_2008;
+    install(lone_va);
+    install(loop_va);
+    install(held_va);
+    install(other_va);
+
+    // Candidate-to-issue latency of a prefetch with idle pipes
+    start = cycle;
+    candidate(lone_va);
+    settle("lone prefetch");
+    if (!pf_issue_cycle.exists(lone_va)) begin
+      fail("lone prefetch never issued");
+      return;
+    end
+    alone = pf_issue_cycle[lone_va] - start;
+    $display("held_back_prefetch: a lone prefetch issues %0d cycles after its candidate", alone);
+
+    issue_valid[0] = 1'b1;
+    issue_base[0]  = 64'(loop_va);
+    cycles(2);
+    start = cycle;
+    candidate(held_va);
+    cand_valid = '1;
+    cand_va[0] = loop_va;
+    cand_va[1] = other_va;
+    cycles(1);
+    cand_valid = '0;
+    cycles(LOOP_CYCLES);
+
+    expect_issue_by(loop_va, start + 1 + alone + 1, "loop's own prefetch behind the held one");
+    expect_issue_by(other_va, start + 1 + alone + 2, "other bank behind the held one");
+    if (pf_issue_cycle.exists(held_va)) begin
+      fail($sformatf("prefetch of %h issued in cycle %0d beside a load of its bank in another set",
+                     held_va, pf_issue_cycle[held_va]));
+    end
+    expect_lookup(loop_va, 1'b1, "loop's own doubleword during the loop");
+    expect_lookup(other_va, 1'b1, "other bank during the loop");
+    expect_lookup(held_va, 1'b0, "held doubleword during the loop");
+
+    loop_end = cycle;
+    issue_valid[0] = 1'b0;
+    settle("held_back_prefetch");
+    expect_issue_by(held_va, loop_end, "held prefetch after the loop");
+    expect_lookup(held_va, 1'b1, "held doubleword after the loop");
+    expect_counts(4, 0, 4, "held_back_prefetch");
+  endtask
+
   // Random candidates, stores, drains, snoops, core loads, fill errors, context changes and
   // engine switches over a small set of lines, checked by the per-cycle entry check and by the
   // counters adding up at the end
@@ -1958,6 +2047,7 @@ module gl_vp_unit_tb;
       "update_beside_fill_rows": test_update_beside_fill_rows();
       "same_row_read_write": test_same_row_read_write();
       "update_queue_full": test_update_queue_full();
+      "held_back_prefetch": test_held_back_prefetch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     cycles(10);

@@ -32,6 +32,7 @@ VPU_TESTS := \
   update_beside_fill_rows:1 \
   same_row_read_write:1 \
   update_queue_full:1 \
+  held_back_prefetch:1 \
   random:1 \
   random:2 \
   random:3

@@ -668,20 +668,32 @@ already holds that doubleword, or if all 8 entries are busy. Otherwise an entry 
 candidates are taken per cycle, lane 0 first, so a lane 1 candidate for the doubleword of lane 0 is dropped
 as covered, and with one entry free lane 0 takes it and lane 1 is dropped.
 
-An entry is idle, ready to issue, in the pipe, or waiting for a fill. The lowest ready entry issues the
-aligned doubleword on gl_agu's prefetch port, which places it in a load-pipe slot that neither a replay
-nor a core issue wants, at most one per cycle. In the cache the prefetch has the lowest bank priority
-(``spec_cache.rst``). The engine tracks its slot to LS3, where it reads the pipe's registered LS2 record,
-the cache result and the store-buffer forwarding mask itself. The LDQ ignores prefetch slots.
+An entry is idle, ready to issue, in the pipe, or waiting for a fill. In every cycle with a ready entry
+the engine offers one entry's aligned doubleword on gl_agu's prefetch port, which places it in a load-pipe
+slot that neither a replay nor a core issue wants, at most one per cycle. The lowest ready entry is
+offered, with the exceptions for held-back prefetches below. In the cache the prefetch has the lowest bank
+priority (``spec_cache.rst``). The engine tracks its slot to LS3, where it reads the pipe's registered LS2
+record, the cache result and the store-buffer forwarding mask itself. The LDQ ignores prefetch slots.
 
 gl_agu also skips a free slot when the load in the other pipe reads the prefetch's bank in another cache
 set, because the cache would give that bank to the load and the prefetch would come back from LS3 four
-cycles later for another pass. Holding it back costs one cycle instead. This matters for a loop load that
-runs one instance per cycle. At distance 7 its prefetch has about one cycle of slack before the lookup of
-the instance it serves, and with a stride of 8 the demand load issuing beside it is often the instance 8
-older, which reads the same bank one line lower. Before this rule, vp_stride_sum_d8 filled 9,102 VT
-entries and hit 27 times in 16,337 confident lookups, because nearly every prefetch lost its bank once and
-arrived late. With it the test reaches 61.8% coverage (both from ``make tb-tests``).
+cycles later for another pass. It tells the engine so with ``o_pf_held``. Holding it back costs one cycle
+instead. This matters for a loop load that runs one instance per cycle. At distance 7 its prefetch has
+about one cycle of slack before the lookup of the instance it serves, and with a stride of 8 the demand
+load issuing beside it is often the instance 8 older, which reads the same bank one line lower. Before
+this rule, vp_stride_sum_d8 filled 9,102 VT entries and hit 27 times in 16,337 confident lookups, because
+nearly every prefetch lost its bank once and arrived late. With it the test reaches 70.05% coverage (both
+from ``make tb-tests``).
+
+A held-back entry is offered again in the next cycle, because by then the load beside it has usually moved
+on to the next bank. If it is held back again, the engine passes over it and offers the lowest ready entry
+that has not been passed over. Passed entries are offered again once no other ready entry is left, lowest
+first, and an entry leaves the passed set when it issues. An offer that finds no idle slot at all changes
+neither the retry nor the passed set. For example, with a loop-invariant load reading bank 0 of set 0 in
+every cycle, a prefetch of bank 0 in set 0x4D is offered twice, and the prefetches behind it then issue
+one per cycle. It is offered again only when every other ready entry has been passed over, and it issues in the
+first cycle after the loop. Note that the lowest-first order has no bound of its own. An entry waits as
+long as lower entries keep becoming ready, as the stale entries of a loop that outruns the engine do.
 
 .. list-table::
    :header-rows: 1
@@ -819,6 +831,12 @@ the queue. Its directed tests are:
      - A lookup in the cycle its row is written, by a store's update (three byte masks), by a fill over
        a valid way and by a demand fill that rewrites its own way, must miss, and the row must read
        back the new value in the next cycle.
+   * - ``held_back_prefetch``
+     - A core load on pipe 0 reads bank 0 of one set in every cycle for 60 cycles, and a prefetch of bank 0
+       in another set waits in the lowest entry. It must not issue during the loop. The loop's own
+       prefetch and one of another bank, taken a cycle later, must issue at most one and two cycles
+       later than a lone prefetch and hit in the VT during the loop. The held prefetch must issue in the
+       first cycle without the loop load, and then fill.
    * - ``update_queue_full``
      - Two records a cycle for two entries of bank 0 (rows 4 and 0) for 32 cycles, with one single record
        halfway so that each load is the second of its cycle for 16 cycles, and in two of the full cycles

@@ -1318,15 +1318,17 @@ Predictor and store sets
 
 The unit bench ``unit-vp`` covers a store entering the store buffer around a prefetch fill, a snoop racing
 a prefetch fill, prefetches across 40 cycles of busy pipes, a context change with prefetches outstanding,
-the four-MSHR gate, the single value-table entry per doubleword of DR-18, and a store update 2 cycles
-before to 2 cycles after a prefetch fill of another doubleword takes the value table's write bus
-(``update_beside_fill``, AR-1). Two tests cover the data macros, and ``spec_predictor.rst`` describes
-them. ``update_beside_fill_rows`` (DR-20) puts a store's update beside a fill that replaces the stored
-entry's way in some rounds and another way in the others. ``same_row_read_write`` (DR-21) looks up rows in
-the cycle a store, a fill or a demand fill writes them. In both, a lookup whose row is written at the edge
-that samples its read must miss, so the undefined read data of the macro model never reaches a hit, and
-the value of every hit is checked in the next cycle against the memory that the lookup saw. The bench
-also runs the AT update queue against a reference queue, and ``update_queue_full`` fills it with two
+the four-MSHR gate, a prefetch held back by a core load of its bank in another set in every cycle while
+the entries behind it issue (``held_back_prefetch``, with the cover point
+``c_prefetch_passes_held_entry``), the single value-table entry per doubleword of DR-18, and a store
+update 2 cycles before to 2 cycles after a prefetch fill of another doubleword takes the value table's
+write bus (``update_beside_fill``, AR-1). Two tests cover the data macros, and ``spec_predictor.rst``
+describes them. ``update_beside_fill_rows`` (DR-20) puts a store's update beside a fill that replaces the
+stored entry's way in some rounds and another way in the others. ``same_row_read_write`` (DR-21) looks up
+rows in the cycle a store, a fill or a demand fill writes them. In both, a lookup whose row is written at
+the edge that samples its read must miss, so the undefined read data of the macro model never reaches a
+hit, and the value of every hit is checked in the next cycle against the memory that the lookup saw. The
+bench also runs the AT update queue against a reference queue, and ``update_queue_full`` fills it with two
 loads of one bank, as described in ``spec_predictor.rst``.
 
 .. list-table::

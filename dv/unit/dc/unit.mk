@@ -8,7 +8,7 @@ DCU_BUILD := $(abspath $(BUILD_DIR))/unit_dc
 DCU_BIN := $(DCU_BUILD)/dc_tb
 DCU_TESTS_DIR := $(abspath $(DCU_DIR)/../../tests)
 KNOWN_FAILURES ?= $(DCU_TESTS_DIR)/known_failures.txt
-DCU_JOBS ?= $(shell nproc)
+DCU_JOBS ?= $(or $(JOBS),$(shell nproc))
 DCU_TIMEOUT ?= 600
 
 # Packages first, then every module of the three units and the shared library

@@ -728,12 +728,13 @@ Where requests meet
        Upgrade with GrantData.
    * - Snoop and write-back
      - A snoop that finds the line in the write-back buffer is answered with that data and state I. The
-       later WriteBack is acknowledged and dropped by the L2. A second snoop of that line is answered
-       from the cache. A miss to a line in the write-back buffer waits for the WriteBackAck. A
+       later WriteBack is acknowledged and dropped by the L2. A second snoop of that line, or any snoop
+       after a fill of the line, is answered from the cache or from a newer entry of the line. A miss to a line in the write-back buffer waits for the WriteBackAck. A
        WriteBack that reaches the L2 while the L2's snoop of the line is out is kept by the L2.
    * - Snoop and eviction of one line in one cycle
-     - The snoop is answered from the cache in M with data, and the WriteBack goes out as well. The L2
-       acknowledges it and drops its data.
+     - No victim is taken from the snooped set while the snoop is checked or in the cache. A line
+       evicted in the cycle its snoop arrives is answered from its write-back entry with data and
+       state I.
    * - Drain and snoop
      - A drain write re-checks the line state in its own cycle and is performed only under E or M.
        Bytes not written stay in the store buffer, which asks for ownership again.

@@ -206,8 +206,10 @@ with the response. A snoop to an absent line is answered as a miss with state I.
 
 A drain write to the snooped set is refused in the cycle the snoop is taken and in its compare cycle.
 
-A line can be evicted in the very cycle its snoop is taken. The snoop is then answered from the cache, in M
-with data, and the WriteBack goes out as well. The L2 acknowledges that WriteBack and drops its data.
+No victim is taken from a set from the cycle its snoop is checked against the write-back buffer until the
+cache has answered, so a line is never evicted in the cycle the cache takes its snoop. A line evicted in
+the cycle its snoop arrives from the link leaves a write-back entry still waiting for its tag, and the
+snoop waits for the tag and is answered from that entry.
 
 Line-left events
 ----------------
@@ -453,13 +455,15 @@ state I, because the line has left the cache. The entry stays until its WriteBac
 for the later WriteBack even when it drops the data. A miss to a line in the write-back buffer gets
 MISS_FULL and waits for that WriteBackAck, because MISS_LINE_BUSY always names an MSHR id.
 
-Once a snoop has taken an entry's data, the entry no longer counts as a copy of the line. A later snoop of
-that line goes to the cache lookup, because the L2 may have granted the line to the L1 again, for example
-under another colour, and only the cache can then give the current answer. Without this rule the entry would
-answer that snoop with its old data. The message model meets the same case by another rule, under which a
-dirty line is never taken as a victim while an MSHR for it is outstanding under another colour
-(``protocol_models.rst``, rule 14). The RTL follows the rule of this paragraph instead, which the model does
-not check.
+An entry no longer counts as a copy of its line once a snoop has taken its data or a fill has installed the
+line again, under any colour. Later snoops of that line skip the entry, because the L2 or the cache then
+holds a newer copy. For example, a line evicted from colour 1 answers the L2's colour snoop from its entry,
+and is then granted under colour 2, stored to and evicted into a second entry, all before the first
+entry's WriteBackAck. The next snoop must be answered from the second entry, with the store, and never from
+the first one. At most one entry of a line answers snoops at any time. The message model meets the same
+case by another rule, under which a dirty line is never taken as a victim while an MSHR for it is
+outstanding under another colour (``protocol_models.rst``, rule 14). The RTL follows the rule of this
+paragraph instead, which the model does not check.
 
 Snoop handling
 --------------

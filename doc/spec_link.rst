@@ -124,8 +124,9 @@ Rules of the L1
   the MSHR.
 * A snoop response carries the state that the cache held under the snooped colour, I when the line is
   absent. It carries data when that state was M, or when the line was found in the write-back buffer,
-  which is reported as I with data. A write-back entry answers only the first snoop of its line, and
-  later snoops go to the cache (``spec_cache.rst``).
+  which is reported as I with data. A write-back entry answers at most one snoop, and none once a fill
+  has installed its line again, and such snoops go to the cache or to a newer entry of the line
+  (``spec_cache.rst``).
 
 Rules of the L2
 ---------------
@@ -181,9 +182,9 @@ Races
      - L2
      - The L2 keeps the data and acknowledges it. The snoop may then be answered as a miss.
    * - Snoop for a line evicted in the cycle the snoop is taken
-     - L1 and L2
-     - The L1 answers from the cache in M with data and also sends the WriteBack. The L2 acknowledges the
-       WriteBack and drops its data.
+     - L1
+     - No victim is taken from the snooped set while the snoop is checked or in the cache. A line evicted
+       in the cycle the snoop arrives is answered from its write-back entry, with data and state I.
    * - Miss to a line in the write-back buffer
      - L1
      - The miss waits for the WriteBackAck.
@@ -235,5 +236,5 @@ and that all outstanding work can always finish.
 The rules of this document that came from the models are the GrantAck ordering, the L2's directory rules
 for Upgrade and WriteBack, the advance notice of fill beats, the per-way hit, and the wakes seen at park.
 Two rules are met differently in the RTL than in the models, and the models do not check the RTL's form:
-the write-back entry that answers only its first snoop (model rule 14) and the stale-request history of
+the write-back entry that answers at most one snoop (model rule 14) and the stale-request history of
 the MSHR allocator (model rule 22), both described in ``spec_cache.rst``.

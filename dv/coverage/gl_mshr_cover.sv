@@ -39,7 +39,6 @@ module gl_mshr_cover #(
     input logic o_protocol_err,
 
     input logic snoop_check,
-    input logic snoop_wbb_hit,
     input logic snoop_wbb_answered,
     input logic snoop_from_wbb,
     input logic [LINE_WIDTH-1:0] snoop_line,
@@ -136,7 +135,7 @@ module gl_mshr_cover #(
   c_upgrade_lost: cover property (disable iff (!i_rst_n) upgrade_lost);
   c_snoop_hits_wbb: cover property (disable iff (!i_rst_n) snoop_from_wbb);
   c_snoop_wbb_answered_before: cover property (disable iff (!i_rst_n)
-      snoop_check && snoop_wbb_hit && snoop_wbb_answered);
+      snoop_check && snoop_wbb_answered);
   c_colour_snoop_before_grant: cover property (disable iff (!i_rst_n) snoop_before_colour_grant);
 
 endmodule
@@ -169,7 +168,6 @@ bind gl_mshr gl_mshr_cover #(
     .load_to_wbb_line((u_alloc.ls4_valid_r & ~u_alloc.prefetch & u_alloc.in_wbb) != '0),
     .prefetch_gated((u_alloc.ls4_valid_r & u_alloc.prefetch) != '0 && !u_alloc.prefetch_room),
     .snoop_check(u_snoop.state_r == u_snoop.SNOOP_CHECK),
-    .snoop_wbb_hit(u_snoop.i_wbb_hit),
-    .snoop_wbb_answered(u_snoop.i_wbb_answered),
+    .snoop_wbb_answered((u_wbb.line_match & u_wbb.answered_r) != '0),
     .snoop_from_wbb(u_snoop.from_wbb)
 );

@@ -17,6 +17,8 @@ module gl_mshr_wbb_env
     input logic i_ack_valid,
     input wbb_id_t i_ack_id,
     input logic i_ack_error,
+    input logic i_install_valid,
+    input line_addr_t i_install_line,
     input line_addr_t i_snoop_line,
     input dc_set_t i_snoop_set,
     input logic i_snoop_taken,
@@ -41,7 +43,6 @@ module gl_mshr_wbb_env
   paddr_t err_addr;
   logic snoop_hit;
   logic snoop_pending;
-  logic snoop_answered;
   line_data_t snoop_data;
 
   gl_formal_reset u_reset (
@@ -78,11 +79,12 @@ module gl_mshr_wbb_env
       .o_freed(freed),
       .o_err_valid(err_valid),
       .o_err_addr(err_addr),
+      .i_install_valid(i_install_valid),
+      .i_install_line(i_install_line),
       .i_snoop_line(i_snoop_line),
       .i_snoop_set(i_snoop_set),
       .o_snoop_hit(snoop_hit),
       .o_snoop_pending(snoop_pending),
-      .o_snoop_answered(snoop_answered),
       .o_snoop_data(snoop_data),
       .i_snoop_taken(i_snoop_taken)
   );

@@ -427,7 +427,6 @@ module gl_mshr
   dc_set_t snoop_wbb_set;
   logic snoop_wbb_hit;
   logic snoop_wbb_pending;
-  logic snoop_wbb_answered;
   line_data_t snoop_wbb_data;
   logic snoop_wbb_taken;
 
@@ -462,11 +461,12 @@ module gl_mshr
       .o_freed(wbb_freed),
       .o_err_valid(wbb_err_valid),
       .o_err_addr(wbb_err_addr),
+      .i_install_valid(install_valid),
+      .i_install_line({fill_r.tag, fill_r.set[SET_LINE_BITS-1:0]}),
       .i_snoop_line(snoop_wbb_line),
       .i_snoop_set(snoop_wbb_set),
       .o_snoop_hit(snoop_wbb_hit),
       .o_snoop_pending(snoop_wbb_pending),
-      .o_snoop_answered(snoop_wbb_answered),
       .o_snoop_data(snoop_wbb_data),
       .i_snoop_taken(snoop_wbb_taken)
   );
@@ -490,7 +490,6 @@ module gl_mshr
       .o_wbb_set(snoop_wbb_set),
       .i_wbb_hit(snoop_wbb_hit),
       .i_wbb_pending(snoop_wbb_pending),
-      .i_wbb_answered(snoop_wbb_answered),
       .i_wbb_data(snoop_wbb_data),
       .o_wbb_taken(snoop_wbb_taken),
       .o_snp_valid(o_snp_valid),
@@ -953,6 +952,13 @@ module gl_mshr
   ));
   a_read_after_victim_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_taken |-> !wbb_wait_r[read_id]);
+
+  // No victim is taken from a set while its snoop is checked or in the cache, so a line is never
+  // evicted in the cycle the cache takes its snoop, and the cache and a write-back entry never both
+  // answer for one copy
+  a_no_victim_under_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_valid && snoop_busy |-> o_alloc_set != snoop_set);
 
   // No read leaves while a write-back entry of its line waits for its WriteBackAck. An entry whose
   // tag is still to come is checked when the tag arrives, against the reads sent since the entry

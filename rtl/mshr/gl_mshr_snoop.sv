@@ -1,9 +1,9 @@
-// Snoop resolution, one snoop at a time. A snoop whose line sits in the
-// write-back buffer is answered from there with data; any other goes to the
-// cache's write-side lookup, and the answer goes out on the data channel as an
-// acknowledgement or as two data beats. While a snoop is checked or in the cache,
-// no victim is taken from its set, so a line cannot slip from the cache into the
-// write-back buffer behind the lookup.
+// Snoop resolution, one snoop at a time. A snoop whose line sits in a write-back
+// entry that still holds the latest copy is answered from there with data; any
+// other goes to the cache's write-side lookup, and the answer goes out on the
+// data channel as an acknowledgement or as two data beats. While a snoop is
+// checked or in the cache, no victim is taken from its set, so a line cannot
+// slip from the cache into the write-back buffer behind the lookup.
 module gl_mshr_snoop
   import gl_pkg::*;
   import gl_mshr_pkg::*;
@@ -27,7 +27,6 @@ module gl_mshr_snoop
     output dc_set_t o_wbb_set,
     input logic i_wbb_hit,
     input logic i_wbb_pending,
-    input logic i_wbb_answered,
     input line_data_t i_wbb_data,
     output logic o_wbb_taken,
 
@@ -77,7 +76,6 @@ module gl_mshr_snoop
   logic held;
   logic take;
   logic from_wbb;
-  logic from_wbb_hit;
   logic from_cache;
 
   assign held = (i_resv_hold && (i_resv_line == snoop_r.line)) ||
@@ -86,16 +84,13 @@ module gl_mshr_snoop
   assign take = i_snp_msg_valid && o_snp_msg_ready;
   assign o_wbb_line = snoop_r.line;
   assign o_wbb_set = o_busy_set;
-  // An entry whose data a snoop already took holds no copy any more, so a later
-  // snoop goes to the cache, which may hold the line again under a new grant.
-  assign from_wbb = (state_r == SNOOP_CHECK) && !held && i_wbb_hit && !i_wbb_answered;
+  assign from_wbb = (state_r == SNOOP_CHECK) && !held && i_wbb_hit;
   assign o_wbb_taken = from_wbb;
-  assign from_wbb_hit = i_wbb_hit && !i_wbb_answered;
 
   // The write-back check and the cache request are made in the same cycle. A
   // write-back entry of this set that still waits for its tag could be this
   // line, so the snoop waits for it.
-  assign o_snp_valid = ((state_r == SNOOP_CHECK) && !held && !from_wbb_hit && !i_wbb_pending) ||
+  assign o_snp_valid = ((state_r == SNOOP_CHECK) && !held && !i_wbb_hit && !i_wbb_pending) ||
       (state_r == SNOOP_LOOKUP);
   assign o_snp_op = snoop_r.op;
   assign o_snp_line = snoop_r.line;
@@ -188,7 +183,7 @@ module gl_mshr_snoop
 `ifndef SYNTHESIS
   a_lookup_clear_of_wbb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_snp_valid |-> !from_wbb_hit && !i_wbb_pending);
+    o_snp_valid |-> !i_wbb_hit && !i_wbb_pending);
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_snp_rsp_valid |-> state_r == SNOOP_WAIT);

@@ -2,7 +2,8 @@
 // and the line with its tag arrives from the cache a few cycles later. Until
 // then only the set is known, so misses and snoops to that set wait. The entry
 // sends its WriteBack request and two data beats once the line is in, and the
-// WriteBackAck frees it. A snoop that finds the line here is answered from it.
+// WriteBackAck frees it. A snoop that finds the line here is answered from it,
+// unless the entry already answered one or its line has been filled again.
 module gl_mshr_wbb
   import gl_pkg::*;
   import gl_mshr_pkg::*;
@@ -48,12 +49,15 @@ module gl_mshr_wbb
     output logic o_err_valid,
     output paddr_t o_err_addr,
 
+    // Lines installed by fills
+    input logic i_install_valid,
+    input line_addr_t i_install_line,
+
     // Snoop check
     input line_addr_t i_snoop_line,
     input dc_set_t i_snoop_set,
     output logic o_snoop_hit,
     output logic o_snoop_pending,
-    output logic o_snoop_answered,
     output line_data_t o_snoop_data,
     input logic i_snoop_taken
 );
@@ -63,7 +67,7 @@ module gl_mshr_wbb
   logic [WBB_NUM-1:0] req_sent_r;
   logic [WBB_NUM-1:0] beat0_sent_r;
   logic [WBB_NUM-1:0] beat1_sent_r;
-  logic [WBB_NUM-1:0] snooped_r;
+  logic [WBB_NUM-1:0] answered_r;
   dc_set_t set_r[ENTRIES];
   dc_tag_t tag_r[ENTRIES];
   line_data_t data_r[ENTRIES];
@@ -126,22 +130,25 @@ module gl_mshr_wbb
   assign o_err_valid = o_freed && i_ack_error;
   assign o_err_addr = line_base(line[i_ack_id]);
 
-  // An entry still waiting for its tag holds snoops to its set. Once a snoop
-  // has taken the entry's data, the L2 holds the latest copy and a later snoop
-  // of the line looks in the cache instead.
+  // An entry still waiting for its tag holds snoops to its set. An entry stops
+  // answering snoops once a snoop has taken its data or a fill has installed its
+  // line again, under any colour. The L2 or the cache then holds a newer copy,
+  // and the line can even be evicted into a second entry before the first one's
+  // WriteBackAck, so later snoops of the line go to the cache or to that entry.
+  logic [WBB_NUM-1:0] line_match;
   logic [WBB_NUM-1:0] snoop_match;
   logic [WBB_NUM-1:0] snoop_set_match;
 
   always_comb begin
     for (int j = 0; j < WBB_NUM; j++) begin
-      snoop_match[j] = valid_r[j] && data_valid_r[j] && (line[j] == i_snoop_line);
+      line_match[j] = valid_r[j] && data_valid_r[j] && (line[j] == i_snoop_line);
+      snoop_match[j] = line_match[j] && !answered_r[j];
       snoop_set_match[j] = valid_r[j] && !data_valid_r[j] && (set[j] == i_snoop_set);
     end
   end
 
   assign o_snoop_hit = (snoop_match != '0);
   assign o_snoop_pending = (snoop_set_match != '0);
-  assign o_snoop_answered = ((snoop_match & snooped_r) != '0);
   assign o_snoop_data = data_r[held_id(wbb_first(snoop_match))];
 
   // Entry state. An entry from ENTRIES up holds no flops and reads as free.
@@ -152,12 +159,15 @@ module gl_mshr_wbb
       logic req_here;
       logic beat_here;
       logic freed_here;
+      logic install_here;
 
-      assign new_here   = i_new.valid && (i_new.id == wbb_id_t'(j));
-      assign data_here  = i_victim_data_valid && (i_victim_data_wbb_id == wbb_id_t'(j));
-      assign req_here   = o_req_valid && i_req_taken && (o_req_id == wbb_id_t'(j));
-      assign beat_here  = o_beat_valid && i_beat_taken && (o_beat_id == wbb_id_t'(j));
+      assign new_here = i_new.valid && (i_new.id == wbb_id_t'(j));
+      assign data_here = i_victim_data_valid && (i_victim_data_wbb_id == wbb_id_t'(j));
+      assign req_here = o_req_valid && i_req_taken && (o_req_id == wbb_id_t'(j));
+      assign beat_here = o_beat_valid && i_beat_taken && (o_beat_id == wbb_id_t'(j));
       assign freed_here = o_freed && (i_ack_id == wbb_id_t'(j));
+      assign install_here = i_install_valid && valid_r[j] && data_valid_r[j] &&
+          (line[j] == i_install_line);
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
@@ -166,10 +176,10 @@ module gl_mshr_wbb
           req_sent_r[j] <= 1'b0;
           beat0_sent_r[j] <= 1'b0;
           beat1_sent_r[j] <= 1'b0;
-          snooped_r[j] <= 1'b0;
+          answered_r[j] <= 1'b0;
         end else begin
-          if (i_snoop_taken && snoop_match[j]) begin
-            snooped_r[j] <= 1'b1;
+          if ((i_snoop_taken && snoop_match[j]) || install_here) begin
+            answered_r[j] <= 1'b1;
           end
           if (new_here) begin
             valid_r[j] <= 1'b1;
@@ -177,7 +187,7 @@ module gl_mshr_wbb
             req_sent_r[j] <= 1'b0;
             beat0_sent_r[j] <= 1'b0;
             beat1_sent_r[j] <= 1'b0;
-            snooped_r[j] <= 1'b0;
+            answered_r[j] <= 1'b0;
           end
           if (data_here) begin
             data_valid_r[j] <= 1'b1;
@@ -203,7 +213,7 @@ module gl_mshr_wbb
       assign req_sent_r[j] = 1'b0;
       assign beat0_sent_r[j] = 1'b0;
       assign beat1_sent_r[j] = 1'b0;
-      assign snooped_r[j] = 1'b0;
+      assign answered_r[j] = 1'b0;
     end
   end
 
@@ -328,13 +338,74 @@ module gl_mshr_wbb
   a_snoop_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(snoop_match));
 
+  // Entries that still answer snoops hold distinct lines. Answered entries may share a line with
+  // a newer entry.
   for (genvar j = 0; j < WBB_NUM; j++) begin : g_entry_checks
     for (genvar i = j + 1; i < WBB_NUM; i++) begin : g_pair
       a_unique_line :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(valid_r[j] && valid_r[i] && data_valid_r[j] && data_valid_r[i] && (line[j] == line[i])));
+        !(valid_r[j] && valid_r[i] && data_valid_r[j] && data_valid_r[i] && !answered_r[j] &&
+          !answered_r[i] && (line[j] == line[i])));
     end
   end
+
+  // No snoop is answered from an entry whose line a fill has installed since the entry was made,
+  // including a fill in the snoop's own cycle. An install that meets an entry still waiting for
+  // its tag is kept, and the tag must not name that line.
+  logic [WBB_NUM-1:0] check_refilled_r;
+  logic [WBB_NUM-1:0] check_early_r;
+  line_addr_t check_early_line_r[WBB_NUM];
+  logic [WBB_NUM-1:0] check_refilled;
+  logic [WBB_NUM-1:0] check_early_match;
+  logic [WBB_NUM-1:0] check_tag_refilled;
+  line_addr_t check_tag_line;
+
+  assign check_tag_line = {i_victim_data_tag, set[i_victim_data_wbb_id][SET_LINE_BITS-1:0]};
+
+  always_comb begin
+    for (int j = 0; j < WBB_NUM; j++) begin
+      check_refilled[j] = check_refilled_r[j] ||
+          (i_install_valid && data_valid_r[j] && (line[j] == i_install_line));
+      check_early_match[j] = i_install_valid && !data_valid_r[j] &&
+          (i_install_line[SET_LINE_BITS-1:0] == set[j][SET_LINE_BITS-1:0]);
+      check_tag_refilled[j] = i_victim_data_valid && (i_victim_data_wbb_id == wbb_id_t'(j)) &&
+          ((check_early_r[j] && (check_early_line_r[j] == check_tag_line)) ||
+           (i_install_valid && (i_install_line == check_tag_line)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_refilled_r <= '0;
+      check_early_r <= '0;
+    end else begin
+      for (int j = 0; j < WBB_NUM; j++) begin
+        if (i_new.valid && (i_new.id == wbb_id_t'(j))) begin
+          check_refilled_r[j] <= 1'b0;
+          check_early_r[j] <= 1'b0;
+        end else if (valid_r[j]) begin
+          check_refilled_r[j] <= check_refilled[j];
+          if (check_early_match[j]) begin
+            check_early_r[j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < WBB_NUM; j++) begin
+      if (check_early_match[j]) begin
+        check_early_line_r[j] <= i_install_line;
+      end
+    end
+  end
+
+  a_answer_not_refilled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_snoop_taken |-> (snoop_match & check_refilled) == '0);
+  a_no_fill_before_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_tag_refilled == '0);
 
   a_track_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) track_held);

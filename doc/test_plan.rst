@@ -1033,10 +1033,16 @@ Cache and MSHRs
 
        No property. Assertions ``a_read_clear_of_wbb`` and ``a_read_clear_of_new_wbb`` in gl_mshr.
    * - A second snoop of a line whose write-back entry already answered one, after the line was granted
-       again
-     - Not covered: no test reaches it yet.
+       again. A dirty line under colour 1 is evicted at 25 offsets, one cycle apart, around the L2's colour
+       snoop for a colour-2 ReadShared, then granted under colour 2, stored to and evicted into a second
+       entry while the first still waits for its WriteBackAck, and another hart's write snoops it. The
+       bench's L2 fails a snoop answered without data while its copy is stale, and the sweep must answer
+       at least one colour snoop from the write-back buffer
+     - ``wbb_snoop_after_regrant``
 
-       Property ``c_snoop_wbb_answered_before``.
+       Property ``c_snoop_wbb_answered_before``. Assertions ``a_answer_not_refilled``,
+       ``a_no_fill_before_tag`` and ``a_unique_line`` in gl_mshr_wbb, ``a_no_victim_under_snoop`` in
+       gl_mshr.
    * - A victim held back because its way was filled in the last 16 cycles
      - Not covered by a counter. No directed test yet.
 

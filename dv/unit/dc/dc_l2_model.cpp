@@ -278,7 +278,10 @@ void L2Model::pop_request() {
       w.popped = true;
       Dir &d = dir(line);
       bool owner = d.l1 == ST_E && d.colour == w.colour;
-      if (d.future_drop) {
+      if (d.colour_drop[w.colour & 3]) {
+        d.colour_drop[w.colour & 3]--;
+        w.drop = true;
+      } else if (d.future_drop) {
         d.future_drop--;
         w.drop = true;
       } else if (!w.drop && !owner) {
@@ -408,17 +411,24 @@ void L2Model::finish_snoop(unsigned id) {
       for (unsigned b = 0; b < 8; b++) m[dw * 8 + b] = uint8_t(s.data[dw] >> (8 * b));
     stats_.snoop_data++;
     if (st == ST_I) {
+      // While the directory shows the L1 as owner, the answer came from the entry of that grant's
+      // copy, whose WriteBack has not been taken. Entries of the line under other colours are
+      // older copies, already answered or filled over.
+      bool owned = d.l1 == ST_E;
       bool found = false;
       for (auto &w : wb_)
         if (w.busy && w.line == s.line) {
-          found = true;
+          if (!owned || w.colour == d.colour) found = true;
           if (!w.complete) w.drop = true;
         }
       // The LSU keeps the entry until the WriteBackAck reaches it, so a snoop sent around the
       // ack can still be answered from it; only a WriteBack not yet seen needs dropping
       auto ack = last_wb_ack_.find(s.line);
       bool acked = ack != last_wb_ack_.end() && ack->second + 40 >= rec.sent;
-      if (!found && !acked) d.future_drop++;
+      if (!found && owned)
+        d.colour_drop[d.colour & 3]++;
+      else if (!found && !acked)
+        d.future_drop++;
     } else if (st != ST_M) {
       fail(what + ": data with state " + state_name(st));
     }

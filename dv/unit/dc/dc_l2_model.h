@@ -123,6 +123,7 @@ class L2Model {
   void bare_grant_once(uint64_t line) { bare_grant_once_.insert(line); }
   int force_snoop(uint64_t line, uint8_t op, int write_dw = -1, uint64_t value = 0);
   const SnoopRecord &snoop_record(int token) const { return snoop_log_[token]; }
+  int snoop_tokens() const { return int(snoop_log_.size()); }
   bool wb_seen(uint64_t line) const { return wb_lines_seen_.count(line) != 0; }
   bool upgrade_waiting(uint64_t line) const;
   // Error responses sent to MSHR id since a cycle
@@ -161,6 +162,7 @@ class L2Model {
     bool wb_ack_hold = false;
     unsigned wb_pending = 0;
     unsigned future_drop = 0;
+    unsigned colour_drop[4] = {};   // WriteBacks still to come from entries that answered a snoop
   };
   enum class OpKind { L1_REQ, AGENT };
   struct LineOp {

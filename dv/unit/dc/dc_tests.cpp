@@ -1562,6 +1562,132 @@ bool test_random_alias(Ctx &c) {
   return ok;
 }
 
+// A dirty line under colour 1 is evicted around the cycle that the L2's colour snoop for a
+// colour-2 ReadShared of it arrives, at every offset of a sweep. The colour-2 copy is then granted,
+// stored to and evicted again while the first write-back entry still waits for its WriteBackAck,
+// and another hart's write snoops the line. Only the second entry holds the store, so it must
+// answer that snoop, and the L2 must end with both writes.
+bool test_wbb_snoop_after_regrant(Ctx &c) {
+  BenchConfig cfg;
+  cfg.seed = c.seed;
+  cfg.l2.req_credits = 1;
+  Bench b(cfg, c.argc, c.argv);
+  b.alias_mode = true;
+  auto under = [](uint64_t pa, unsigned colour) {
+    return (pa & ~uint64_t{0x3000}) | (uint64_t(colour) << 12);
+  };
+  const unsigned colour2 = 2;
+  unsigned from_entry = 0;
+  for (int offset = -12; offset <= 12; offset++) {
+    unsigned low = unsigned(offset + 12) * 3 % 64;
+    unsigned set1 = 0x40 | low, set2 = 0x80 | low;
+    uint64_t pa = pa_of(set1, 1);
+    uint64_t line = line_of(pa);
+    std::string at = "offset " + std::to_string(offset) + ": ";
+
+    // L dirty under colour 1 with the other ways full, and three other lines in its colour-2 set
+    b.store(pa + 8, 3, 0x1111000000000000ull + unsigned(offset + 12));
+    if (!b.run_until([&] { return b.sb_empty(); }, 3000, at + "store through colour 1")) return false;
+    if (!preload(b, {pa_of(set1, 2), pa_of(set1, 3), pa_of(set1, 4), pa_of(set2, 2), pa_of(set2, 3),
+                     pa_of(set2, 4)}))
+      return false;
+    b.run(40);
+
+    // The colour-2 read reaches the L2, which holds it and keeps the only request credit, so the
+    // WriteBack of the colour-1 copy cannot overtake the colour snoop
+    b.l2().hold_wb_ack(line, true);
+    b.l2().hold_line(line, true);
+    b.l2().hold_req_credits(true);
+    unsigned reads = b.l2().count(line, REQ_RS);
+    unsigned la = b.load_alias(under(pa, colour2) + 16, pa + 16, 0);
+    b.issue_now(0, la);
+    if (!b.run_until([&] { return b.l2().count(line, REQ_RS) == reads + 1; }, 200,
+                     at + "colour-2 read"))
+      return false;
+    b.run(5);
+
+    // The L2 starts the read and sends the colour snoop, and a miss in the colour-1 set evicts L
+    int tokens = b.l2().snoop_tokens();
+    unsigned le;
+    uint64_t released;
+    if (offset < 0) {
+      le = issue(b, 1, pa_of(set1, 5));
+      b.run(uint64_t(-offset));
+      released = b.cycle();
+      b.l2().hold_line(line, false);
+    } else {
+      released = b.cycle();
+      b.l2().hold_line(line, false);
+      b.run(uint64_t(offset));
+      le = issue(b, 1, pa_of(set1, 5));
+    }
+    if (!wait_load(b, la, 2000)) return false;
+    int colour_snoop = -1;
+    for (int t = tokens; t < b.l2().snoop_tokens(); t++)
+      if (b.l2().snoop_record(t).line == line) colour_snoop = t;
+    if (!check(b, colour_snoop >= 0, at + "colour snoop of line " + hex(line))) return false;
+    const SnoopRecord &first = b.l2().snoop_record(colour_snoop);
+    bool entry = first.with_data && first.state == ST_I;
+    from_entry += entry;
+    printf("  offset %3d: colour snoop sent %lld cycles after the release, evicting load at LS0 %+lld, "
+           "answered %s\n",
+           offset, (long long)(first.sent - released),
+           b.ld(le).history.empty() ? 0ll : (long long)(b.ld(le).history[0].ls0 - first.sent),
+           entry ? "from the write-back buffer" : "from the cache");
+
+    // GrantAck and the colour-1 WriteBack go out, and a store through colour 2 makes L dirty again
+    b.l2().hold_req_credits(false);
+    if (!wait_load(b, le, 2000)) return false;
+    b.store(pa + 40, 3, 0x2222000000000000ull + unsigned(offset + 12), int(colour2));
+    if (!b.run_until([&] { return b.sb_empty(); }, 3000, at + "store through colour 2")) return false;
+
+    // An unrelated read takes the only credit, and misses in the colour-2 set evict L again, so its
+    // second WriteBack waits in the write-back buffer
+    b.l2().hold_req_credits(true);
+    uint64_t unrelated = pa_of(0xc0 | low, 9);
+    unsigned lu = issue(b, 0, unrelated);
+    if (!b.run_until([&] { return b.l2().count(line_of(unrelated), REQ_RS) == 1; }, 200,
+                     at + "unrelated read"))
+      return false;
+    size_t left0 = b.line_left_log.size();
+    bool left = false;
+    std::vector<unsigned> fillers;
+    for (unsigned tag = 5; tag < 10 && !left; tag++) {
+      fillers.push_back(b.load(pa_of(set2, tag)));
+      b.run(30);
+      for (size_t i = left0; i < b.line_left_log.size(); i++)
+        if (b.line_left_log[i].first == line) left = true;
+    }
+    if (!check(b, left, at + "line " + hex(line) + " evicted from its colour-2 set")) return false;
+    b.run(10);
+
+    // Another hart's write. The L2 model fails the snoop if its answer leaves the store behind.
+    int token = b.l2().force_snoop(line, SNP_INVALID, 3, 0x3333000000000000ull + unsigned(offset + 12));
+    if (!b.run_until([&] { return b.l2().snoop_record(token).done; }, 500, at + "other hart's write"))
+      return false;
+    const SnoopRecord &rec = b.l2().snoop_record(token);
+    check(b, rec.with_data && rec.state == ST_I,
+          at + "snoop of the colour-2 copy answered from the write-back buffer, got state " +
+              std::to_string(rec.state) + (rec.with_data ? " with data" : " without data"));
+    if (b.failed()) return false;
+
+    b.l2().hold_req_credits(false);
+    b.l2().hold_wb_ack(line, false);
+    if (!wait_load(b, lu, 2000)) return false;
+    for (unsigned id : fillers)
+      if (!wait_load(b, id, 2000)) return false;
+    unsigned lb = b.load_alias(under(pa, colour2) + 40, pa + 40, 1);
+    b.issue_now(1, lb);
+    if (!wait_load(b, lb)) return false;
+    unsigned lc = b.load_alias(under(pa, colour2) + 24, pa + 24, 0);
+    b.issue_now(0, lc);
+    if (!wait_load(b, lc)) return false;
+  }
+  printf("  %u of 25 colour snoops answered from the write-back buffer\n", from_entry);
+  check(b, from_entry > 0, "some colour snoop met the colour-1 copy in the write-back buffer");
+  return b.final_check();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1603,6 +1729,7 @@ int main(int argc, char **argv) {
       {"reset_fresh_victim", test_reset_fresh_victim},
       {"alias_read_waits_wb_ack", test_alias_read_waits_wb_ack},
       {"random_alias", test_random_alias},
+      {"wbb_snoop_after_regrant", test_wbb_snoop_after_regrant},
   };
   std::string name;
   uint64_t seed = 1;

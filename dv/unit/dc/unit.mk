@@ -74,6 +74,7 @@ DCU_TESTS := \
   random_alias:1 \
   random_alias:2 \
   random_alias:3 \
+  wbb_snoop_after_regrant:1 \
   bw_stream_miss:1 \
   bw_unit_stride:1
 

@@ -5,7 +5,9 @@
 // The ownership request is registered the same way, so it is decided in its
 // second cycle on the port. Every request of the cycle is compared by line with
 // the others and with the previous cycle's allocation, so misses to one line
-// always share one MSHR.
+// always share one MSHR. An ownership request that had to wait claims its line,
+// and load and prefetch misses get no new MSHR for that line until the claim
+// drops.
 module gl_mshr_alloc
   import gl_pkg::*;
   import gl_mshr_pkg::*;
@@ -32,6 +34,8 @@ module gl_mshr_alloc
     output logic o_own_ready,
     output mshr_id_t o_own_mshr_id,
     output logic o_own_waits,
+    output logic o_own_claimed,
+    input logic i_own_claim_live,
     input logic i_own_next_valid,
     input line_addr_t i_own_next_line,
     input colour_t i_own_next_colour,
@@ -86,7 +90,10 @@ module gl_mshr_alloc
 
     // Completion owed to a stale ownership request
     output logic o_stale_done_valid,
-    input  logic i_stale_done_taken
+    input  logic i_stale_done_taken,
+
+    // Wake for the misses that a dropped claim refused
+    output logic o_claim_wake
 );
 
   // LS2 to LS3
@@ -120,6 +127,22 @@ module gl_mshr_alloc
         wbb_nxt[p][j] = i_wbb_valid[j] && i_wbb_known[j] && (i_wbb_line[j] == ls3_line_r[p]);
         wbb_maybe_nxt[p][j] = i_wbb_valid[j] && !i_wbb_known[j] && (i_wbb_set[j] == ls3_set[p]);
       end
+    end
+  end
+
+  // Ownership claim. The LS3 line is compared with the claimed line and with
+  // the request being decided, which may claim its line in this cycle.
+  logic claim_valid_r;
+  line_addr_t claim_line_r;
+  line_addr_t req_line_r;
+  logic [LD_PIPES-1:0] ls3_claim_eq;
+  logic [LD_PIPES-1:0] ls3_req_eq;
+  logic [LD_PIPES-1:0] claim_match_r;
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ls3_claim_eq[p] = (ls3_line_r[p] == claim_line_r);
+      ls3_req_eq[p]   = (ls3_line_r[p] == req_line_r);
     end
   end
 
@@ -162,6 +185,7 @@ module gl_mshr_alloc
     end
     pipes_line_eq_r   <= (ls3_line_r[0] == ls3_line_r[1]);
     pipes_colour_eq_r <= (ls3_colour_r[0] == ls3_colour_r[1]);
+    claim_match_r     <= o_own_claimed ? ls3_req_eq : ls3_claim_eq;
   end
 
   // Previous cycle's allocation
@@ -240,6 +264,7 @@ module gl_mshr_alloc
   logic [LD_PIPES-1:0] other_done;
   logic [LD_PIPES-1:0] in_wbb;
   logic [LD_PIPES-1:0] wbb_maybe;
+  logic [LD_PIPES-1:0] claimed;
   logic [LD_PIPES-1:0] need_alloc;
   logic [LD_PIPES-1:0] blocked;
   logic [LD_PIPES-1:0] prefetch;
@@ -264,8 +289,9 @@ module gl_mshr_alloc
       in_wbb[p] = ((wbb_r[p] & i_wbb_valid) != '0);
       wbb_maybe[p] = ((wbb_maybe_r[p] & i_wbb_valid) != '0) ||
           (prev_writeback_r && (prev_set_r == ls4_set[p]));
+      claimed[p] = claim_valid_r && claim_match_r[p];
       need_alloc[p] = (target[p] == '0) && !same_gone[p] && (busy_target[p] == '0) &&
-          !other_done[p] && !in_wbb[p] && !wbb_maybe[p];
+          !other_done[p] && !in_wbb[p] && !wbb_maybe[p] && !claimed[p];
       blocked[p] = (prev_valid_r && (prev_set_r == ls4_set[p])) ||
           (i_snoop_busy && (i_snoop_set == ls4_set[p]));
       prefetch[p] = ls4_prefetch_r[p];
@@ -341,7 +367,6 @@ module gl_mshr_alloc
   assign own_source = own_keep ? 1'(OWN_PORT) : 1'(OWN_NEXT);
 
   logic req_valid_r;
-  line_addr_t req_line_r;
   colour_t req_colour_r;
   logic req_upgrade_r;
   dc_way_t req_way_r;
@@ -608,6 +633,8 @@ module gl_mshr_alloc
         end else if (joins[p]) begin
           o_miss_rsp[p].result = joins_colour[p] ? MISS_MERGE : MISS_LINE_BUSY;
           new_merge[p] = joins_colour[p];
+        end else if (claimed[p]) begin
+          o_miss_rsp[p].result = MISS_FULL;
         end else if (win[p]) begin
           o_miss_rsp[p].result = alloc_fire ? MISS_ALLOC : wait_result;
         end else if (blocked[p] || alloc_fire) begin
@@ -620,6 +647,33 @@ module gl_mshr_alloc
   end
 
   assign o_miss_rsp_valid = ls4_valid_r;
+
+  // Ownership claim. A request that is told to wait on another MSHR of its line,
+  // or is stale, claims the line unless another live claim stands, and every
+  // later answer to the claimed line keeps the claim. It drops in the cycle in
+  // which the store buffer or the head engine reports that no claimant is left,
+  // and the misses it refused are woken in the next cycle.
+  logic claim_held;
+
+  assign claim_held = claim_valid_r && i_own_claim_live;
+  assign o_own_claimed = o_own_ready &&
+      (claim_held ? (claim_line_r == req_line_r) : (own_wait || own_stale_accept));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_valid_r <= 1'b0;
+      o_claim_wake  <= 1'b0;
+    end else begin
+      claim_valid_r <= claim_held || o_own_claimed;
+      o_claim_wake  <= claim_valid_r && !claim_held;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_own_claimed) begin
+      claim_line_r <= req_line_r;
+    end
+  end
 
   // Ownership handshake
   assign o_own_ready = own_wait || own_stale_accept || (win_own && alloc_fire);
@@ -820,7 +874,9 @@ module gl_mshr_alloc
             ((held_colour && (o_merge[p] == (MSHR_NUM'(1) << id))) ||
              (is_new_colour && (o_merge[p] == '0)));
         MISS_LINE_BUSY: outcome_named[p] = !prefetch[p] && (held || is_new) && (o_merge[p] == '0);
-        MISS_FULL: outcome_named[p] = prefetch[p] || (i_busy_count != '0) || (i_wbb_valid != '0);
+        MISS_FULL:
+        outcome_named[p] = prefetch[p] || (i_busy_count != '0) || (i_wbb_valid != '0) ||
+            claim_valid_r;
         MISS_RETRY: outcome_named[p] = !prefetch[p];
         default: outcome_named[p] = 1'b0;
       endcase
@@ -952,6 +1008,23 @@ module gl_mshr_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_spaced);
   a_victim_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) victim_checked);
+
+  // A claimed line gets no new MSHR but its claimant's, and a claim without a
+  // live claimant drops in the next cycle and wakes the misses it refused
+  a_claim_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_new.valid && !o_new.own && claim_valid_r |-> o_new.line != claim_line_r);
+  a_claim_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim_valid_r && !i_own_claim_live && !o_own_claimed |=> !claim_valid_r && o_claim_wake);
+  a_claim_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim_held && o_own_ready && (req_line_r == claim_line_r) |-> o_own_claimed);
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_claim_checks
+    a_claim_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ls4_valid_r[p] && claim_valid_r |-> claim_match_r[p] == (ls4_line_r[p] == claim_line_r));
+  end
 `endif
 `endif
 

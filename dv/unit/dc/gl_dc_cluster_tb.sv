@@ -386,6 +386,7 @@ module gl_dc_cluster_tb
       .i_own_error_taken(1'b0),
       .o_own_ready(o_own_ready),
       .o_own_mshr_id(o_own_mshr_id),
+      .i_own_claim_live(1'b0),
       .i_own_next_valid(i_own_next_valid),
       .i_own_next_line(i_own_next_line),
       .i_own_next_colour(i_own_next_colour),

@@ -412,6 +412,7 @@ module gl_vp_unit_tb;
       .i_own_held(1'b0),
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
+      .i_own_claim_live(1'b0),
       .i_own_next_valid(1'b0),
       .i_own_next_line('0),
       .i_own_next_colour('0),

@@ -31,6 +31,8 @@ module gl_mshr
     output logic o_own_ready,
     output mshr_id_t o_own_mshr_id,
     output logic o_own_waits,
+    output logic o_own_claimed,
+    input logic i_own_claim_live,
     input logic i_own_next_valid,
     input line_addr_t i_own_next_line,
     input colour_t i_own_next_colour,
@@ -201,6 +203,7 @@ module gl_mshr
   wbb_new_t wbb_new;
   logic [MSHR_NUM-1:0] merge[LD_PIPES];
   logic own_waits;
+  logic claim_wake;
 
   gl_mshr_alloc #(
       .MSHRS(MSHRS),
@@ -221,6 +224,8 @@ module gl_mshr
       .o_own_ready(o_own_ready),
       .o_own_mshr_id(o_own_mshr_id),
       .o_own_waits(own_waits),
+      .o_own_claimed(o_own_claimed),
+      .i_own_claim_live(i_own_claim_live),
       .i_own_next_valid(i_own_next_valid),
       .i_own_next_line(i_own_next_line),
       .i_own_next_colour(i_own_next_colour),
@@ -261,7 +266,8 @@ module gl_mshr
       .o_wbb_new(wbb_new),
       .o_merge(merge),
       .o_stale_done_valid(stale_done_valid),
-      .i_stale_done_taken(stale_done_taken)
+      .i_stale_done_taken(stale_done_taken),
+      .o_claim_wake(claim_wake)
   );
 
   // Fill errors that are not the ownership request's own
@@ -805,7 +811,7 @@ module gl_mshr
   logic wbb_wake_r;
 
   assign protocol_err_nxt = rsp_unexpected || (snoop_in_grant != '0);
-  assign o_miss_wake = last_take || wbb_wake_r;
+  assign o_miss_wake = last_take || wbb_wake_r || claim_wake;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -63,6 +63,8 @@ module gl_sbuf
     input logic i_own_ready,
     input mshr_id_t i_own_mshr_id,
     input logic i_own_waits,
+    input logic i_own_claimed,
+    output logic o_own_claim_live,
     output logic o_own_next_valid,
     output line_addr_t o_own_next_line,
     output colour_t o_own_next_colour,
@@ -158,6 +160,7 @@ module gl_sbuf
   dc_way_t way_r[SBUF_LINES];
   mshr_id_t mshr_r[SBUF_LINES];
   logic [SBUF_LINES-1:0] waits_r;
+  sbuf_vec_t claim_r;
   sbuf_vec_t older_r[SBUF_LINES];
   logic [AGE_WIDTH-1:0] age_r[SBUF_LINES];
   logic ready_r;
@@ -416,6 +419,10 @@ module gl_sbuf
   assign o_own_way = own_present ? way_r[own_line_r] : head_own_way;
   assign o_own_atomic = head_own_valid && !own_present;
 
+  logic head_claim_live;
+
+  assign o_own_claim_live = (claim_r != '0) || head_claim_live;
+
   // The MSHRs decide a request from a copy they registered in the previous
   // cycle: the request on the port if it was not taken, else the line the pick
   // shows next. We tell them when the port shows that copy. The pick and the
@@ -478,6 +485,7 @@ module gl_sbuf
   sbuf_vec_t upgrade_nxt;
   sbuf_vec_t stale_nxt;
   sbuf_vec_t valid_nxt;
+  sbuf_vec_t claim_nxt;
   /* verilator lint_on UNUSEDSIGNAL */
   sbuf_vec_t discard;
   sbuf_vec_t written_onehot;
@@ -550,6 +558,15 @@ module gl_sbuf
       if (alloc_onehot[line]) begin
         state_nxt[line] = DRAIN_IDLE;
       end
+
+      // A claim on the line lasts until the line is freed
+      claim_nxt[line] = claim_r[line];
+      if (own_accept && (own_line_r == SBUF_ID_WIDTH'(line))) begin
+        claim_nxt[line] = i_own_claimed;
+      end
+      if (!valid_nxt[line] || alloc_onehot[line]) begin
+        claim_nxt[line] = 1'b0;
+      end
     end
   end
 
@@ -609,6 +626,7 @@ module gl_sbuf
           upgrade_r[line] <= 1'b0;
           stale_r[line] <= 1'b0;
           refused_r[line] <= 1'b0;
+          claim_r[line] <= 1'b0;
           state_r[line] <= DRAIN_IDLE;
           mask_r[line] <= '0;
           older_r[line] <= '0;
@@ -618,6 +636,7 @@ module gl_sbuf
           upgrade_r[line] <= upgrade_nxt[line];
           stale_r[line] <= stale_nxt[line];
           refused_r[line] <= refused_nxt[line];
+          claim_r[line] <= claim_nxt[line];
           state_r[line] <= state_nxt[line];
           mask_r[line] <= mask_nxt[line];
           older_r[line] <= older_nxt[line];
@@ -649,6 +668,7 @@ module gl_sbuf
       assign upgrade_r[line] = 1'b0;
       assign stale_r[line] = 1'b0;
       assign refused_r[line] = 1'b0;
+      assign claim_r[line] = 1'b0;
       assign state_r[line] = DRAIN_IDLE;
       assign mask_r[line] = '0;
       assign older_r[line] = '0;
@@ -884,6 +904,8 @@ module gl_sbuf
       .i_own_ready(i_own_ready && !own_present),
       .i_own_mshr_id(i_own_mshr_id),
       .i_own_waits(i_own_waits),
+      .i_own_claimed(i_own_claimed),
+      .o_own_claim_live(head_claim_live),
       .i_fill_done(i_fill_done),
       .o_own_error_taken(o_own_error_taken),
       .o_bank_valid(head_bank_valid),
@@ -1014,6 +1036,29 @@ module gl_sbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) own_present |-> o_own_held);
   a_head_pin_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pin_valid |-> valid_r == '0);
+
+  // One claimant at a time, and a claimed line stays valid
+  a_claim_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({claim_r, head_claim_live}));
+  a_claim_valid_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (claim_r & ~valid_r) == '0);
+
+  // A claimed line gets ownership within the cover bound, which a test with
+  // loads under other colours should reach
+  localparam int CLAIM_COVER_CYCLES = 256;
+
+  sbuf_vec_t claim_owned;
+
+  always_comb begin
+    for (int line = 0; line < SBUF_LINES; line++) begin
+      claim_owned[line] = claim_r[line] && (state_r[line] == DRAIN_READY);
+    end
+  end
+
+  c_claim_owned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      claim_r != '0
+  ) ##[1:CLAIM_COVER_CYCLES] (claim_owned != '0));
   for (genvar line = 0; line < SBUF_LINES; line++) begin : g_line_checks
     // Bytes disappear only when written under E or M or discarded on an error
     a_clear_only_written :

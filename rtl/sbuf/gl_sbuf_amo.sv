@@ -40,6 +40,8 @@ module gl_sbuf_amo
     input logic i_own_ready,
     input mshr_id_t i_own_mshr_id,
     input logic i_own_waits,
+    input logic i_own_claimed,
+    output logic o_own_claim_live,
     input fill_done_t i_fill_done,
     output logic o_own_error_taken,
 
@@ -502,6 +504,26 @@ module gl_sbuf_amo
 
   assign o_own_error_taken = own_error_taken_r;
 
+  // Ownership claim, kept from the answer that gives it until the access
+  // completes or is cancelled
+  logic claim_r;
+  logic claim_keep;
+
+  assign claim_keep = !cancel && (state_nxt inside {HEAD_LOOKUP, HEAD_LOOKUP_WAIT, HEAD_OWN,
+      HEAD_OWN_WAIT, HEAD_START, HEAD_READ, HEAD_RDATA, HEAD_ALU, HEAD_MERGE, HEAD_WRITE});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_r <= 1'b0;
+    end else if ((state_r == HEAD_OWN) && i_own_ready) begin
+      claim_r <= claim_keep && i_own_claimed;
+    end else begin
+      claim_r <= claim_keep && claim_r;
+    end
+  end
+
+  assign o_own_claim_live = claim_r;
+
   always_ff @(posedge i_clk) begin
     if (lookup_done) begin
       way_r <= i_lookup_rsp_way;
@@ -787,6 +809,15 @@ module gl_sbuf_amo
   a_nc_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_nc_rsp_valid |-> nc_write_busy_r || (state_r == HEAD_NC_WAIT));
+
+  // A claim belongs to a cacheable access that has not completed
+  a_claim_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_r |-> (kind_r != KIND_IO) && !cancelled_r && (state_r inside {HEAD_LOOKUP,
+      HEAD_LOOKUP_WAIT, HEAD_OWN, HEAD_OWN_WAIT, HEAD_START, HEAD_READ, HEAD_RDATA, HEAD_ALU,
+      HEAD_MERGE, HEAD_WRITE}));
+  c_claim_started :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) claim_r && (state_r == HEAD_START));
 `endif
 
 endmodule

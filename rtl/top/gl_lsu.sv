@@ -345,6 +345,8 @@ module gl_lsu
   logic own_ready;
   mshr_id_t own_mshr_id;
   logic own_waits;
+  logic own_claimed;
+  logic own_claim_live;
   logic own_held;
   logic own_atomic;
   logic own_error_taken;
@@ -835,6 +837,8 @@ module gl_lsu
       .i_own_ready(own_ready),
       .i_own_mshr_id(own_mshr_id),
       .i_own_waits(own_waits),
+      .i_own_claimed(own_claimed),
+      .o_own_claim_live(own_claim_live),
       .o_own_next_valid(own_next_valid),
       .o_own_next_line(own_next_line),
       .o_own_next_colour(own_next_colour),
@@ -971,6 +975,8 @@ module gl_lsu
       .o_own_ready(own_ready),
       .o_own_mshr_id(own_mshr_id),
       .o_own_waits(own_waits),
+      .o_own_claimed(own_claimed),
+      .i_own_claim_live(own_claim_live),
       .i_own_next_valid(own_next_valid),
       .i_own_next_line(own_next_line),
       .i_own_next_colour(own_next_colour),

@@ -44,6 +44,12 @@ namespace {
 constexpr uint64_t VA_MASK = (uint64_t{1} << 48) - 1;
 constexpr uint64_t DIRECTED_BASE = 0x10'0000;  // directed tests place their data from 1 MiB up
 
+// i_disp_*_atomic kinds, and gl_pkg amo_op_e codes indexed by AmoOp
+constexpr uint8_t ATOMIC_LR = 1;
+constexpr uint8_t ATOMIC_SC = 2;
+constexpr uint8_t ATOMIC_AMO = 3;
+constexpr uint8_t AMO_OP_CODES[] = {0, 0, 1, 2, 3, 4, 5, 6, 7, 8};
+
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%" PRIx64, value);
@@ -755,11 +761,12 @@ class DirectedCore : public Driver {
   uint64_t stores_committed() const override { return stores_committed_; }
 
   std::string summary() const override {
-    char text[200];
+    char text[240];
     std::snprintf(text, sizeof text,
-                  "directed: %" PRIu64 " loads, %" PRIu64 " stores committed, %" PRIu64 " expected exceptions, %" PRIu64
-                  " retries, %" PRIu64 " flushes, %" PRIu64 " flush requests",
-                  loads_committed_, stores_committed_, exceptions_, retries_, flushes_, flush_requests_);
+                  "directed: %" PRIu64 " loads, %" PRIu64 " stores committed (%" PRIu64 " atomics), %" PRIu64
+                  " expected exceptions, %" PRIu64 " retries, %" PRIu64 " flushes, %" PRIu64 " flush requests",
+                  loads_committed_, stores_committed_, atomics_committed_, exceptions_, retries_, flushes_,
+                  flush_requests_);
     return text;
   }
 
@@ -812,7 +819,8 @@ class DirectedCore : public Driver {
         } else {
           if (out.wb_ptag[p] != entry->ptag)
             fail("writeback of rob " + std::to_string(entry->rob) + " carries ptag " + std::to_string(out.wb_ptag[p]));
-          if (!entry->issued) fail("writeback of rob " + std::to_string(entry->rob) + " before its issue");
+          if (!entry->issued && !entry->atomic)
+            fail("writeback of rob " + std::to_string(entry->rob) + " before its issue");
           entry->wb = true;
           entry->value = out.wb_data[p];
         }
@@ -829,8 +837,16 @@ class DirectedCore : public Driver {
     }
     if (out.st_cmpl_valid) {
       Entry *entry = find(out.st_cmpl_rob_id, false);
-      if (!entry) stray("store completion", out.st_cmpl_rob_id);
-      else complete(*entry, out.st_cmpl_exc, out.st_cmpl_cause, out.st_cmpl_tval);
+      Entry *atomic = find(out.st_cmpl_rob_id, true);
+      if (atomic && !atomic->atomic) atomic = nullptr;
+      if (atomic) {
+        if (!out.st_cmpl_exc) fail("store completion without exception for atomic rob " + std::to_string(atomic->rob));
+        else complete(*atomic, out.st_cmpl_exc, out.st_cmpl_cause, out.st_cmpl_tval);
+      } else if (!entry) {
+        stray("store completion", out.st_cmpl_rob_id);
+      } else {
+        complete(*entry, out.st_cmpl_exc, out.st_cmpl_cause, out.st_cmpl_tval);
+      }
     }
     if (out.head_cmpl_valid) {
       Entry *entry = find(out.head_cmpl_rob_id, true);
@@ -859,7 +875,8 @@ class DirectedCore : public Driver {
  private:
   struct Entry {
     size_t op = 0;
-    bool load = false;
+    bool load = false;  // also set for an atomic, which takes a load lane and a store slot
+    bool atomic = false;
     bool early = false;
     bool dispatched = false;
     uint8_t rob = 0;
@@ -902,11 +919,12 @@ class DirectedCore : public Driver {
 
   std::string describe(const Entry &entry) const {
     const MemAccess &access = ops_[entry.op].access;
-    std::string text = std::string(access.kind == AccessKind::load ? "load" : "store") + " " + hex(access.addr) +
-                       " size " + std::to_string(access.size);
+    const char *kind = entry.atomic ? "atomic" : entry.load ? "load" : "store";
+    std::string text = std::string(kind) + " " + hex(access.addr) + " size " + std::to_string(access.size);
     if (!entry.dispatched) return text + " (not dispatched)";
-    if (entry.load && !entry.issued) return text + " (not issued)";
-    if (!entry.load && (!entry.addr_sent || !entry.data_sent)) return text + " (address or data not sent)";
+    if (entry.load && !entry.atomic && !entry.issued) return text + " (not issued)";
+    if ((!entry.load || entry.atomic) && (!entry.addr_sent || !entry.data_sent))
+      return text + " (address or data not sent)";
     if (!entry.completed) return text + " (not completed)";
     if (entry.load && !entry.wb) return text + " (no writeback)";
     return text;
@@ -941,7 +959,8 @@ class DirectedCore : public Driver {
       std::printf("cycle %" PRIu64 " complete rob %u exc %d cause %u tval %s\n", cycle_, entry.rob, exc, cause,
                   hex(tval).c_str());
     if (entry.completed) fail("rob " + std::to_string(entry.rob) + " completes twice");
-    if (entry.load && !entry.issued) fail("rob " + std::to_string(entry.rob) + " completes before its issue");
+    if (entry.load && !entry.atomic && !entry.issued)
+      fail("rob " + std::to_string(entry.rob) + " completes before its issue");
     entry.completed = true;
     entry.exc = exc;
     entry.cause = cause;
@@ -958,6 +977,7 @@ class DirectedCore : public Driver {
       Entry fresh;
       fresh.op = window_[i].op;
       fresh.load = window_[i].load;
+      fresh.atomic = window_[i].atomic;
       fresh.early = window_[i].early;
       window_[i] = fresh;
     }
@@ -1033,7 +1053,17 @@ class DirectedCore : public Driver {
       const MemAccess &access = ops_[entry.op].access;
       Observed observed;
       observed.dispatch_cycle = entry.dispatch_cycle;
-      if (entry.load) {
+      if (entry.atomic) {
+        if (!entry.wb || loads == LD_PIPES || store || !now.commit_st_ready) break;
+        observed.has_value = true;
+        observed.value = entry.value;
+        in.commit_ld_valid[loads++] = true;
+        in.commit_st_valid = true;
+        store = true;
+        loads_committed_++;
+        stores_committed_++;
+        atomics_committed_++;
+      } else if (entry.load) {
         if (!entry.wb || loads == LD_PIPES) break;
         observed.has_value = true;
         observed.value = entry.value;
@@ -1058,7 +1088,8 @@ class DirectedCore : public Driver {
 
   bool older_store_addresses_known(size_t index) const {
     for (size_t i = 0; i < index; i++)
-      if (!window_[i].load && (!window_[i].addr_sent || window_[i].addr_cycle >= cycle_)) return false;
+      if ((!window_[i].load || window_[i].atomic) && (!window_[i].addr_sent || window_[i].addr_cycle >= cycle_))
+        return false;
     return true;
   }
 
@@ -1081,7 +1112,7 @@ class DirectedCore : public Driver {
     for (size_t i = 0; i < window_.size(); i++) {
       Entry &entry = window_[i];
       if (!entry.dispatched) break;
-      if (entry.load || entry.addr_sent) continue;
+      if ((entry.load && !entry.atomic) || entry.addr_sent) continue;
       if (roll(config_.hold_rate)) break;
       const MemAccess &access = ops_[entry.op].access;
       int64_t imm = int64_t(rng_() % 4096) - 2048;
@@ -1096,7 +1127,8 @@ class DirectedCore : public Driver {
     std::vector<size_t> data_candidates;
     for (size_t i = 0; i < window_.size(); i++) {
       if (!window_[i].dispatched) break;
-      if (!window_[i].load && !window_[i].data_sent) data_candidates.push_back(i);
+      bool lr = ops_[window_[i].op].access.kind == AccessKind::lr;
+      if ((!window_[i].load || window_[i].atomic) && !lr && !window_[i].data_sent) data_candidates.push_back(i);
     }
     if (!data_candidates.empty() && !roll(config_.hold_rate)) {
       size_t i = data_candidates[rng_() % std::min<size_t>(data_candidates.size(), 3)];
@@ -1112,7 +1144,7 @@ class DirectedCore : public Driver {
     for (size_t i = 0; i < window_.size(); i++) {
       Entry &entry = window_[i];
       if (!entry.dispatched) break;
-      if (!entry.load || entry.issued) continue;
+      if (!entry.load || entry.atomic || entry.issued) continue;
       if (decided_.load[0] == int(i) || decided_.load[1] == int(i)) continue;
       if (!entry.early && !older_store_addresses_known(i)) break;
       const DirectedOp &op = ops_[entry.op];
@@ -1171,7 +1203,9 @@ class DirectedCore : public Driver {
       }
       Entry entry;
       entry.op = next_op_++;
-      entry.load = op.access.kind == AccessKind::load;
+      entry.atomic = op.access.kind == AccessKind::amo || op.access.kind == AccessKind::lr ||
+                     op.access.kind == AccessKind::sc;
+      entry.load = op.access.kind == AccessKind::load || entry.atomic;
       entry.early = roll(config_.early_rate);
       window_.push_back(entry);
     }
@@ -1182,7 +1216,35 @@ class DirectedCore : public Driver {
     for (Entry &entry : window_) {
       if (entry.dispatched) continue;
       const MemAccess &access = ops_[entry.op].access;
-      if (entry.load) {
+      if (entry.atomic) {
+        if (lane == DEC_LOADS || !now.disp_ld_ready || store || !now.disp_st_ready) break;
+        uint8_t kind = access.kind == AccessKind::lr   ? ATOMIC_LR
+                       : access.kind == AccessKind::sc ? ATOMIC_SC
+                                                       : ATOMIC_AMO;
+        uint8_t amo = access.kind == AccessKind::amo ? AMO_OP_CODES[unsigned(access.amo)] : 0;
+        in.disp_ld_valid[lane] = true;
+        in.disp_ld_rob_id[lane] = next_rob_;
+        in.disp_ld_has_dest[lane] = true;
+        in.disp_ld_ptag[lane] = next_rob_;
+        in.disp_ld_size[lane] = size_code(access.size);
+        in.disp_ld_signed[lane] = true;
+        in.disp_ld_atomic[lane] = kind;
+        in.disp_ld_amo_op[lane] = amo;
+        in.disp_ld_pc[lane] = 0x1000 + 4 * entry.op;
+        in.disp_st_older[lane] = false;
+        entry.ldq = now.disp_ldq_idx[lane];
+        lane++;
+        decided_.loads++;
+        in.disp_st_valid = true;
+        in.disp_st_rob_id = next_rob_;
+        in.disp_st_size = size_code(access.size);
+        in.disp_st_atomic = kind;
+        in.disp_st_amo_op = amo;
+        in.disp_st_pc = 0x1000 + 4 * entry.op;
+        entry.stq = now.disp_stq_idx;
+        store = true;
+        decided_.store = true;
+      } else if (entry.load) {
         if (lane == DEC_LOADS || !now.disp_ld_ready) break;
         in.disp_ld_valid[lane] = true;
         in.disp_ld_rob_id[lane] = next_rob_;
@@ -1255,6 +1317,7 @@ class DirectedCore : public Driver {
   uint64_t flush_request_due_ = 0;
   uint64_t loads_committed_ = 0;
   uint64_t stores_committed_ = 0;
+  uint64_t atomics_committed_ = 0;
   uint64_t exceptions_ = 0;
   uint64_t retries_ = 0;
   uint64_t flushes_ = 0;
@@ -1323,6 +1386,17 @@ DirectedOp store_op(uint64_t va, unsigned size, uint64_t data) {
   op.access.addr = va;
   op.access.size = size;
   op.access.data = size == 8 ? data : data & ((uint64_t{1} << (8 * size)) - 1);
+  return op;
+}
+
+DirectedOp atomic_op(AccessKind kind, uint64_t va, uint64_t data) {
+  DirectedOp op;
+  op.access.kind = kind;
+  op.access.addr = va;
+  op.access.size = 8;
+  op.access.sign = true;
+  op.access.data = kind == AccessKind::amo ? data : 0;
+  op.access.amo = kind == AccessKind::amo ? AmoOp::add : AmoOp::none;
   return op;
 }
 
@@ -1491,6 +1565,33 @@ DirectedTest build_directed(const Options &options, std::mt19937_64 &rng) {
       else test.ops.push_back(load_op(va, size, rng() % 2));
     }
     test.va_end = base + 0x1000 * pages;
+  } else if (name == "own_colour_livelock") {
+    // The first page is also mapped under colours 1, 2 and 3. Each round asks for ownership of a new
+    // line through colour 3, by an AMO, an LR, or a store that an AMO to the second page follows, and
+    // younger loads read the line through colours 1 and 2 in turn
+    auto colour_va = [base](unsigned colour, uint64_t offset) {
+      return colour ? base + 0x10'0000 + 0x1000 * uint64_t(colour) + offset : base + offset;
+    };
+    for (unsigned colour = 1; colour < 4; colour++) test.aliases.push_back({colour_va(colour, 0), base});
+    unsigned rounds = std::max(3u, options.ops);
+    for (unsigned round = 0; round < rounds; round++) {
+      uint64_t line = 64 * uint64_t(round % 64);
+      uint64_t dw = 8 * (rng() % 8);
+      unsigned form = round % 3;
+      if (form == 0) {
+        test.ops.push_back(atomic_op(AccessKind::amo, colour_va(3, line + dw), rng() % 256));
+      } else if (form == 1) {
+        test.ops.push_back(atomic_op(AccessKind::lr, colour_va(3, line + dw), 0));
+      } else {
+        test.ops.push_back(store_op(colour_va(3, line + dw), 8, rng()));
+        test.ops.push_back(atomic_op(AccessKind::amo, base + 0x1000 + line, 1));
+      }
+      unsigned loads = 2 + unsigned(rng() % 7);
+      for (unsigned load = 0; load < loads; load++)
+        test.ops.push_back(load_op(colour_va(1 + load % 2, line + 8 * (rng() % 8)), 8));
+      test.ops.push_back(fence_op());
+    }
+    test.va_end = base + 0x2000;
   } else if (name == "sfence") {
     // Rounds of random accesses on eight pages, each ended by an SFENCE.VMA of one form in turn: all,
     // by address, by ASID, and by ASID and address. The pages that the form covers move just before it
@@ -2082,11 +2183,8 @@ int main(int argc, char **argv) {
       core_config.priv = uint8_t(privilege.priv);
       core_config.sum = privilege.sum;
       core_config.mxr = privilege.mxr;
-      // gl_pkg amo_op_e
-      const std::pair<AmoOp, uint8_t> amo_codes[] = {
-          {AmoOp::swap, 0}, {AmoOp::add, 1}, {AmoOp::bit_xor, 2}, {AmoOp::bit_and, 3}, {AmoOp::bit_or, 4},
-          {AmoOp::min, 5},  {AmoOp::max, 6}, {AmoOp::minu, 7},    {AmoOp::maxu, 8}};
-      for (const auto &code : amo_codes) core_config.amo_codes[unsigned(code.first)] = code.second;
+      for (unsigned op = unsigned(AmoOp::swap); op <= unsigned(AmoOp::maxu); op++)
+        core_config.amo_codes[op] = AMO_OP_CODES[op];
       auto core = std::make_unique<CoreDriver>(program, core_config);
       core->core().accept_load = [&scoreboard](size_t index, const TraceRecord &record, uint64_t value) {
         return scoreboard.accept_load(index, record, value);

@@ -790,6 +790,13 @@ Where requests meet
    * - Two misses to one line under different colours
      - They do not merge. The second waits for the first fill and then misses again, and the L2 snoops
        out the first copy before it grants the second.
+   * - Ownership request of a store-buffer line or an atomic, and load misses of its line
+     - A store-buffer line or an atomic at the ROB head whose ownership request had to wait on another
+       read of its line, or was stale, claims the line, one line or atomic at a time. Until the
+       store-buffer line is freed, or the atomic completes or a flush cancels it, a load miss of the line
+       that needs a new MSHR waits and a value prefetch of the line is dropped, under any colour. So no
+       load or prefetch holds the store or atomic off for more than one fill of its line
+       (``spec_cache.rst``, Ownership claims).
    * - Two stores to one line in the store buffer
      - They coalesce into one line. Their bytes keep program order, and lines drain in any order.
    * - Flush and a load in the pipe

@@ -281,8 +281,9 @@ a state that shows the reservation of X.
        would merge into an MSHR with 7, pipe 0 merges and pipe 1 gets this result.
      - The fill of that MSHR id (WAIT_LINE_BUSY).
    * - MISS_FULL
-     - The line is in the write-back buffer, no MSHR is free, there is no victim, or the victim is dirty
-       and no write-back entry is free. It is given only while some MSHR or write-back entry is busy.
+     - The line is in the write-back buffer, the line is claimed by an ownership request, no MSHR is
+       free, there is no victim, or the victim is dirty and no write-back entry is free. It is given
+       only while some MSHR or write-back entry is busy or a claim stands.
      - The miss wake (WAIT_MSHR_FULL).
    * - MISS_RETRY
      - Any of the cases below.
@@ -301,15 +302,17 @@ A miss gets MISS_RETRY when:
 * no victim way is allowed because every way of the set is pinned or reserved and no MSHR or write-back
   entry is busy.
 
-Because MISS_FULL is given only while an MSHR or write-back entry is busy, a later miss wake is certain and
-a load never waits for a wake that cannot come. An MSHR raises the miss wake when it takes its last beat
-and is free two cycles later, so an MSHR still busy at the park took its last beat in the park cycle, in
-one of the two cycles before, which the LDQ counts as seen, or not yet. A miss to a line in the write-back
-buffer waits in this way for the WriteBackAck. Two misses to one line under different colours never merge. The second waits for the
+Because MISS_FULL is given only while an MSHR or write-back entry is busy or a claim stands, a later miss
+wake is certain and a load never waits for a wake that cannot come. An MSHR raises the miss wake when it
+takes its last beat and is free two cycles later, so an MSHR still busy at the park took its last beat in
+the park cycle, in one of the two cycles before, which the LDQ counts as seen, or not yet. A miss to a line
+in the write-back buffer waits in this way for the WriteBackAck, and a miss to a claimed line for the
+cycle after the claim drops, in which the allocator raises the miss wake. Two misses to one line under different colours never merge. The second waits for the
 first fill and then misses again, and the L2 snoops out the first copy before it grants the second.
 
-A prefetch miss never merges. It allocates only while fewer than four MSHRs are busy and only if it wins
-the allocation slot, and otherwise it is answered with MISS_FULL and dropped.
+A prefetch miss never merges. It allocates only while fewer than four MSHRs are busy, only if it wins
+the allocation slot and only if its line is not claimed, and otherwise it is answered with MISS_FULL and
+dropped.
 
 The store buffer's request is accepted with an MSHR id (``o_own_ready``, ``o_own_mshr_id``). Like a load
 miss, it is compared in the cycle before it is decided, and the allocator decides from registers. Besides
@@ -333,7 +336,7 @@ into the LDQ.
 
 A ReadUnique takes a victim like a load miss. An Upgrade takes no victim and reserves the way that holds the line in S.
 If any MSHR already holds the same line, under any colour and for any request, the store buffer waits on
-that MSHR and no request is sent. A request for a line in the write-back buffer is held until the
+that MSHR, no request is sent, and the requester claims the line (Ownership claims, below). A request for a line in the write-back buffer is held until the
 WriteBackAck, and a ReadUnique is also held in the cases in which a load miss would retry for its set (an
 eviction in the previous cycle, a snoop being resolved).
 
@@ -364,6 +367,52 @@ The load-pipe model checks a simpler form of this rule, that the drain's pin hol
 lookup (``protocol_models.rst``, rule 22). The RTL meets the same case in two parts: a drain lookup hit
 also needs the line valid two cycles after the lookup (``spec_store.rst``), and the history above catches
 every later change. The model does not check the history.
+
+Ownership claims
+~~~~~~~~~~~~~~~~
+
+One physical page can be mapped under several colours, and the L1 holds a line under one colour at a
+time. An ownership request that waits on a load's ReadShared MSHR looks its line up again after that
+fill, under its own colour. When the fill came under another colour, that lookup misses, and a younger
+load of the line under a third colour may have taken a new MSHR by then, so the request waits again.
+Loads that keep coming under two other colours would hold the request off for as long as they come.
+Behind an atomic at the ROB head they never stop, because the exposed-load check flushes them each time
+the line moves and they miss again.
+
+To bound this, a waiting requester claims its line. The allocator keeps one claim, a valid flag and a
+line address. A request of the store buffer or of the head engine makes the claim when it is accepted
+with a wait on another MSHR of its line, or as stale, and no live claim stands. The allocator says so on
+``o_own_claimed`` beside ``o_own_ready``, and every later acceptance of a request for the claimed line
+keeps the claim. While the claim stands, a load or prefetch miss to the claimed line that would need a
+new MSHR gets none, under any colour. A load gets MISS_FULL and a prefetch is dropped. A miss that finds
+an MSHR for the line merges or waits on it as before, and a load under a colour in which the line is
+cached hits.
+
+The requester keeps the claim while it still needs the line:
+
+* a store-buffer line until it is freed, after its last write or an ownership error,
+* the head engine until its access completes, or until a flush cancels the access.
+
+The store buffer reports a live claimant on ``o_own_claim_live``, an OR of flops. In the first cycle in
+which it is low, the allocator drops the claim, and in the next cycle it raises the miss wake for the
+misses that the claim turned away. A request that waited while another line held the claim makes its own
+claim at its next wait once the first has dropped.
+
+The allocator gives a line at most one MSHR, so when the claim is made the requester waits on the only
+MSHR of its line, and no load or prefetch adds another until the claim drops. After that fill the
+requester looks the line up under its own colour. If the fill brought the line under that colour, the
+lookup hits, and a line found in S asks for an Upgrade. Otherwise the requester asks again and takes its
+own MSHR as soon as an MSHR, a victim and any write-back of the line allow. That request can still be
+answered stale, once for the line events recorded before the claim, and again only when events of other
+lines overflow the 16-entry history or a snoop from the L2 takes the line. So the requester waits for at
+most one fill of another request of its line, and no load or prefetch of the LSU can hold it off beyond
+that.
+
+For example, an ``amoadd.d`` at the ROB head asks for line L under colour 3, while younger loads read L
+under colours 1 and 2. The AMO's request finds the ReadShared MSHR of the colour-1 load, waits on it and
+claims L. The colour-2 load misses and gets MISS_FULL. After the colour-1 fill the AMO looks L up under
+colour 3 and misses, its ReadUnique takes an MSHR, and the L2 snoops out the colour-1 copy before the
+grant. When the AMO completes the claim drops, the colour-2 load replays and its ReadShared goes out.
 
 Requests
 ~~~~~~~~

@@ -168,8 +168,10 @@ index order.
    it before it decides (``spec_cache.rst``).
    It is withdrawn, and the line looked up again, if the pinned S way gets a line-left event, or if a fill
    installs the line while a ReadUnique waits. If the allocator takes the request in that same cycle, the
-   acceptance stands. If an MSHR already holds the line, the store buffer waits on that MSHR instead. In
-   every case it waits for the fill of the MSHR id it was given and then looks up again.
+   acceptance stands. If an MSHR already holds the line, the store buffer waits on that MSHR instead,
+   and the line claims its physical line unless another claim stands, so that no load or prefetch takes
+   a new MSHR for it until the line is freed (``spec_cache.rst``, Ownership claims). In every case it waits for the fill of the MSHR
+   id it was given and then looks up again.
 #. The drain makes one bank operation per cycle, chosen in the cycle before and held until its bank is
    granted. A doubleword with all eight bytes is written directly. A partial doubleword is read, its data
    comes one cycle after the read is granted, and the merged doubleword is written two or more cycles
@@ -196,6 +198,7 @@ the line is in the lookup state from c+2.
 A lookup can go stale before its ownership request is taken. Apart from the withdrawals above, the MSHR
 allocator checks every request, and if it finds the request stale it accepts it without sending anything
 to the L2 and answers with a fill of MSHR id 0 (``spec_cache.rst``), so the store buffer looks up again.
+A stale answer claims the line as a wait does.
 
 The load-pipe model states this as one rule, that the pin holds from the cycle of the lookup, so a victim
 chosen in that cycle cannot be the way the lookup hits (``protocol_models.rst``, rule 22). The RTL
@@ -245,12 +248,14 @@ bank port and never for the link. A held snoop sits in the check stage and uses 
 keep victims out of its set, and it takes no write-back entry. Fills and write-backs go on while it waits,
 because every response is consumed on arrival and write-back beats and snoop responses have separate
 credit pools. The snoops queued behind the held one wait in gl_l2if's buffer, but the drain never waits
-for a snoop or for a snoop credit. The L2 takes no read for the held line while its snoop is out, but the hold ends in the
-cycle in which the line needs ownership again, before any request for the line is made, and a line held
-in E or M gets no load or prefetch miss in the L1 while it stays in the cache. If the line leaves by
-eviction before the lookup pins it, its line-left event ends the hold. The 32-cycle limit applies whatever
-the drain is doing, so a dependence that this argument has missed would cost time but could not hang the
-link. The load-pipe model leaves the drain hold out (``protocol_models.rst``).
+for a snoop or for a snoop credit. The L2 takes no read for the held line while its snoop is out. A load
+of the line under the line's own colour hits. A load under another colour misses, and unless the line
+holds a claim it may send a ReadShared, which waits in the L2 behind the held snoop. The drain never
+waits for that read, because the hold ends in the cycle in which the line needs ownership again, before
+any ownership request for the line is made. If the line leaves by eviction before the lookup pins it, its
+line-left event ends the hold. The 32-cycle limit applies whatever the drain is doing, so a dependence
+that this argument has missed would cost time but could not hang the link. The load-pipe model leaves the
+drain hold out (``protocol_models.rst``).
 
 Drain priority
 ~~~~~~~~~~~~~~
@@ -260,6 +265,16 @@ when the store buffer is nearly full or a line has gone too long without a write
 given in ``interface.rst``, and the urgent flag is registered, so it follows the condition by one cycle.
 The age limit keeps polling loads on the bank of a committed store from starving the drain, which would
 hold the store back from another hart forever.
+
+Polling loads can also hold a store back through its ownership request when they read the line through
+other mappings. A line that needs ownership waits on any MSHR of its physical line, and loads under two
+colours other than the line's would each take a new MSHR after the previous fill, for as long as they
+come. The claim stops this. Once the line has waited on one such read, or has been answered stale, it
+holds the claim, and no load or prefetch gets a new MSHR for the line until the line is freed. The line
+then waits for at most one fill of a load before its own request goes out (``spec_cache.rst``,
+Ownership claims). One line or atomic holds the claim at a time, and a line that waits while another
+holds it makes its claim at its next wait after that. For example, a thread that stores a flag through
+one mapping and polls it through two others lets the store out after the first load's fill.
 
 Ownership errors
 ~~~~~~~~~~~~~~~~
@@ -272,8 +287,9 @@ error one cycle after the fill. A failed Upgrade leaves the cache's copy in S. W
 buffer would never empty and every FENCE would wait forever.
 
 The error counts only on an MSHR that asked for ownership. An ownership request that finds a load's or a
-prefetch's ReadShared MSHR for its line waits on that MSHR. If that fill carries an error, the line keeps
-its bytes, looks the line up again and sends its own request, whose answer decides. A stale request is
+prefetch's ReadShared MSHR for its line waits on that MSHR and claims the line. If that fill carries an
+error, the line keeps its bytes, looks the line up again and sends its own request, whose answer
+decides. A stale request is
 handled the same way. It is told MSHR id 0 (``spec_cache.rst``), and MSHR 0 is also a real MSHR, so the
 fill of MSHR 0 for some other line can reach the store buffer before the stale completion does. The line
 then looks up again and ignores that fill's error. gl_mshr flags both cases with ``o_own_waits`` beside
@@ -307,8 +323,10 @@ Atomics and I/O loads run in ``gl_sbuf_amo`` at the ROB head (``spec_ordering.rs
 the lines, the input stage and the I/O store queue are empty and no WriteNC is outstanding, so they use
 the drain's lookup, ownership and bank ports and the pin of line 0 while the drain has no work. A store
 cannot join the lines while they run, because no younger store commits before the access at the head
-completes. The engine's bank operations go ahead of loads like an urgent drain, because younger loads may
-be polling its bank. The lookup answers are told apart by who was granted, so a late answer to a
+completes. An atomic whose ownership request waits on another MSHR of its line, or is stale, claims the
+line like a store-buffer line and keeps the claim until the access completes or a flush cancels it, so
+younger loads of the line under other colours cannot hold it off. The engine's bank operations go ahead
+of loads like an urgent drain, because younger loads may be polling its bank. The lookup answers are told apart by who was granted, so a late answer to a
 cancelled lookup never reaches a line. An atomic's STQ entry leaves at commit without entering the store
 buffer.
 

@@ -1059,6 +1059,13 @@ Cache and MSHRs
 
        No property. Whether a line is held under a second colour depends on tag contents that no signal
        shows.
+   * - An AMO or LR at the ROB head, and a committed store with an AMO to another line behind it, each
+       asking for ownership of a line under colour 3 while younger loads read the line under colours 1
+       and 2. A request that is never granted stops commit, and the watchdog fails the test
+     - ``own_colour_livelock``
+
+       Properties ``c_claim_owned`` (a claimed store-buffer line gets ownership within 256 cycles) and
+       ``c_claim_started`` (a claimed atomic starts).
    * - Eviction of a set with 7, 8, 12 and 16 lines in use
      - ``dir_evict_dirty_7lines``, ``dir_evict_dirty_8lines``, ``dir_evict_dirty``,
        ``dir_evict_dirty_16lines``

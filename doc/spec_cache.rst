@@ -398,8 +398,8 @@ which it is low, the allocator drops the claim, and in the next cycle it raises 
 misses that the claim turned away. A request that waited while another line held the claim makes its own
 claim at its next wait once the first has dropped.
 
-The allocator gives a line at most one MSHR, so when the claim is made the requester waits on the only
-MSHR of its line, and no load or prefetch adds another until the claim drops. After that fill the
+The allocator gives a line at most one MSHR, so a claim made on a wait names the only MSHR of its line,
+and no load or prefetch adds another until the claim drops. After that fill the
 requester looks the line up under its own colour. If the fill brought the line under that colour, the
 lookup hits, and a line found in S asks for an Upgrade. Otherwise the requester asks again and takes its
 own MSHR as soon as an MSHR, a victim and any write-back of the line allow. That request can still be
@@ -407,6 +407,13 @@ answered stale, once for the line events recorded before the claim, and again on
 lines overflow the 16-entry history or a snoop from the L2 takes the line. So the requester waits for at
 most one fill of another request of its line, and no load or prefetch of the LSU can hold it off beyond
 that.
+
+The claim cannot deadlock. It turns away only misses that need a new MSHR, so the MSHR that the
+requester waits on, and the loads that merge into it or wait on it, go on as before. It holds no MSHR or
+way. While every MSHR is busy the requester waits for one to free like any request, and its request
+comes first in the allocation slot. The store buffer and the head engine never wait for a load, and a
+load turned away by the claim is younger than the atomic, or waits behind a store-buffer line that drains
+without it. Reset clears the claim and every claimant flag.
 
 For example, an ``amoadd.d`` at the ROB head asks for line L under colour 3, while younger loads read L
 under colours 1 and 2. The AMO's request finds the ReadShared MSHR of the colour-1 load, waits on it and

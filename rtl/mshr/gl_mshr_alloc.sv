@@ -652,12 +652,12 @@ module gl_mshr_alloc
   // or is stale, claims the line unless another live claim stands, and every
   // later answer to the claimed line keeps the claim. It drops in the cycle in
   // which the store buffer or the head engine reports that no claimant is left,
-  // and the misses it refused are woken in the next cycle.
+  // and the misses it refused are woken in the next cycle. The requester samples
+  // o_own_claimed only with o_own_ready, so we leave the allocation out of it.
   logic claim_held;
 
   assign claim_held = claim_valid_r && i_own_claim_live;
-  assign o_own_claimed = o_own_ready &&
-      (claim_held ? (claim_line_r == req_line_r) : (own_wait || own_stale_accept));
+  assign o_own_claimed = claim_held ? (claim_line_r == req_line_r) : (own_wait || own_stale_accept);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1019,7 +1019,10 @@ module gl_mshr_alloc
     claim_valid_r && !i_own_claim_live && !o_own_claimed |=> !claim_valid_r && o_claim_wake);
   a_claim_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claim_held && o_own_ready && (req_line_r == claim_line_r) |-> o_own_claimed);
+    claim_held && (req_line_r == claim_line_r) |-> o_own_claimed);
+  a_claim_made_on_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_own_claimed && !claim_held |-> o_own_ready && !(o_new.valid && o_new.own));
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_claim_checks
     a_claim_match :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -63,14 +63,36 @@ export SYNTH_MEMORY_MAX_BITS = 6144
 # SRAM macros
 GL_MACROS = fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(GL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(GL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
+
+# Macro libraries per corner
+# The macro libraries come in one typical corner, so each corner reads a copy
+# with every delay, slew and timing check scaled, written into the work folder
+# by make gl_macro_libs.
+# Scale: medians of SS/TT (1.41 to 1.49) and FF/TT (0.70 to 0.74) over the ASAP7 RVT DFFHQNx1 clock-to-QN and BUFx2 delay tables
+GL_MACRO_SCALE_WC = 1.5
+GL_MACRO_SCALE_BC = 0.7
+GL_MACRO_LIB_DIR = $(or $(WORK_HOME),.)/macro_libs
+GL_MACRO_LIBS_WC = $(GL_MACROS:%=$(GL_MACRO_LIB_DIR)/%_WC.lib)
+GL_MACRO_LIBS_BC = $(GL_MACROS:%=$(GL_MACRO_LIB_DIR)/%_BC.lib)
+export ADDITIONAL_LIBS = $(GL_MACRO_LIBS_WC)
+
+.PHONY: gl_macro_libs
+gl_macro_libs: $(GL_MACRO_LIBS_WC) $(GL_MACRO_LIBS_BC)
+
+$(GL_MACRO_LIB_DIR)/%_WC.lib: $(GL_ROOT)/syn/scale_macro_lib.py
+	mkdir -p $(@D)
+	python3 $< $(GL_MACRO_SCALE_WC) $(PLATFORM_DIR)/lib/NLDM/$*.lib $@
+
+$(GL_MACRO_LIB_DIR)/%_BC.lib: $(GL_ROOT)/syn/scale_macro_lib.py
+	mkdir -p $(@D)
+	python3 $< $(GL_MACRO_SCALE_BC) $(PLATFORM_DIR)/lib/NLDM/$*.lib $@
 
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(GL_MACRO_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(GL_MACRO_LIBS_BC)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2

@@ -40,7 +40,7 @@ for unit in $units; do
   echo "${params:-whole}" >"$work/size.txt"
   start=$(date +%s)
   echo "pnr: $unit, log in $work/flow.log"
-  if ! "${flow[@]}" GL_UNIT="$unit" WORK_HOME="$work" finish >"$work/flow.log" 2>&1; then
+  if ! "${flow[@]}" GL_UNIT="$unit" WORK_HOME="$work" gl_macro_libs finish >"$work/flow.log" 2>&1; then
     grep -E "ERROR|[Ee]rror:" "$work/flow.log" | head -10 >&2 || true
     echo "pnr: $unit stopped in the flow, see $work/flow.log" >&2
   fi

@@ -24,11 +24,11 @@ flow_var() {
 }
 
 # Synthesis, always from scratch
-rm -rf "$build"/{logs,objects,reports,results} "$build"/*.rpt "$build/flow.log"
+rm -rf "$build"/{logs,objects,reports,results,macro_libs} "$build"/*.rpt "$build/flow.log"
 mkdir -p "$build"
 start=$(date +%s)
 echo "synth: running the flow, log in $build/flow.log"
-if ! "${flow[@]}" synth >"$build/flow.log" 2>&1; then
+if ! "${flow[@]}" gl_macro_libs synth >"$build/flow.log" 2>&1; then
   grep -E "ERROR|[Ee]rror:" "$build/flow.log" | head -20 >&2 || true
   fail "synthesis failed, see $build/flow.log"
 fi
@@ -63,7 +63,8 @@ run_sta() {
     grep -qx "== $name" "$report" || fail "section '$name' missing from $report"
   done
 }
-run_sta setup "$wc_libs" "$build/setup_wc.rpt" "area per unit (um2)" "predictor area share" "reset port"
+run_sta setup "$wc_libs" "$build/setup_wc.rpt" "area per unit (um2)" "predictor area share" "reset port" \
+  "o_pred_value margin"
 run_sta hold "$bc_libs" "$build/hold_bc.rpt"
 
 section() {
@@ -81,8 +82,9 @@ setup=$(section "$build/setup_wc.rpt" "setup summary")
 hold=$(section "$build/hold_bc.rpt" "hold summary")
 setup_worst=$(slack_of "$setup")
 hold_worst=$(slack_of "$hold")
-[ -n "$area" ] && [ -n "$setup_worst" ] && [ -n "$hold_worst" ] && [ -n "$predictor" ] ||
-  fail "cannot parse the area, predictor or slack summaries"
+pred_value=$(section "$build/setup_wc.rpt" "o_pred_value margin" | grep '^o_pred_value slack -\{0,1\}[0-9]' || true)
+[ -n "$area" ] && [ -n "$setup_worst" ] && [ -n "$hold_worst" ] && [ -n "$predictor" ] &&
+  [ -n "$pred_value" ] || fail "cannot parse the area, predictor, o_pred_value or slack summaries"
 
 echo
 echo "Area per unit (um2), ASAP7 slow corner libraries"
@@ -96,6 +98,7 @@ section "$build/setup_wc.rpt" "failing setup routes"
 echo
 echo "setup at WC: $(echo "$setup" | paste -sd ',')"
 echo "hold at BC, ideal clocks: $(echo "$hold" | paste -sd ',')"
+echo "$pred_value at WC"
 if awk -v slack="$setup_worst" 'BEGIN { exit !(slack < 0) }'; then
   echo "setup at WC: NOT MET"
 else

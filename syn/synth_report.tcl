@@ -247,6 +247,22 @@ foreach {route data} [lsort -real -index {1 1} -stride 2 $routes] {
   puts "                               $example"
 }
 
+# The predicted value leaves the value table's data macro late in the cycle,
+# against its own output budget
+if {$check eq "setup"} {
+  section "o_pred_value margin"
+  set pred_end [lindex [find_timing_paths -path_delay max -to [get_ports o_pred_value*]] 0]
+  if {$pred_end eq ""} {
+    error "no timed path to o_pred_value"
+  }
+  set pred_slack [get_property $pred_end slack]
+  set pred_arrival [get_property [lindex [get_property $pred_end points] end] arrival]
+  puts [format "o_pred_value slack %.1f ps, arrives %.1f ps after the edge, required by %.1f ps" \
+          $pred_slack $pred_arrival [expr {$pred_arrival + $pred_slack}]]
+  report_checks -path_delay max -to [get_ports o_pred_value*] -format full -fields {fanout cap} \
+    -digits 1
+}
+
 section "worst $check path detail"
 report_checks -path_delay $delay_type -format full -fields {fanout slew cap net} -digits 1
 section "end"

@@ -116,7 +116,7 @@ budgets:
 
 # Unit layouts, all units or a list (make pnr UNITS="gl_regs gl_l2if")
 pnr:
-	UNITS="$(UNITS)" syn/run_pnr.sh $(BUILD_DIR)/pnr
+	UNITS="$(UNITS)" SYNTH_DIR=$(SYNTH_DIR) syn/run_pnr.sh $(BUILD_DIR)/pnr
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -22,6 +22,10 @@ for unit in $units; do
   fi
 done
 
+# Unit budgets against the netlist of make synth, before any layout
+synth=${SYNTH_DIR:?SYNTH_DIR must name the make synth build that the budgets came from}
+"$root/syn/unit_budgets.sh" --check "$synth" "$build/budget_check.log"
+
 too_large=$("${flow[@]}" print-GL_UNITS_TOO_LARGE 2>/dev/null | sed -n 's/^GL_UNITS_TOO_LARGE: //p')
 
 # Layouts, always from scratch

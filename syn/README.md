@@ -10,7 +10,7 @@ The script runs the flow's `synth` step, then OpenSTA twice on the synthesized n
 
 | file | contents |
 | --- | --- |
-| `setup_wc.rpt` | area per unit, predictor area share, reset paths, worst setup paths, failing routes, worst path in full |
+| `setup_wc.rpt` | area per unit, predictor area share, reset paths, worst setup paths, failing routes, the margin of `o_pred_value` with its worst path, worst path in full |
 | `hold_bc.rpt` | the same timing sections for hold |
 | `reports/asap7/gl_lsu/base/synth_stat.txt` | Yosys cell statistics per module |
 | `flow.log` | the flow's output |
@@ -26,6 +26,19 @@ The script exits non-zero when the flow fails, when a report or one of its secti
 Synthesis is hierarchical. `keep_units.tcl` marks every unit module so that it is never flattened into the top, and the area table adds up the cells below each unit's instance. Cells that sit directly in `gl_lsu` are listed as `gl_lsu_top`.
 
 The flow stops when Yosys infers an indexed array above `SYNTH_MEMORY_MAX_BITS`. We raise that limit to 6,144 bits because the load queue keeps 64 entries of 87 bits (5,568 bits) in flops. Yosys finds about a hundred read ports on that array, one per entry and more, so it cannot be a macro. Any larger array still stops the flow.
+
+### Macro timing
+
+The fakeram and fakeregfile libraries of the platform come in one typical corner. Every corner therefore reads its own copy of them, which `scale_macro_lib.py` writes into the work folder (`macro_libs/` under `build/synth` or the unit's layout folder) before the flow starts, through the config's `gl_macro_libs` target. The copy multiplies every delay, output slew and setup and hold time of the typical library by one factor per corner:
+
+| corner | factor | a macro read (typical 218 ps) | setup and hold (typical 50 ps) |
+| --- | --- | --- | --- |
+| WC | 1.5 | 327 ps | 75 ps |
+| BC | 0.7 | 153 ps | 35 ps |
+
+We took the factors from the platform's own standard cells. Over the whole delay table of the RVT DFFHQNx1 clock-to-QN arc, the median ratio of the SS library to the TT library is 1.48 and that of FF to TT is 0.70 to 0.71. The BUFx2 delay gives 1.41 to 1.48 and 0.71 to 0.74, and the flop's setup times 1.22 to 1.59 and 0.62 to 0.78. A macro is a flop array with a slow clock-to-output, so the flop and buffer ratios were rounded to 1.5 and 0.7.
+
+The copies are used rather than `set_timing_derate`, because OpenSTA has no corner option on a derate. A late derate applies to the setup checks of both corners and an early one to the hold checks of both, and a hold check is scaled by the early factor. A fast early factor would therefore shrink the macros' hold times at WC too, which is optimistic rather than pessimistic.
 
 ## Constraints
 
@@ -43,7 +56,9 @@ When a unit is laid out alone, the same file sets that unit's port delays from `
 
 ## Before placement
 
-The netlist has no wires and ideal clocks, so these figures only show which paths have too much logic. The reset input reaches every control register, and its buffer tree is only built in placement, so its paths are listed in their own section and left out of the slack figures. Hold is reported at BC for reference only, since hold is fixed after the clock tree is built. The fakeram and fakeregfile libraries come in one typical corner, so both analyses use the same macro timing.
+The netlist has no wires and ideal clocks, so these figures only show which paths have too much logic. The reset input reaches every control register, and its buffer tree is only built in placement, so its paths are listed in their own section and left out of the slack figures. Hold is reported at BC for reference only, since hold is fixed after the clock tree is built. Both analyses time the macros with the copy for their own corner (see Macro timing above).
+
+The predicted value leaves the value table's data macro and must reach `o_pred_value` by 700 ps after the edge, which is what its output budget of 1,653 ps leaves. The report prints its slack against that budget on its own line (`o_pred_value slack`, with the arrival after the edge and the required time), followed by the worst path through the macro.
 
 ## Layout
 
@@ -65,7 +80,7 @@ Each unit runs under `build/pnr/<unit>` at 40% core utilization and 0.60 placeme
 | DRC | violations left by the detailed router |
 | routed | every signal net has a wire |
 
-`make pnr` fails when a report or one of its lines is missing or cannot be parsed, when a slack is negative, when any DRC violation or unrouted net is left, when a unit was not laid out, and when the worst of the two corners differs from the flow's own worst slack.
+`make pnr` fails before any layout when the budget check below flags a port, and afterwards when a report or one of its lines is missing or cannot be parsed, when a slack is negative, when any DRC violation or unrouted net is left, when a unit was not laid out, and when the worst of the two corners differs from the flow's own worst slack.
 
 ### Port budgets
 
@@ -76,9 +91,11 @@ A unit on its own sees only its ports, so each port gets the share of the cycle 
 | input | latest arrival at its drivers | earliest arrival at its drivers |
 | output | cycle minus the earliest required time at its loads | minus the latest hold requirement at its loads |
 
-The bits of one port are taken together, and every value is rounded to 10 ps against the unit (maximum delays up, minimum delays down). A top-level port on the far side brings the LSU's own budget with it, so gl_l2if's `i_l2_rsp` keeps the 480 ps and 20 ps of the link. Every unit's reset input, and the five ports that no timed path crosses in the whole LSU (such as gl_ldq's `o_empty`), are listed as comments and keep the LSU's budgets. A delay can exceed the cycle. For example gl_regs' `i_event` gets 2,210 ps because some of the event counts that the top level adds up arrive that late in `make synth`, so a unit that passes alone does not hide a failing path between units.
+The bits of one port are taken together, so a port gets the budget of its worst bit, and every value is rounded to 10 ps against the unit (maximum delays up, minimum delays down). A top-level port that reaches a unit port with no cell between is itself the driver or load on the far side, so it brings its own budget with it, with the delay of the driving `BUFx2` on inputs. gl_l2if's `i_l2_rsp` keeps the 480 ps and 20 ps of the link this way. gl_ldq's `i_disp` gets the late budget of `i_disp_ld_pred_used` and `i_disp_ld_pred_value` (1,171 ps), which arrive in two of its fields, and the other fields of the port get it too. That is pessimistic for them but never early. Every unit's reset input, and the five ports that no timed path crosses in the whole LSU (such as gl_ldq's `o_empty`), are listed as comments and keep the LSU's budgets. A delay can exceed the cycle. For example gl_regs' `i_event` gets 2,210 ps because some of the event counts that the top level adds up arrive that late in `make synth`, so a unit that passes alone does not hide a failing path between units.
 
 The budgets were measured with ideal clocks, where both ends of a path between units are clocked at the same time. To keep that relation after clock tree synthesis, a unit's port delays are given relative to the clock pin of one of its own flops (`-reference_pin`, the first flop by name), so the neighbours count as clocked through the same tree. The table must be regenerated with `make budgets` whenever `make synth` runs on changed RTL. It reads `build/synth` unless `SYNTH_DIR` names another synthesis build, for example `make budgets SYNTH_DIR=/scratch/synth`.
+
+A stale table can give a unit port a budget that is looser than the top-level port wired straight to it, so the unit's layout would time those paths early. `make budgets`, after it has written the table, and `make pnr`, before its first layout, therefore check the table against the netlist and the SDC of the same synthesis build (`unit_budgets.sh --check`). The check finds every unit port that a timed top-level port reaches without a cell and stops the target when the table gives it a smaller maximum delay or a larger minimum delay than the SDC gives that top-level port, or no row at all. Each such port is printed on a line that starts with `flagged:`, and the log is `build/unit_budgets.log` or `build/pnr/budget_check.log`. The check reads the SDC delays from the flow's canonical copy (`1_synth.sdc`) without the driving cell, so it compares the budgets themselves.
 
 ### Results
 

@@ -36,7 +36,7 @@ GL_NETLIST=$results/1_2_yosys.v GL_SDC=$results/1_synth.sdc GL_RESET=i_rst_n \
   sta -no_init -no_splash -exit "$root/syn/unit_budgets.tcl" >"$log" 2>&1 || status=$?
 grep -E "^(unit budgets written|flagged|budget check)" "$log" || true
 if [ "$status" -ne 0 ] || ! grep -q "^budget check .* 0 flagged$" "$log"; then
-  tail -3 "$log" >&2
+  grep "^Error" "$log" >&2 || tail -3 "$log" >&2
   echo "budgets: the check of $table failed or did not finish, see $log" >&2
   exit 1
 fi

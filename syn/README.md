@@ -103,7 +103,11 @@ The table gives the latest layout of each unit with `make pnr UNITS=<unit>`, one
 run used the committed `unit_budgets.txt`, which `make budgets` measured on the netlist of the `make
 synth` run of 8d82586 (127,417 um2, 758,186 cells, worst setup slack 56.6 ps at WC), so the budgets
 predate the changes to the value table's hit (DR-32) and to the ownership requests. The four small units
-ran on the RTL of 8d82586, gl_at on 9b84e1c, and the rest on d239463. Slack is in ps, and area in um2.
+ran on the RTL of 8d82586, gl_at on 9b84e1c, and the rest on d239463. All of them timed the macros with
+the typical library at both corners, before the per-corner copies. The budget check flags this table on
+the netlist of `make synth` on 54a6495: gl_ldq's `i_disp` has 480 ps, where `i_disp_ld_pred_used` and
+`i_disp_ld_pred_value` reach it with 1,170.6 ps. `make pnr` therefore stops until `make budgets` has
+measured the table again. Slack is in ps, and area in um2.
 
 | unit | size | cells | macros | area | setup WC | setup BC | hold WC | hold BC | DRC | routed | measured by, or reason |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -145,7 +149,8 @@ hold after global routing, and its router was stopped in its fourth pass with 1,
 gl_stq at 12 entries is routed without DRC violations and meets hold, but misses setup by 48.2 ps at WC
 on `o_ls3_fwd`, the forwarded store data, whose budget of 1,870 ps lets it leave only 483 ps after the
 clock. In the whole LSU that output continues through the load queue into the value table's fill and the
-data macros' write mask, the route with the least margin in `make synth` (10.0 ps), so the forwarding
+data macros' write mask, the route with the least margin in `make synth` (-15.0 ps at WC on 54a6495,
+with the macros' setup time at 75 ps), so the forwarding
 select has to get faster, or the fill a cycle later, before this unit can close.
 
 ### Reduced sizes

@@ -22,6 +22,10 @@ for unit in $units; do
   fi
 done
 
+# Unit budgets against the netlist of make synth, before any layout
+synth=${SYNTH_DIR:?SYNTH_DIR must name the make synth build that the budgets came from}
+"$root/syn/unit_budgets.sh" --check "$synth" "$build/budget_check.log"
+
 too_large=$("${flow[@]}" print-GL_UNITS_TOO_LARGE 2>/dev/null | sed -n 's/^GL_UNITS_TOO_LARGE: //p')
 
 # Layouts, always from scratch
@@ -40,7 +44,7 @@ for unit in $units; do
   echo "${params:-whole}" >"$work/size.txt"
   start=$(date +%s)
   echo "pnr: $unit, log in $work/flow.log"
-  if ! "${flow[@]}" GL_UNIT="$unit" WORK_HOME="$work" finish >"$work/flow.log" 2>&1; then
+  if ! "${flow[@]}" GL_UNIT="$unit" WORK_HOME="$work" gl_macro_libs finish >"$work/flow.log" 2>&1; then
     grep -E "ERROR|[Ee]rror:" "$work/flow.log" | head -10 >&2 || true
     echo "pnr: $unit stopped in the flow, see $work/flow.log" >&2
   fi

@@ -108,6 +108,7 @@ module gl_ldq
     output pc_key_t o_at_key[LDQ_DEPTH],
     output logic [LDQ_DEPTH-1:0] o_at_key_hold,
     output at_train_t o_at_train[LD_PIPES],
+    output logic o_vt_fill_offered,
     output vt_fill_t o_vt_fill,
 
     output logic o_empty
@@ -204,6 +205,7 @@ module gl_ldq
   logic [LDQ_DEPTH-1:0] from_stq_nxt;
   logic [LD_PIPES-1:0] ls2_demand_fill;
   logic [LD_PIPES-1:0] ls3_from_stq;
+  logic [LD_PIPES-1:0] ls3_vt_fill_offered;
   vt_fill_t ls3_vt_fill[LD_PIPES];
 
   // Entry fields written only by index, which synthesis maps as memories with
@@ -399,6 +401,7 @@ module gl_ldq
         .o_cmpl_tval(o_cmpl_tval[p]),
         .o_cmpl_flush_younger(o_cmpl_flush_younger[p]),
         .o_from_stq(ls3_from_stq[p]),
+        .o_vt_fill_offered(ls3_vt_fill_offered[p]),
         .o_vt_fill(ls3_vt_fill[p]),
         .o_live(ls3_live[p]),
         .o_idx(ls3_idx[p]),
@@ -670,7 +673,10 @@ module gl_ldq
   end
 
   // One demand fill per cycle, pipe 0 first
-  assign o_vt_fill = ls3_vt_fill[0].valid ? ls3_vt_fill[0] : ls3_vt_fill[1];
+  // The pipe is picked by its offer rather than its valid, which keeps the late valid off the
+  // fill's address and data. A pipe 1 fill is lost when pipe 0 offers one and drops it.
+  assign o_vt_fill_offered = ls3_vt_fill_offered != '0;
+  assign o_vt_fill = ls3_vt_fill_offered[0] ? ls3_vt_fill[0] : ls3_vt_fill[1];
 
   // Training records of committed loads, none for atomics
   at_train_t commit_train[LD_PIPES];

@@ -54,6 +54,7 @@ module gl_ldq_ls3
 
     // Predictor training and value-table fill
     output logic o_from_stq,
+    output logic o_vt_fill_offered,
     output vt_fill_t o_vt_fill,
 
     // Entry update
@@ -270,6 +271,11 @@ module gl_ldq_ls3
   assign o_vt_fill.dw = dw_r;
   assign o_vt_fill.data = i_dc.data;
 
+  // The offer uses registered fields only. The table steers its write bus by it, because the
+  // forwarding and cache results behind the valid come too late for the data macros' write mask.
+  assign o_vt_fill_offered = present && demand_fill_r && !exc_r && !fault_r && !tlb_miss_r &&
+      !io_r && (info_r.atomic == ATOMIC_NONE) && !stale_r && !st_wait_r;
+
   // Entry update
   assign o_live = live;
   assign o_idx = idx_r;
@@ -302,6 +308,8 @@ module gl_ldq_ls3
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_done, o_park, o_miss_live}));
   a_park_has_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park |-> (o_park_reason != WAIT_NONE));
+  a_vt_fill_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vt_fill.valid |-> o_vt_fill_offered);
   a_dc_result_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && !killed_r |-> i_dc.valid);
 `endif

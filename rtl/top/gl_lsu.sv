@@ -491,6 +491,7 @@ module gl_lsu
   gl_at_pkg::pc_key_t at_ldq_key[LDQ_DEPTH];
   logic [LDQ_DEPTH-1:0] at_ldq_key_hold;
   gl_at_pkg::at_train_t at_train[LD_PIPES];
+  logic vt_fill_offered;
   vt_fill_t vt_fill;
 
   // Value table and prefetch engine
@@ -664,6 +665,7 @@ module gl_lsu
       .o_at_key(at_ldq_key),
       .o_at_key_hold(at_ldq_key_hold),
       .o_at_train(at_train),
+      .o_vt_fill_offered(vt_fill_offered),
       .o_vt_fill(vt_fill),
       .o_empty(ldq_empty)
   );
@@ -1172,6 +1174,7 @@ module gl_lsu
         .i_dc_ls3(dc_ls3),
         .i_pf_fill(vt_pf_fill),
         .o_pf_fill_taken(vt_pf_fill_taken),
+        .i_demand_offered(vt_fill_offered),
         .i_demand_fill(vt_demand_fill),
         .i_demand_enable(!VPF_EN || !vpf_enable),
         .i_update(vt_update),
@@ -1197,6 +1200,7 @@ module gl_lsu
       vt_lookup_valid,
       vt_update,
       vt_update_amo,
+      vt_fill_offered,
       vt_demand_fill,
       vt_pf_fill,
       vt_snoop_valid,

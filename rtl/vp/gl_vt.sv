@@ -29,6 +29,7 @@ module gl_vt
     // Allocation by prefetch return or by demand load
     input vt_fill_t i_pf_fill,
     output logic o_pf_fill_taken,
+    input logic i_demand_offered,
     input vt_fill_t i_demand_fill,
     input logic i_demand_enable,
 
@@ -256,10 +257,15 @@ module gl_vt
   end
 
   // Fill source, prefetch first
+  // A demand fill is possible from its offer on, before its valid. Only the macros' write enable and
+  // the entries wait for the clean fill, and the write row, data and mask follow the possible one.
   vt_fill_t fill;
+  logic fill_possible;
   logic [LD_PIPES-1:0] fill_pipe;
   logic fill_clean;
   dc_way_t fill_way;
+
+  assign fill_possible = i_pf_fill.valid || (i_demand_offered && i_demand_enable);
 
   always_comb begin
     if (i_pf_fill.valid) begin
@@ -348,29 +354,27 @@ module gl_vt
   assign update_way = lowest_way(update_ways);
 
   // Write bus, allocation first
+  // A possible fill holds the bus whether or not it is written, and the update beside it is
+  // dropped, because the mask cannot wait for the fill's valid.
   always_comb begin
-    write_enable = fill_clean || (update_ways != '0);
-    write_row = fill_clean ? entry_index(alloc_set, alloc_way) :
+    write_enable = fill_clean || ((update_ways != '0) && !fill_possible);
+    write_row = fill_possible ? entry_index(alloc_set, alloc_way) :
         entry_index(update_set, update_way);
-    write_data = fill_clean ? fill.data : update.data;
+    write_data = fill_possible ? fill.data : update.data;
     for (int b = 0; b < DW_BYTES; b++) begin
-      write_bits[b*BYTE_BITS+:BYTE_BITS] = {BYTE_BITS{fill_clean || update.mask[b]}};
+      write_bits[b*BYTE_BITS+:BYTE_BITS] = {BYTE_BITS{fill_possible || update.mask[b]}};
     end
   end
 
   // Lookup hits
-  // A lookup misses when a fill is offered to its set or an update hits its row, because the
+  // A lookup misses when a fill is possible in its set or an update hits its row, because the
   // macro's data is undefined when the write bus takes the row at the read's sampling edge. The
   // fill counts whether or not it is written, since its write and way settle too late for the hit.
-  logic fill_offered;
-
-  assign fill_offered = i_pf_fill.valid || (i_demand_fill.valid && i_demand_enable);
-
   always_comb begin
     for (int l = 0; l < DEC_LOADS; l++) begin
       logic fill_meets;
       logic update_meets;
-      fill_meets = fill_offered && (alloc_set == read_set[l]);
+      fill_meets = fill_possible && (alloc_set == read_set[l]);
       update_meets = (update_ways != '0) && (entry_index(update_set, update_way) == read_row[l]);
       o_lookup_hit[l] = read_enable[l] && !i_clear && !fill_meets && !update_meets;
     end
@@ -392,7 +396,7 @@ module gl_vt
   end
 
   // Entry next state
-  // An update that meets an allocation invalidates its entry instead of writing it, so that both
+  // An update that meets a possible fill invalidates its entry instead of writing it, so that both
   // can share the write bus. The allocation wins over every invalidation of the entry it writes.
   logic [ENTRIES-1:0] valid_nxt;
   vt_entry_t [ENTRIES-1:0] entry_nxt;
@@ -412,11 +416,11 @@ module gl_vt
 
         update_hit = update_set_hit[s] && update_ways[w];
         alloc_write[e] = alloc_set_hit[s] && alloc_way_hit[w];
-        update_write[e] = update_hit && !fill_clean;
+        update_write[e] = update_hit && !fill_possible;
 
         lost = i_clear || (i_snoop_valid && (i_snoop_set == cache_set)) ||
             (evict_r && (evict_set_r == cache_set) && (evict_way_r == entry_r[e].way)) ||
-            (update_hit && fill_clean);
+            (update_hit && fill_possible);
         valid_nxt[e] = alloc_write[e] || (valid_r[e] && !lost);
 
         entry_nxt[e] = entry_r[e];
@@ -478,6 +482,8 @@ module gl_vt
 
   a_one_entry_per_doubleword :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate);
+  a_demand_fill_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_demand_fill.valid |-> i_demand_offered);
   a_fill_from_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill.valid |-> fill_pipe != '0);
   a_fill_va_matches_set :
@@ -485,7 +491,7 @@ module gl_vt
       fill.valid |-> fill.va[VT_TAG_LSB-1:VT_SET_LSB] == alloc_set);
   a_one_fill_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_pf_fill.valid && i_demand_fill.valid && i_demand_enable));
+      !(i_pf_fill.valid && i_demand_offered && i_demand_enable));
   a_cleared_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_prev_r |-> valid_r == '0);
 
@@ -502,6 +508,8 @@ module gl_vt
   a_write_row_decoded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_enable |-> (alloc_write[write_row] || update_write[write_row]));
+  a_write_mask_full_for_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_clean |-> write_bits == '1);
 
   // Hit rows not written, checked on the entry decodes
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane_checks
@@ -530,7 +538,7 @@ module gl_vt
   dw_addr_t collision_dw_r;
 
   always_ff @(posedge i_clk) begin
-    collision_r <= i_rst_n && fill_clean && update.valid;
+    collision_r <= i_rst_n && fill_possible && update.valid;
     collision_dw_r <= update.dw;
   end
 

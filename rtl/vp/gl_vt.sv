@@ -355,14 +355,19 @@ module gl_vt
 
   // Write bus, allocation first
   // A possible fill holds the bus whether or not it is written, and the update beside it is
-  // dropped, because the mask cannot wait for the fill's valid.
+  // dropped, because the mask cannot wait for the fill's valid. An update of the fill's own
+  // doubleword keeps the bus, since the fill guard always drops that fill.
+  logic fill_holds_bus;
+
+  assign fill_holds_bus = fill_possible && !(update.valid && (update.dw == fill.dw));
+
   always_comb begin
-    write_enable = fill_clean || ((update_ways != '0) && !fill_possible);
-    write_row = fill_possible ? entry_index(alloc_set, alloc_way) :
+    write_enable = fill_clean || ((update_ways != '0) && !fill_holds_bus);
+    write_row = fill_holds_bus ? entry_index(alloc_set, alloc_way) :
         entry_index(update_set, update_way);
-    write_data = fill_possible ? fill.data : update.data;
+    write_data = fill_holds_bus ? fill.data : update.data;
     for (int b = 0; b < DW_BYTES; b++) begin
-      write_bits[b*BYTE_BITS+:BYTE_BITS] = {BYTE_BITS{fill_possible || update.mask[b]}};
+      write_bits[b*BYTE_BITS+:BYTE_BITS] = {BYTE_BITS{fill_holds_bus || update.mask[b]}};
     end
   end
 
@@ -396,8 +401,8 @@ module gl_vt
   end
 
   // Entry next state
-  // An update that meets a possible fill invalidates its entry instead of writing it, so that both
-  // can share the write bus. The allocation wins over every invalidation of the entry it writes.
+  // An update that loses the write bus to a possible fill invalidates its entry instead of writing
+  // it. The allocation wins over every invalidation of the entry it writes.
   logic [ENTRIES-1:0] valid_nxt;
   vt_entry_t [ENTRIES-1:0] entry_nxt;
   logic [ENTRIES-1:0] alloc_write;
@@ -416,11 +421,11 @@ module gl_vt
 
         update_hit = update_set_hit[s] && update_ways[w];
         alloc_write[e] = alloc_set_hit[s] && alloc_way_hit[w];
-        update_write[e] = update_hit && !fill_possible;
+        update_write[e] = update_hit && !fill_holds_bus;
 
         lost = i_clear || (i_snoop_valid && (i_snoop_set == cache_set)) ||
             (evict_r && (evict_set_r == cache_set) && (evict_way_r == entry_r[e].way)) ||
-            (update_hit && fill_possible);
+            (update_hit && fill_holds_bus);
         valid_nxt[e] = alloc_write[e] || (valid_r[e] && !lost);
 
         entry_nxt[e] = entry_r[e];
@@ -510,6 +515,8 @@ module gl_vt
       write_enable |-> (alloc_write[write_row] || update_write[write_row]));
   a_write_mask_full_for_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_clean |-> write_bits == '1);
+  a_fill_holds_bus_when_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_clean |-> fill_holds_bus);
 
   // Hit rows not written, checked on the entry decodes
   for (genvar lane = 0; lane < DEC_LOADS; lane++) begin : g_lane_checks
@@ -538,7 +545,7 @@ module gl_vt
   dw_addr_t collision_dw_r;
 
   always_ff @(posedge i_clk) begin
-    collision_r <= i_rst_n && fill_possible && update.valid;
+    collision_r <= i_rst_n && fill_holds_bus && update.valid;
     collision_dw_r <= update.dw;
   end
 

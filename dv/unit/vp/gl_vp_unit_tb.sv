@@ -539,6 +539,7 @@ module gl_vp_unit_tb;
   logic [DEC_LOADS-1:0] probe_hit;
   vt_fill_t pf_fill;
   logic pf_fill_taken;
+  logic demand_offered;
   vt_fill_t demand_fill;
   vt_update_t no_update;
   logic evt_issued;
@@ -560,6 +561,7 @@ module gl_vp_unit_tb;
       .i_dc_ls3(dc_ls3),
       .i_pf_fill(pf_fill),
       .o_pf_fill_taken(pf_fill_taken),
+      .i_demand_offered(demand_offered),
       .i_demand_fill(demand_fill),
       .i_demand_enable(demand_enable),
       .i_update(update),
@@ -599,13 +601,16 @@ module gl_vp_unit_tb;
       .o_evt_filled(evt_filled)
   );
 
-  // Demand loads: a core load that hits fills the table, as the load queue does
+  // Demand loads: every core load in LS3 offers a fill, pipe 0 first, and the offered one fills
+  // the table if it hit with nothing from the store buffer, as the load queue does
   always_comb begin
+    demand_offered = 1'b0;
     demand_fill = '0;
     for (int p = LD_PIPES - 1; p >= 0; p--) begin
-      if (ls3_load_valid_r[p] && dc_ls3[p].hit && (sbuf_fwd[p].mask == '0)) begin
+      if (ls3_load_valid_r[p]) begin
+        demand_offered = 1'b1;
         demand_fill = '{
-            valid: 1'b1,
+            valid: dc_ls3[p].hit && (sbuf_fwd[p].mask == '0),
             va: ls3_load_va_r[p],
             dw: ls3_load_pa_r[p][PA_WIDTH-1:DW_OFFSET_WIDTH],
             data: dc_ls3[p].data
@@ -1762,6 +1767,60 @@ module gl_vp_unit_tb;
     $display("same_row_read_write: %0d lookups met the fill that replaced their way", collisions);
   endtask
 
+  // A store to a held entry in the LS3 cycle of a demand load whose fill is offered and then
+  // dropped, because the store buffer holds bytes of its doubleword. The update must invalidate the
+  // held entry, in a lookup in that cycle and after it
+  task automatic test_update_beside_dropped_fill();
+    vaddr_t held;
+    vaddr_t other;
+    held  = BASE + 48'h62_0010;
+    other = BASE + 48'h63_0020;
+    prefetch_into_table(held, "held entry");
+    install(other);
+    vpf_enable = 1'b0;
+    demand_enable = 1'b1;
+    store(other, 8'h0f, {32'h0, 32'h2468_ace0});
+
+    for (int pass = 0; pass < 2; pass++) begin
+      logic [DEC_LOADS-1:0] hit_same;
+      int waited;
+      string what;
+      what = $sformatf("pass %0d", pass);
+      issue_valid[0] = 1'b1;
+      issue_base[0]  = 64'(other);
+      cycles(1);
+      issue_valid[0] = 1'b0;
+      waited = 0;
+      #1;
+      while (!(demand_offered && demand_fill.dw == dw_of(other)) && waited < 20) begin
+        cycles(1);
+        #1;
+        waited++;
+      end
+      if (waited >= 20) fail($sformatf("%s: the load of %h offered no fill", what, other));
+      if (demand_fill.valid) fail($sformatf("%s: the load of %h filled past the store buffer", what,
+                                            other));
+      fork
+        store(held, 8'h3c, {32'h0bad_0000 | 32'(pass), 32'h1357_9bdf});
+        lookup_pair(held, held, hit_same);
+      join
+      if (hit_same != '0) begin
+        fail($sformatf("%s: lookup hit %b in the cycle of the update", what, hit_same));
+      end
+      expect_lookup(held, 1'b0, {what, ", after the update"});
+      drain(held);
+      cycles(2);
+
+      // Bring the entry back for the next pass
+      vpf_enable = 1'b1;
+      demand_enable = 1'b0;
+      prefetch_into_table(held, {what, ", refill"});
+      vpf_enable = 1'b0;
+      demand_enable = 1'b1;
+    end
+    drain(other);
+  endtask
+
   // Two records a cycle for two entries of AT bank 0 (rows 4 and 0) for 32 cycles, as from a
   // full LDQ committing two loads a cycle. The records alternate between the two loads, so no two
   // of one entry meet at the head. One single record halfway swaps the lanes, so each load is the
@@ -2045,6 +2104,7 @@ module gl_vp_unit_tb;
       "random": test_random(seed);
       "update_beside_fill": test_update_beside_fill();
       "update_beside_fill_rows": test_update_beside_fill_rows();
+      "update_beside_dropped_fill": test_update_beside_dropped_fill();
       "same_row_read_write": test_same_row_read_write();
       "update_queue_full": test_update_queue_full();
       "held_back_prefetch": test_held_back_prefetch();

@@ -30,6 +30,7 @@ VPU_TESTS := \
   demand_fill_one_entry:1 \
   update_beside_fill:1 \
   update_beside_fill_rows:1 \
+  update_beside_dropped_fill:1 \
   same_row_read_write:1 \
   update_queue_full:1 \
   held_back_prefetch:1 \

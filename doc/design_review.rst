@@ -636,3 +636,20 @@ and a style pass over every RTL file found the other cases below. Each row was f
      - ``make synth``: +10.0 ps, no failing endpoint. The ``vp_*`` and ``ctrl_*`` tests,
        ``audit_satp_switch_sv39`` and ``make unit-vp`` pass, and every strided kernel's coverage is unchanged
        (``make tb-tests``).
+   * - DR-37
+     - ``make synth`` with slow-corner macro libraries missed setup at WC by 15.0 ps on 96 endpoints. The
+       demand fill's valid waits for the STQ's forwarding select, and it picked the fill's pipe in gl_ldq
+       and, through the fill guard, set the data macros' bit write mask, whose driver loads 16 macro
+       pins.
+     - medium
+     - The LDQ offers a demand fill from the load's registered state and picks the pipe by the offer.
+       The VT takes the write row, data and mask from any possible fill, and only the macros' write
+       enable and the entries wait for the clean fill. An update beside a possible fill of another
+       doubleword invalidates its entry, as beside a written one (DR-20), and a lookup misses when a
+       fill is possible in its set (``spec_predictor.rst``).
+     - ``make unit-vp`` with ``update_beside_dropped_fill``, which also fails on a copy of the RTL whose
+       dropped update leaves its entry valid. ``vp_stride_sum_d8``, ``vp_stride_scale_d8``,
+       ``vp_tight_loop``, ``vp_invariant_store``, ``vp_snoop_prefetch``, ``vp_flush_prefetch``,
+       ``rnd_stride_sum_d8``, ``prog_prefix_sum_credit1`` and four ``--tb vpf0`` tests pass with the
+       same coverage as before, except ``vt_set_churn_vpf0`` from 29.96% to 26.56% (``make tb-tests``).
+       ``make synth`` has not been rerun with this change.

@@ -547,9 +547,10 @@ The macro samples its read row at the edge that ends P2, so a lookup sees the wr
 before P2, as a table in flops read in P2 would. Its read data is undefined when the same row is written
 at that edge, and the RAM wrapper's simulation model returns X there (a garbage pattern in Verilator).
 A lookup therefore misses and makes no prediction when, in its P2 cycle, an update hits its row or a
-fill is offered to its set. The fill is taken at the set rather than the row, and whether or not it is
-written, because the demand fill arrives late in the cycle from the load queue, and its write and its
-way settle too late for the lookup's hit. For example, if a prefetch fill is offered to set 5 in the P2
+fill is possible in its set (a prefetch return, or a demand fill offered by the load queue). The fill is
+taken at the set rather than the row, and whether or not it is written, because the demand fill's valid
+arrives late in the cycle from the load queue, and its write and its way settle too late for the lookup's
+hit. For example, if a prefetch fill is offered to set 5 in the P2
 cycle of a lookup whose tag matches the entry in set 5, way 2 (row 22), the lookup reports a miss,
 whichever way the fill replaces. A lookup of the same address one cycle later compares against the
 tags as the fill left them and, on a hit, reads that entry's data.
@@ -562,7 +563,11 @@ engine or while the engine is disabled in CTRL, demand loads. A demand fill come
 load that hit the L1D, whose address the AT predicted at confidence 7 with a zero stride, whose own
 prediction did not hit the VT, and whose store-buffer forwarding mask is empty. It carries the cache
 doubleword before any STQ byte is merged in. Without this source nothing would ever fill the VT in that
-build. A load squashed by a flush in its LS3 cycle still makes its demand fill, because the flush compare
+build. The LDQ offers the fill earlier in the cycle than it knows the fill is valid. The offer needs only
+the load's registered state (a demand-fill candidate with no exception, TLB miss, I/O or atomic access,
+stale read or store-set wait), while the valid also waits for the cache hit and the STQ and store-buffer
+forwarding. One pipe is picked per cycle by its offer, pipe 0 first, so a valid fill in pipe 1 is lost
+when pipe 0 offers one and does not fill. A load squashed by a flush in its LS3 cycle still makes its demand fill, because the flush compare
 does not fit in front of the allocation port in that cycle. The doubleword is the cache's, so such a fill
 is as good as a prefetch return, and one squashed in an earlier cycle makes none.
 
@@ -571,12 +576,13 @@ doubleword never has two entries. Otherwise it takes the lowest invalid way, and
 by the set's round-robin pointer, which then moves on. For example, a loop-invariant load that fills the
 VT on every instance keeps rewriting one way, and a store to its doubleword updates that one copy.
 
-An allocation shares one data write bus with the update record described below, and the allocation has
-priority. The bus writes one row of both data macros per cycle, and the update's byte mask becomes the
-macros' bit write mask. In a cycle with both, the update record invalidates the entry it matches instead
-of writing its bytes, so no committed store is left out of the table. The update's doubleword is never
-the allocation's own, because the fill guard drops an allocation whose doubleword is updated in its LS3
-cycle. An allocation also takes its way over every invalidation of that way in the same cycle, since it
+An allocation shares one data write bus with the update record described below. The bus writes one row
+of both data macros per cycle. Its row, data and bit write mask are set by any possible fill, which is a
+prefetch return or an offered demand fill, and only the macros' write enable waits for the fill guard.
+With no possible fill the update's byte mask becomes the bit write mask. When an update meets a possible
+fill of another doubleword, it invalidates the entry it matches instead of writing its bytes, whether or
+not the fill is written, so no committed store is left out of the table. An update of the possible fill's
+own doubleword keeps the bus and writes its bytes, because the fill guard always drops that fill. An allocation also takes its way over every invalidation of that way in the same cycle, since it
 replaces the way's contents.
 
 Coherence
@@ -592,8 +598,8 @@ holds data older than the last committed store, atomic or snoop to its doublewor
    * - Event
      - Effect on entries
    * - Store entering the store buffer (``o_vt_update``)
-     - The written bytes of the matching entry are updated in the same cycle. If an allocation is
-       written in that cycle, the matching entry is invalidated instead.
+     - The written bytes of the matching entry are updated in the same cycle. If a fill of another
+       doubleword is possible in that cycle, the matching entry is invalidated instead.
    * - AMO or successful SC writing the L1D
      - The same as a store, one cycle after the write.
    * - SnpInvalid accepted by the cache
@@ -828,6 +834,10 @@ the queue. Its directed tests are:
        and another way in the others, and the stored entry must be gone afterwards. Lookups of both
        doublewords run in the fill cycle and the next. The stored one must miss in the fill cycle when
        its way was replaced, and the new one must miss in the fill cycle and hit in the next.
+   * - ``update_beside_dropped_fill``
+     - With the engine disabled, a store updates a VT entry in the LS3 cycle of a demand load whose fill
+       is offered and then dropped, because the store buffer holds bytes of its doubleword. The entry
+       must miss in that cycle and afterwards, twice.
    * - ``same_row_read_write``
      - A lookup in the cycle its row is written, by a store's update (three byte masks), by a fill over
        a valid way and by a demand fill that rewrites its own way, must miss, and the row must read

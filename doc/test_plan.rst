@@ -1429,7 +1429,8 @@ the entries behind it issue (``held_back_prefetch``, with the cover point
 update 2 cycles before to 2 cycles after a prefetch fill of another doubleword takes the value table's
 write bus (``update_beside_fill``, AR-1). Two tests cover the data macros, and ``spec_predictor.rst``
 describes them. ``update_beside_fill_rows`` (DR-20) puts a store's update beside a fill that replaces the
-stored entry's way in some rounds and another way in the others. ``same_row_read_write`` (DR-21) looks up
+stored entry's way in some rounds and another way in the others, and ``update_beside_dropped_fill``
+(DR-37) puts one beside a demand fill that is offered and then dropped. ``same_row_read_write`` (DR-21) looks up
 rows in the cycle a store, a fill or a demand fill writes them. In both, a lookup whose row is written at
 the edge that samples its read must miss, so the undefined read data of the macro model never reaches a
 hit, and the value of every hit is checked in the next cycle against the memory that the lookup saw. The
@@ -1568,6 +1569,10 @@ loads of one bank, as described in ``spec_predictor.rst``.
      - ``unit-vp`` ``update_beside_fill_rows``
 
        Properties ``c_update_alloc_same_way``, ``c_update_alloc_other_way``.
+   * - A store's update beside a demand fill that is offered and then dropped (DR-37)
+     - ``unit-vp`` ``update_beside_dropped_fill``
+
+       Property ``c_update_beside_dropped_fill``.
    * - A lookup of a data-macro row that a store, a fill or a demand fill writes at the edge that
        samples the read (DR-21)
      - ``unit-vp`` ``same_row_read_write``

@@ -33,6 +33,7 @@ module gl_vt_cover #(
     input logic write_enable,
     input logic [VT_SET_WIDTH+$clog2(VT_WAYS)-1:0] write_row,
     input logic fill_clean,
+    input logic fill_holds_bus,
     input logic [VT_SET_WIDTH-1:0] alloc_set,
     input logic [$clog2(VT_WAYS)-1:0] alloc_way,
     input logic [VT_SET_WIDTH-1:0] update_set,
@@ -89,6 +90,8 @@ module gl_vt_cover #(
   c_lookup_row_written: cover property (disable iff (!i_rst_n) lookup_row_written);
   c_update_alloc_same_way: cover property (disable iff (!i_rst_n) update_alloc_same_way);
   c_update_alloc_other_way: cover property (disable iff (!i_rst_n) update_beside_alloc && !update_alloc_same_way);
+  c_update_beside_dropped_fill: cover property (disable iff (!i_rst_n)
+      update_ways != '0 && fill_holds_bus && !fill_clean);
 
 endmodule
 

@@ -202,6 +202,7 @@ void L2Model::set_reset(bool in_reset) {
     mshr_granted_.fill(false);
     writebacks_.clear();
     wb_arrived_.clear();
+    buffer_answers_ = 0;
     nc_busy_ = false;
     snoops_.clear();
     snoop_queue_.clear();
@@ -258,7 +259,8 @@ bool L2Model::fill_error_between(uint64_t line_addr, uint64_t from, uint64_t to)
 
 bool L2Model::idle() const {
   if (!req_buffer_.empty() || !jobs_.empty() || !snoops_.empty() || !snoop_queue_.empty()) return false;
-  if (!writebacks_.empty() || nc_busy_) return false;
+  // A write-back entry that answered a snoop still owes its WriteBack
+  if (!writebacks_.empty() || buffer_answers_ > 0 || nc_busy_) return false;
   if (!req_return_.at.empty() || !wb_return_.at.empty() || !snp_data_return_.at.empty()) return false;
   for (const auto &entry : waiting_)
     if (!entry.second.empty()) return false;
@@ -381,9 +383,12 @@ void L2Model::take_request(const LsuToL2 &in) {
       // A miss to a line in the write-back buffer waits for the WriteBackAck. A read driven in the
       // cycle of the WriteBackAck was decided before the LSU could see it, so it breaks the rule too
       DirEntry &entry = dir(line_addr);
-      if (entry.wb_id >= 0)
-        return fail(what + " colour " + std::to_string(in.req_colour & 3) + ": the line's WriteBack id " +
-                    std::to_string(entry.wb_id) + " has not been acknowledged");
+      if (!entry.wb_ids.empty()) {
+        std::string ids;
+        for (uint8_t wb_id : entry.wb_ids) ids += (ids.empty() ? "" : ", ") + std::to_string(wb_id);
+        return fail(what + " colour " + std::to_string(in.req_colour & 3) + ": the line's WriteBack id " + ids +
+                    (entry.wb_ids.size() > 1 ? " have" : " has") + " not been acknowledged");
+      }
       if (entry.wb_ack_cycle == cycle_)
         return fail(what + " colour " + std::to_string(in.req_colour & 3) +
                     ": sent in the cycle of the line's WriteBackAck");
@@ -406,15 +411,24 @@ void L2Model::take_request(const LsuToL2 &in) {
       auto found = writebacks_.find(id);
       if (found != writebacks_.end() && found->second.request_taken)
         return fail(what + ": write-back entry still in use");
-      // A request for the line may be outstanding: an alias under another colour can be evicted
+      // A request for the line may be outstanding: an alias under another colour can be evicted. A
+      // second copy of the line can only be made under another colour, by a read sent before the
+      // first copy was evicted, because any later read waits for the first WriteBackAck
       DirEntry &entry = dir(line_addr);
-      if (entry.wb_id >= 0) return fail(what + ": a WriteBack of this line is already in flight");
+      uint8_t colour = in.req_colour & 3;
+      for (uint8_t other : entry.wb_ids)
+        if (writebacks_[other].colour == colour)
+          return fail(what + " colour " + std::to_string(colour) + ": WriteBack id " + std::to_string(other) +
+                      " of this line under the same colour has not been acknowledged");
+
+      if (!entry.wb_ids.empty()) stats_.overlapping_writebacks++;
+
       // Data beats may have arrived at this same edge; they wait in the entry
       WriteBack &writeback = writebacks_[id];
       writeback.line = line_addr;
       writeback.request_taken = true;
-      writeback.colour = in.req_colour & 3;
-      entry.wb_id = id;
+      writeback.colour = colour;
+      entry.wb_ids.push_back(id);
       wb_arrived_.insert(id);
       unsigned taken = 0;
       for (const auto &each : writebacks_) taken += each.second.request_taken;
@@ -545,18 +559,22 @@ void L2Model::finish_writeback(uint8_t id) {
 
   // A copy granted under another colour since the snoop that took this line is not the WriteBack's
   bool owner = (entry.state == LineState::E || entry.state == LineState::M) && entry.colour == writeback.colour;
+  auto answer = std::find_if(entry.buffer_answers.begin(), entry.buffer_answers.end(),
+                             [&](const BufferAnswer &each) { return each.colour == writeback.colour; });
   if (owner) {
     memory_.write_line(writeback.line, writeback.data);
     entry.state = LineState::I;
+
     // A snoop of this line, sent or still queued, may be answered from the write-back buffer
     for (auto &snoop : snoops_)
-      if (snoop.second.line == writeback.line) snoop.second.wb_during = true;
+      if (snoop.second.line == writeback.line && snoop.second.colour == writeback.colour) snoop.second.wb_during = true;
     for (Snoop &snoop : snoop_queue_)
-      if (snoop.line == writeback.line) snoop.wb_during = true;
-  } else if (entry.wb_drop_expected && entry.wb_drop_colour == writeback.colour) {
-    if (entry.snooped != writeback.data)
+      if (snoop.line == writeback.line && snoop.colour == writeback.colour) snoop.wb_during = true;
+  } else if (answer != entry.buffer_answers.end()) {
+    if (answer->data != writeback.data)
       fail(what + ": dropped WriteBack data differs from the snoop response that took the line");
-    entry.wb_drop_expected = false;
+    entry.buffer_answers.erase(answer);
+    buffer_answers_--;
     line_events_.back().dropped = true;
     stats_.dropped_writebacks++;
   } else if (entry.state == LineState::I || entry.colour == writeback.colour) {
@@ -647,16 +665,18 @@ void L2Model::finish_snoop(uint8_t id) {
     case LineState::M:
       if (found == LineState::S) fail(what + ": the L1 reports S for a line granted E or M");
       if (found == LineState::M && !snoop.with_data) fail(what + ": a modified line answered without its data");
+      if (found == LineState::E && snoop.with_data) fail(what + ": data returned for a clean exclusive line");
       if (snoop.with_data) {
         if (snoop.wb_during) {
           if (memory_.line(snoop.line) != snoop.data) fail(what + ": snoop data differs from the WriteBack");
         } else {
           memory_.write_line(snoop.line, snoop.data);
-          // The data may have come from the write-back buffer, whose WriteBack is then dropped. The
-          // state reported for such a hit is not fixed, so any data response arms the drop
-          entry.wb_drop_expected = true;
-          entry.wb_drop_colour = snoop.colour;
-          entry.snooped = snoop.data;
+          // State I with data comes from the write-back buffer, whose WriteBack under this colour is
+          // then dropped. State M comes from the cache and leaves no WriteBack behind
+          if (found == LineState::I) {
+            entry.buffer_answers.push_back({snoop.colour, snoop.data});
+            buffer_answers_++;
+          }
         }
       }
       break;
@@ -745,6 +765,12 @@ bool L2Model::start_pending(uint64_t line_addr, DirEntry &entry, Pending &head) 
     stats_.colour_snoops++;
     return false;
   }
+
+  // The entry that answered still waits for its WriteBackAck, so the L1 may not read the line yet
+  for (const BufferAnswer &answer : entry.buffer_answers)
+    if (answer.colour == head.colour)
+      fail(what + " colour " + std::to_string(head.colour) +
+           ": a write-back entry of the line under this colour answered a snoop and its WriteBack has not arrived");
 
   RspJob job;
   job.req_op = head.op;
@@ -881,8 +907,6 @@ void L2Model::send_response() {
     DirEntry &entry = dir(job.line);
     bool error = job.messages.back().error;
     bool data = job.messages.back().op == RSP_GRANT_DATA;
-    // A WriteBack of a copy under another colour may still follow the snoop that took it
-    if (entry.wb_drop_colour == job.colour) entry.wb_drop_expected = false;
     if (!error) {
       entry.state = job.grant_state;
       entry.colour = job.colour;
@@ -898,8 +922,10 @@ void L2Model::send_response() {
   if (job.wb_id >= 0) {
     auto found = writebacks_.find(uint8_t(job.wb_id));
     if (found != writebacks_.end()) {
-      dir(found->second.line).wb_id = -1;
-      dir(found->second.line).wb_ack_cycle = cycle_;
+      DirEntry &entry = dir(found->second.line);
+      auto listed = std::find(entry.wb_ids.begin(), entry.wb_ids.end(), found->first);
+      if (listed != entry.wb_ids.end()) entry.wb_ids.erase(listed);
+      entry.wb_ack_cycle = cycle_;
       writebacks_.erase(found);
     }
     wb_arrived_.erase(uint8_t(job.wb_id));
@@ -936,8 +962,8 @@ void L2Model::agent_write(uint64_t pa, unsigned size, uint64_t value) {
 
 bool L2Model::agent_probe_absent(uint64_t line_addr, uint8_t colour, bool invalidate) {
   DirEntry &entry = dir(line_addr);
-  if (entry.state != LineState::I || entry.busy || entry.ack_pending || entry.agent_held || entry.wb_id >= 0 ||
-      entry.wb_drop_expected)
+  if (entry.state != LineState::I || entry.busy || entry.ack_pending || entry.agent_held || !entry.wb_ids.empty() ||
+      !entry.buffer_answers.empty())
     return false;
   auto queue = waiting_.find(line_addr);
   if (queue != waiting_.end() && !queue->second.empty()) return false;
@@ -1016,7 +1042,8 @@ std::string L2Model::summary() const {
   std::ostringstream text;
   text << "l2: " << stats_.requests[REQ_READ_SHARED] << " ReadShared, " << stats_.requests[REQ_READ_UNIQUE]
        << " ReadUnique, " << stats_.requests[REQ_UPGRADE] << " Upgrade (" << stats_.upgrade_data << " with data), "
-       << stats_.requests[REQ_WRITEBACK] << " WriteBack (" << stats_.dropped_writebacks << " dropped), "
+       << stats_.requests[REQ_WRITEBACK] << " WriteBack (" << stats_.dropped_writebacks << " dropped, "
+       << stats_.overlapping_writebacks << " beside another of their line), "
        << stats_.requests[REQ_READ_NC] << " ReadNC, " << stats_.requests[REQ_WRITE_NC] << " WriteNC; "
        << stats_.snoops << " snoops (" << stats_.colour_snoops << " colour, " << stats_.agent_snoops << " agent, "
        << stats_.absent_snoops << " absent, " << stats_.snoops_with_data << " with data, " << stats_.flush_snoops

@@ -227,6 +227,7 @@ struct L2Stats {
   uint64_t flush_lines_listed = 0;
   uint64_t flush_rounds = 0;
   uint64_t dropped_writebacks = 0;
+  uint64_t overlapping_writebacks = 0;  // taken while another WriteBack of the line was not acknowledged
   uint64_t upgrade_data = 0;
   uint64_t errors_injected = 0;
   double fill_bandwidth() const {
@@ -343,6 +344,11 @@ class L2Model {
   std::string summary() const;
 
  private:
+  struct BufferAnswer {
+    uint8_t colour = 0;
+    PhysMemory::Line data{};
+  };
+
   struct DirEntry {
     LineState state = LineState::I;
     uint8_t colour = 0;
@@ -350,10 +356,10 @@ class L2Model {
     uint8_t ack_id = 0;
     bool busy = false;            // a request, snoop or agent hold owns the line
     bool agent_held = false;
-    bool wb_drop_expected = false;  // a snoop took the data from the write-back buffer
-    uint8_t wb_drop_colour = 0;     // colour of that snoop
-    PhysMemory::Line snooped{};  // what that snoop returned, which the agent may since have overwritten
-    int wb_id = -1;               // WriteBack in flight for the line
+    // Snoops answered from the write-back buffer whose WriteBack has not finished yet. Each keeps the
+    // data it returned, which the agent may since have overwritten
+    std::vector<BufferAnswer> buffer_answers;
+    std::vector<uint8_t> wb_ids;  // WriteBacks taken and not yet acknowledged
     uint64_t wb_ack_cycle = UINT64_MAX;  // cycle whose response was the line's last WriteBackAck
     uint64_t grant_cycle = 0;
   };
@@ -484,6 +490,7 @@ class L2Model {
   std::array<bool, MSHR_COUNT> mshr_granted_{};
   std::map<uint8_t, WriteBack> writebacks_;          // by request id
   std::set<uint8_t> wb_arrived_;
+  unsigned buffer_answers_ = 0;  // over all lines
   bool nc_busy_ = false;
   std::map<uint8_t, Snoop> snoops_;                  // sent, by snoop id
   std::deque<Snoop> snoop_queue_;                    // not yet sent

@@ -36,12 +36,6 @@ main:
 3:      add     s0, s0, t0
         add     s0, s0, t1
         add     s0, s0, t2
-        addi    s1, s1, 1
-        li      t0, ROUNDS
-        bne     s1, t0, 1b
-
-        FIX_COPIES ROUNDS, 0
-        li      a0, 0
-        ret
+        END_ROUNDS ROUNDS, 0
 
         ALIAS_AREA ROUNDS / 64

@@ -30,13 +30,7 @@ main:
         add     s0, s0, t2
         add     s0, s0, t3
         add     s0, s0, a7
-        addi    s1, s1, 1
-        li      t0, ROUNDS
-        bne     s1, t0, 1b
-
-        FIX_COPIES ROUNDS, 24
-        li      a0, 0
-        ret
+        END_ROUNDS ROUNDS, 24
 
         ALIAS_AREA ROUNDS / 64
 

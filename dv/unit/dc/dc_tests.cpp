@@ -1421,6 +1421,9 @@ bool test_reset_fresh_victim(Ctx &c) {
   return b.final_check();
 }
 
+// The same physical line seen through another colour (VA[13:12])
+uint64_t under(uint64_t pa, unsigned colour) { return (pa & ~uint64_t{0x3000}) | (uint64_t(colour) << 12); }
+
 // A miss is allocated while its line is dirty in the cache under another colour, and that copy is
 // then evicted while no request credit is free. The miss's read must wait for the WriteBackAck of
 // the copy, for a load (ReadShared) and for a store (ReadUnique). The load variant goes on with a
@@ -1431,9 +1434,6 @@ bool test_alias_read_waits_wb_ack(Ctx &c) {
   cfg.l2.req_credits = 1;
   Bench b(cfg, c.argc, c.argv);
   b.alias_mode = true;
-  auto under = [](uint64_t pa, unsigned colour) {
-    return (pa & ~uint64_t{0x3000}) | (uint64_t(colour) << 12);
-  };
   const unsigned colour2 = 2;
   for (unsigned variant = 0; variant < 2; variant++) {
     // Line L under colour 1 (sets 0x40 to 0x7f), dirty, with the other three ways filled
@@ -1608,9 +1608,6 @@ bool test_wbb_snoop_after_regrant(Ctx &c) {
   cfg.l2.req_credits = 1;
   Bench b(cfg, c.argc, c.argv);
   b.alias_mode = true;
-  auto under = [](uint64_t pa, unsigned colour) {
-    return (pa & ~uint64_t{0x3000}) | (uint64_t(colour) << 12);
-  };
   const unsigned colour2 = 2;
   unsigned from_entry = 0;
   for (int offset = -12; offset <= 12; offset++) {

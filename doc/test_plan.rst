@@ -1251,11 +1251,11 @@ Translation
 
        No property. The two accesses are neighbours in the program, not in time.
    * - SUM and MXR
-     - Not covered: the testbench has no option that maps user pages for S-mode or execute-only pages.
+     - ``audit_sum1_sv39``, ``audit_sum0_sv48``, ``audit_mxr1_sv39``, ``audit_mxr0_sv48``
 
        Properties ``c_sum_in_supervisor``, ``c_mxr``.
    * - Non-canonical address
-     - Not covered: no test program or directed list forms one.
+     - ``audit_noncanonical_bare``, ``audit_noncanonical_sv39``, ``audit_noncanonical_sv48``
 
        Property ``c_non_canonical``.
    * - Misaligned atomics on faulting, unmapped and good pages and at non-canonical addresses

@@ -49,6 +49,11 @@ module gl_dc
     input dc_set_t i_pin_set[SBUF_LINES],
     input dc_way_t i_pin_way[SBUF_LINES],
 
+    // Way of the LR reservation during its snoop hold-off
+    input logic i_resv_hold,
+    input dc_set_t i_resv_set,
+    input dc_way_t i_resv_way,
+
     // Victim sets in LS3, checked victims in LS4 and the allocation
     input dc_set_t i_victim_set[VICTIM_REQS],
     output logic [VICTIM_REQS-1:0] o_victim_valid,
@@ -407,6 +412,9 @@ module gl_dc
       .i_pin_valid(i_pin_valid),
       .i_pin_set(i_pin_set),
       .i_pin_way(i_pin_way),
+      .i_resv_hold(i_resv_hold),
+      .i_resv_set(i_resv_set),
+      .i_resv_way(i_resv_way),
       .i_lookup_hit(lookup_hit),
       .i_mshr_way_valid(i_mshr_way_valid),
       .i_mshr_way_set(i_mshr_way_set),

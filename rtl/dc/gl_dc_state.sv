@@ -1,8 +1,9 @@
 // Line state of the data cache: valid, exclusive and dirty bits for every line
 // and a tree PLRU per set, all in flops. Every reader gets the flops of one set
 // through its own read port. For each miss requester we propose a victim in LS3
-// (an invalid way first, else the PLRU way, never a pinned or reserved way),
-// register it, and check it again in LS4 against what changed in between.
+// (an invalid way first, else the PLRU way, never a pinned or reserved way, nor
+// the LR's way during its hold-off), register it, and check it again in LS4
+// against what changed in between.
 module gl_dc_state
   import gl_pkg::*;
   import gl_dc_pkg::*;
@@ -28,6 +29,9 @@ module gl_dc_state
     input logic [SBUF_LINES-1:0] i_pin_valid,
     input dc_set_t i_pin_set[SBUF_LINES],
     input dc_way_t i_pin_way[SBUF_LINES],
+    input logic i_resv_hold,
+    input dc_set_t i_resv_set,
+    input dc_way_t i_resv_way,
     input line_ref_t i_lookup_hit,
     input logic [MSHR_NUM-1:0] i_mshr_way_valid,
     input dc_set_t i_mshr_way_set[MSHR_NUM],
@@ -96,6 +100,9 @@ module gl_dc_state
         if (i_mshr_way_valid[i] && i_mshr_way_set[i] == i_victim_set[r]) begin
           propose_blocked[r][i_mshr_way_way[i]] = 1'b1;
         end
+      end
+      if (i_resv_hold && (i_resv_set == i_victim_set[r])) begin
+        propose_blocked[r][i_resv_way] = 1'b1;
       end
       propose_free[r]  = ~state_r[row_of(i_victim_set[r])].valid & ~propose_blocked[r];
       propose_valid[r] = (propose_blocked[r] != '1);
@@ -284,6 +291,9 @@ module gl_dc_state
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill.valid |-> i_fill_state != LINE_I);
   a_evict_not_pinned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict.valid |-> !evict_pinned);
+  a_evict_not_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_evict.valid && i_resv_hold |-> i_evict.set != i_resv_set || i_evict.way != i_resv_way);
   a_evict_not_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_evict.valid && i_fill.valid |-> i_evict.set != i_fill.set || i_evict.way != i_fill.way);

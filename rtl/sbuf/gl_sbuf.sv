@@ -123,6 +123,8 @@ module gl_sbuf
     input line_addr_t i_snoop_check_line,
     output logic o_resv_hold,
     output line_addr_t o_resv_line,
+    output dc_set_t o_resv_set,
+    output dc_way_t o_resv_way,
     output logic o_head_hold,
     output line_addr_t o_head_line,
 
@@ -941,6 +943,8 @@ module gl_sbuf
       .i_snoop_check_line(i_snoop_check_line),
       .o_resv_hold(o_resv_hold),
       .o_resv_line(o_resv_line),
+      .o_resv_set(o_resv_set),
+      .o_resv_way(o_resv_way),
       .o_head_hold(amo_head_hold),
       .o_head_line(amo_head_line),
       .o_taken(o_head_taken),

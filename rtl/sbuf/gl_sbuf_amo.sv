@@ -89,6 +89,8 @@ module gl_sbuf_amo
     input line_addr_t i_snoop_check_line,
     output logic o_resv_hold,
     output line_addr_t o_resv_line,
+    output dc_set_t o_resv_set,
+    output dc_way_t o_resv_way,
     output logic o_head_hold,
     output line_addr_t o_head_line,
 
@@ -615,14 +617,24 @@ module gl_sbuf_amo
     end
   end
 
+  // Reserved way, kept out of victim choice while the hold-off runs. The LR's
+  // own pin covers the cycle before the hold-off starts, so the cache can mask
+  // the way in LS3 alone and needs no extra check in LS4.
+  dc_set_t resv_dc_set_r;
+  dc_way_t resv_way_r;
+
   always_ff @(posedge i_clk) begin
     if (resv_set) begin
       resv_line_r <= line;
+      resv_dc_set_r <= set;
+      resv_way_r <= way_r;
     end
   end
 
   assign o_resv_hold = (hold_r != '0);
   assign o_resv_line = resv_line_r;
+  assign o_resv_set  = resv_dc_set_r;
+  assign o_resv_way  = resv_way_r;
 
   // Head hold. Snoops to the line wait from the ownership fill, or from the
   // lookup that finds the line owned, until the access has read (LR) or
@@ -816,6 +828,11 @@ module gl_sbuf_amo
       claim_r |-> (kind_r != KIND_IO) && !cancelled_r && (state_r inside {HEAD_LOOKUP,
       HEAD_LOOKUP_WAIT, HEAD_OWN, HEAD_OWN_WAIT, HEAD_START, HEAD_READ, HEAD_RDATA, HEAD_ALU,
       HEAD_MERGE, HEAD_WRITE}));
+  // The hold-off takes over the reserved way from the LR's pin
+  a_resv_pinned_at_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resv_set |-> o_pin_valid && (o_pin_set == set) && (o_pin_way == way_r));
+
   c_claim_started :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) claim_r && (state_r == HEAD_START));
 `endif

@@ -458,6 +458,8 @@ module gl_lsu
   xlen_t nc_rsp_data;
   logic resv_hold;
   line_addr_t resv_line;
+  dc_set_t resv_set;
+  dc_way_t resv_way;
   logic head_hold;
   line_addr_t head_line;
   logic snoop_check_valid;
@@ -894,6 +896,8 @@ module gl_lsu
       .i_snoop_check_line(snoop_check_line),
       .o_resv_hold(resv_hold),
       .o_resv_line(resv_line),
+      .o_resv_set(resv_set),
+      .o_resv_way(resv_way),
       .o_head_hold(head_hold),
       .o_head_line(head_line),
       .o_err_valid(sbuf_err_valid),
@@ -932,6 +936,9 @@ module gl_lsu
       .i_pin_valid(pin_valid),
       .i_pin_set(pin_set),
       .i_pin_way(pin_way),
+      .i_resv_hold(resv_hold),
+      .i_resv_set(resv_set),
+      .i_resv_way(resv_way),
       .i_victim_set(victim_set),
       .o_victim_valid(victim_valid),
       .o_victim_way(victim_way),

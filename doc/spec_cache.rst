@@ -148,8 +148,9 @@ both pipes hit one set), and not by drains or snoops.
 The cache proposes a victim one cycle before it can be taken. In every cycle it picks one for the set of
 each load pipe's LS3 operation and one for the set of the store buffer's ownership request, from the
 set's state in that cycle: the lowest-numbered invalid way that is allowed first, else the tree-PLRU way
-with the ways that are pinned by the store buffer or reserved by an MSHR masked out. The proposal is
-registered, and in the next cycle, when the allocator may take it, it is dropped if its way
+with the ways that are pinned by the store buffer, reserved by an MSHR or held by an LR hold-off masked
+out. The proposal is registered, and in the next cycle, when the allocator may take it, it is dropped if
+its way
 
 * is pinned by the store buffer now,
 * is the way that a drain lookup answered as a hit in this cycle or in the cycle before, because that
@@ -165,6 +166,12 @@ request that shows without a proposal for its set waits one cycle for it. This h
 the head engine, and to a request that stays on the port for more than a cycle, which gets its proposal
 every other cycle. The proposal belongs to the set and not to the line, so the checks above and the
 allocation rules are the same for a proposal made ahead.
+
+The way of the LR reservation is masked while its hold-off runs (``i_resv_hold``, ``i_resv_set``,
+``i_resv_way``), and only in the proposal. The LR pins the line until the cycle in which it sets the
+reservation, and the hold-off starts in the next cycle, so a proposal that was made before the hold-off
+started still saw the pin. A miss whose set has no other allowed way gets MISS_FULL or MISS_RETRY as
+below until another way frees up or the hold-off ends.
 
 The way taken by the previous cycle's allocation is kept off by a stricter rule under allocation. If every
 way is pinned or reserved, or the proposal was dropped, there is no victim, and the miss is answered with

@@ -530,6 +530,10 @@ The hold-off ends early when the reservation is cleared. Every SC clears it as i
 succeeds or fails and whatever its line, so from the cycle after the SC's ``o_head_cmpl_valid`` no snoop
 is held by the hold-off. A line-left event for the reserved line clears it too.
 
+While the hold-off runs, the reserved way (``o_resv_set``, ``o_resv_way`` of the store buffer) is never
+taken as a victim, so our own younger loads cannot evict the line between the LR and its SC. A miss to
+that set takes another way, or waits until the hold-off ends (``spec_cache.rst``, Replacement).
+
 A snoop to the line that waits in the link buffer behind a snoop to another line is not yet in the check
 stage, so an LR in that time may still start a hold-off. The snoop then waits one more hold-off at most.
 

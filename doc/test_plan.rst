@@ -1789,9 +1789,12 @@ The figures come from the core model, the predictor model and the link:
 
        Properties ``c_flush_in_ownership_request``, ``c_flush_at_head_start``,
        ``c_flush_after_head_start``.
-   * - LR/SC loops whose reservation an eviction by younger loads clears, with and without interrupts
-     - ``lrsc_evict``, ``lrsc_evict_interrupt``. The four loads behind each SC, issued early, evict the
-       SC's line from its set, so that some SCs fail and their loops run again (``sc_retries``).
+   * - LR/SC loops whose younger loads miss in the reserved line's set, with and without interrupts
+     - ``lrsc_evict``, ``lrsc_evict_interrupt``. The four loads behind each SC, issued early, miss in
+       the SC's set during the hold-off and must take the other ways, so no SC may fail more than 16
+       times in a row (the core model's limit). Both tests still carry the target ``sc_retries>=40``,
+       which they miss because the reservation is no longer lost to these evictions
+       (``known_failures.txt``). Assertion ``a_evict_not_reserved``.
 
        Properties ``c_reservation_lost_to_eviction``, ``c_sc_fails``.
    * - A flush squashing loads that miss in LS4, and counters read in mid-traffic and across a one-cycle

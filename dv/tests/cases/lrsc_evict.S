@@ -1,5 +1,5 @@
-# LR/SC increments whose line the loads right behind them evict, so that an eviction of a clean line
-# can clear the reservation between the LR and the SC
+# LR/SC increments with loads of four other lines of the same set right behind them. The loads miss
+# while the LR's hold-off runs and must leave the reserved way alone
 
 #include "evict.inc"
 

@@ -234,6 +234,9 @@ it fits beside other jobs on a 24 GB machine (`doc/test_plan.rst`).
   `vp_stride_sum_d8` from 57.94% to 74.13% and `vp_stride_sum_hu24` from 83.98% to 68.16%
   (`make tb-tests`, before and after). A lookup now sees a change of confidence or prefetch distance
   one instance sooner. Why some kernels lost coverage has not been analysed.
+- `lrsc_evict` and `lrsc_evict_interrupt` miss their target `sc_retries>=40` (0 in both). The reserved
+  way is kept out of victim choice during the LR's hold-off, so the younger loads of those tests no longer
+  clear the reservation, which is the case the target counts.
 - Setup at 425 MHz has 10.0 ps of margin before placement (`make synth`), on the route from the store
   queue's forwarding select through the load queue's value-table fill into the data macros' write mask,
   which crosses three units, so no unit layout times it whole. Hold fails by up to 21.7 ps on 10

@@ -65,11 +65,14 @@ Built and running at the top level:
   and snoop lookup by colour.
 - 16 MSHRs with one allocator in LS4 for both pipes, the store buffer and the prefetch engine, working
   from registered misses and a victim way that the cache proposes in LS3, merging of up to 8 loads,
-  victim eviction at allocation, an 8-entry write-back buffer, and snoop resolution against both.
+  victim eviction at allocation, an 8-entry write-back buffer, and snoop resolution against both. A
+  request waits for the WriteBackAck of every write-back entry of its line, and an ownership request that
+  had to wait on another request's MSHR claims its line, so that misses under other colours cannot hold
+  it off.
 - The L2 link with four credited channels and a 256-bit data path.
 - Atomics (every RV64A AMO, LR and SC) and I/O loads run at the ROB head in the store buffer's drain
-  path, with an LR reservation and a 64-cycle snoop hold-off. I/O stores drain in commit order as
-  uncached writes.
+  path, with an LR reservation and a 64-cycle hold-off of snoops and of the line's eviction. I/O stores
+  drain in commit order as uncached writes.
 - A register block with run-time enables, an imprecise-error log and event counters (`sw/gl_lsu_regs.h`).
 
 The units that are too large to lay out whole have size parameters (gl_ldq `ENTRIES`, gl_stq `ENTRIES`,

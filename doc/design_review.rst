@@ -653,3 +653,82 @@ and a style pass over every RTL file found the other cases below. Each row was f
        ``rnd_stride_sum_d8``, ``prog_prefix_sum_credit1`` and four ``--tb vpf0`` tests pass with the
        same coverage as before, except ``vt_set_churn_vpf0`` from 29.96% to 26.56% (``make tb-tests``).
        ``make synth``: +110.1 ps at WC, no failing endpoint.
+
+Eighth round: the port audit of release 1.0
+-------------------------------------------
+
+Release 1.0 was checked at its ports against the documents, and its constraints against its own results.
+Each fault below was confirmed in the RTL and mended at its cause, and each test fails on the release 1.0
+RTL and passes now. A slow-corner timing of the macros (DR-37) and two faults that the mends exposed
+belong to the same round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-38
+     - An MSHR allocated while its line was dirty in the cache under another colour sent its read after
+       another miss evicted that copy, before the WriteBackAck. The write-back entry then answered a
+       snoop meant for the new copy, and a committed store and another hart's write were lost.
+     - high
+     - Each MSHR holds one wait bit per write-back entry of its line, set when the later of the two is
+       made and cleared by that entry's WriteBackAck (``spec_cache.rst``). The L2 models fail any read
+       that meets an unacknowledged WriteBack of its line.
+     - ``col_wbb_alias``, ``col_alias_random_*`` (``make tb-tests``), ``alias_read_waits_wb_ack`` and
+       ``random_alias`` (``make unit-dc``).
+   * - DR-39
+     - A line granted again under another colour and evicted again while its first write-back entry
+       waited for its WriteBackAck had two entries. A snoop matched both, and the answer went to the
+       cache, which no longer held the line, so the newer entry's data was lost.
+     - high
+     - An entry is marked answered when a snoop takes its data or a fill installs its line, and snoops
+       match only entries not yet answered. The top-level L2 model holds several WriteBacks of one line.
+     - ``wbb_snoop_after_regrant`` (``make unit-dc``), ``col_alias_random_agent_s8`` (``make tb-tests``).
+   * - DR-40
+     - An atomic at the ROB head, or a committed store, never got ownership while younger loads of its
+       line missed under two other colours, because each ownership request waited on the next load's
+       MSHR and then missed under its own colour.
+     - high
+     - An ownership request that had to wait on another MSHR of its line claims the line, and while the
+       claim stands no load or prefetch gets a new MSHR for it (``spec_cache.rst``, Ownership claims).
+     - ``own_colour_livelock``, ``col_amo_*``, ``col_lrsc_*``, ``col_store_amo_*`` and ``col_poll_*``
+       with ``store_drain_max<=2000`` (``make tb-tests``).
+   * - DR-41
+     - A prefetch that gl_agu held back for its bank was offered again in every cycle, so a load that
+       read that bank in another set every cycle stopped every prefetch behind it.
+     - medium
+     - A held-back entry is offered once more and then passed over until no other ready entry is left
+       (``spec_predictor.rst``).
+     - ``held_back_prefetch`` (``make unit-vp``), ``vp_pf_stall`` (``make tb-tests``).
+   * - DR-42
+     - A misaligned atomic on a faulting, unmapped or non-canonical address reported the page or access
+       fault, or walked first, instead of address misaligned.
+     - medium
+     - The store-address pipe checks an atomic's alignment to its size with the other address checks,
+       ahead of translation (``spec_translation.rst``).
+     - ``atomic_misaligned_sv39`` and ``atomic_misaligned_recorded_sv39`` (``make tb-tests``).
+   * - DR-43
+     - In a build without VP_EN or VPF_EN the predictor and prefetch counters kept a written value.
+     - low
+     - Those counters are not built and read 0.
+     - ``counter_probe_*`` on the six builds without a feature and on the default build (``make
+       tb-tests``).
+   * - DR-44
+     - The assertion ``a_fill_after_read`` fired on legal traffic, because it marked a way until two
+       cycles after its last read.
+     - low
+     - The assertion tracks the reads that the line engine still owes.
+     - ``evict_snoop_churn`` (``make unit-dc``), ``col_set_churn_*`` (``make tb-tests``).
+   * - DR-45
+     - With DR-38 an LR's ReadUnique of its just-evicted line waits for the WriteBackAck, and the loads
+       right behind the SC then evicted the reserved line in every round, so the SC failed more than 16
+       times in a row (``lrsc_evict``).
+     - high
+     - The reserved way is kept out of victim choice during the LR's hold-off (``spec_ordering.rst``).
+     - ``lrsc_evict`` and ``lrsc_evict_interrupt`` finish with no failed SC, which misses their
+       ``sc_retries>=40`` target (known failure). Assertion ``a_evict_not_reserved``.

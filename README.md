@@ -112,8 +112,8 @@ bench (dc, mshr and l2if on the cache-cluster bench, mdp on the store-set bench)
 goes through ccache with a fixed number of Verilator output files, so a row recompiles only the C++ that
 its changed line reaches, and a top-level row builds only the harness that its test runs on.
 
-`.ci/run` passed on the release commit from an empty build folder and with an empty HOME, on the 8-core
-machine with a layout and a gate-level run beside it, in 27 minutes (1,646 s). The mutant rows took 508 s of it.
+`.ci/run` passed on the release from a clean clone and with an empty HOME, on the 8-core machine with a
+layout beside it, in 29 minutes (1,761 s). The mutant rows took 620 s of it.
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -130,10 +130,11 @@ cycles instead of 2^20 (`ss_clear`).
 
 ## Results
 
-This README describes release 1.0 of Gladiolus-LSU, the RTL and testbench of commit b46c388. The table
-gives every target of the requirements beside its measured figure and the make target that measured it.
-`make ci` ran on that commit in `.ci/run`. `make synth` and the layouts ran on commits whose RTL differs
-from it only where the notes below say.
+This README describes release 1.1 of Gladiolus-LSU, the RTL of commit 6955369. Later commits change only
+the testbench's lists, the documents and the unit port budgets. The table gives every target of the
+requirements beside its measured figure and the make target that measured it. `make ci` ran on 6955369,
+`make synth`, `make gls` and `make model` on its RTL, and the layouts on the commits named below the
+layout table.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
@@ -141,119 +142,158 @@ from it only where the notes below say.
 | Loads per cycle on a bank-conflict-free stream | 2 | 2.000 (`perf_bank_stream`) | `make test` |
 | Stores per cycle on the same stream | 1 | 1.000 (`perf_bank_stream`) | `make test` |
 | Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 84.2%, 26.9 B/cycle (`perf_fill_bw_rotate`), and 83.8% on the cache-cluster bench (`bw_stream_miss`) | `make test` |
-| Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.00% to 98.22% (table below) | `make test` |
-| Correct used predictions, all trace runs | at least 99.5% | 99.73% (554,644 of 556,168 in 204 runs) | `make test` |
-| Predictor area (gl_at, gl_vt, gl_vpf) | at most 10% of the LSU | 9.30% (11,867.3 of 127,566.3 um2) | `make synth` |
-| Setup at 425 MHz before placement, WC | no negative slack | +10.0 ps worst, no failing endpoint | `make synth` |
-| Layout of every unit: routed, no DRC, no negative slack at WC and BC | all units | not met: 5 of 12 units routed without DRC violations and meeting setup and hold at WC and BC (gl_mshr at a reduced size), the others stopped in the router, failing, or not run (table below) | `make pnr` |
-| Line and branch coverage of `rtl/` | at least 90% each | 98.8% of lines (1,034 of 1,047), 99.8% of branches (1,112 of 1,114) | `make coverage` |
-| Cover points of the test plan | every point reached or listed | 229 of 231 reached, 2 listed in `dv/coverage/known_uncovered.txt` | `make coverage` |
+| Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.00% to 98.23% (table below), and not met by `vp_pf_stride64` | `make test` |
+| Correct used predictions, all trace runs | at least 99.5% | 99.73% (556,047 of 557,535 in 219 runs) | `make test` |
+| Correct used predictions, each kernel | at least 99.5% | not met by 3 kernels: `vp_stride_nest_hu16` 70.49% (43 of 61), `vp_stride_nest_w8` 94.02% (4,006 of 4,261) and `vp_stride_sum_h64` 92.50% (37 of 40). Not measured on `vp_stride_sum_b64` and `vp_pf_stride64`, which make no used prediction | `make test` |
+| Predictor area (gl_at, gl_vt, gl_vpf) | at most 10% of the LSU | 9.27% (11,877.2 of 128,193.0 um2) | `make synth` |
+| Setup at 425 MHz before placement, WC, macros timed slow | no negative slack | +110.1 ps worst, no failing endpoint | `make synth` |
+| `o_pred_value` at WC, promised 700 ps after the edge | no negative slack | +110.1 ps (leaves at 589.9 ps) | `make synth` |
+| Layout of every unit: routed, no DRC, no negative slack at WC and BC | all units | not met: 6 of 12 units pass, gl_stq misses setup at WC by 105.9 ps, and 5 units were not laid out on this RTL (layout table below) | `make pnr` |
+| Line and branch coverage of `rtl/` | at least 90% each | 98.5% of lines (1,064 of 1,080), 99.8% of branches (1,158 of 1,160) | `make coverage` |
+| Cover points of the test plan | every point reached or listed | 234 of 234 reached | `make coverage` |
 | Proofs at small sizes | pass | 28 of 28 SymbiYosys runs over 9 units, each a complete induction proof | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 39 rows: 36 killed, 3 equivalent (eqy), none waived | `make mutants` |
-| Link protocol and load-pipe models | pass | 11 of 11 Rumur configurations (run on 925e8f9, the models are unchanged since) | `make model` |
+| Link protocol and load-pipe models | pass | 11 of 11 Rumur configurations (the models do not contain this release's write-back wait bits, ownership claims or the LR's way hold) | `make model` |
 | Lint and elaboration | clean | 8 builds clean in Verilator `-Wall` and slang, 6 units clean at their layout sizes, 53 files in Verible format, 8 builds without latch, loop or driver fault | `make lint`, `make elab` |
 | Netlist from X through reset, and a top-level test on the netlist | every control output known, test passes | every control output known through resets of 8 and 1 cycles, and `dir_smoke` and `vp_stride_sum_d8` pass | `make gls` |
 
-`.ci/run` passed on b46c388 in 27 minutes (1,646 s) from an empty build folder and with an empty HOME,
-on the 8-core machine with a layout on five cores and a gate-level run beside it. Its `make test` ran
-354 tests: 344 passed, none failed unexpectedly, and 10 are the expected failures listed in
-`dv/tests/known_failures.txt` (the strided kernels below the coverage target). The count covers the
-top-level list on nine harnesses (the eight builds and the short store-set clear, 279 tests), the
-cache-cluster bench (53) and the store-set bench (22). The predictor unit bench (15 tests), the store-set
-bench at its layout size (22) and the predictor model's self-check passed as well and are not in the
-count. The 204 trace runs counted 5,736 store-load violations and 36,705 exposed-load flushes, and the
-RVWMO checker accepted every committed load. Every counter of the register block is read through the
-register port at the end of every run and compared with the harness's own count of its port event, or
-bounded where the event is internal (`doc/test_plan.rst`). The mutant stage took 11 minutes of the run.
+`.ci/run` passed on 6506778 (the RTL of 6955369) from a clean clone with an empty HOME in 29 minutes
+(1,761 s), beside a layout on six cores, and `make ci` passed on 6955369. Its `make test` ran 397 tests:
+384 passed, none failed unexpectedly, and 13 are the expected failures of `dv/tests/known_failures.txt`,
+each of which failed only on the figures listed for it. The count covers the top-level list on nine
+harnesses (the eight builds and the short store-set clear, 313 tests), the cache-cluster bench (62) and
+the store-set bench (22). The predictor unit bench (17 tests), the store-set bench at its layout size
+(22) and the predictor model's self-check passed as well and are not in the count. The 219 trace runs
+counted 5,848 store-load violations and 54,826 exposed-load flushes, and the RVWMO checker accepted every
+committed load. Every counter of the register block is read through the register port at the end of
+every run and compared with the harness's own count of its port event, or bounded where the event is
+internal (`doc/test_plan.rst`).
 
 | Kernel | Used predictions | Kernel | Used predictions |
 | --- | --- | --- | --- |
-| `vp_stride_scale_d8` | 98.22% | `vp_stride_nest_d72` | 64.04% |
-| `vp_stride_scale_bu16` | 97.23% | `vp_stride_sum_wu72` | 57.49% |
-| `vp_stride_scale_w24` | 94.61% | `vp_stride_sum2_d16` | 36.75% (below) |
-| `vp_stride_sum_d8` | 74.13% | `vp_stride_sum2_h24` | 34.53% (below) |
-| `vp_stride_sum2_wu8` | 73.47% | `vp_stride_sum_bu72` | 32.68% (below) |
-| `vp_stride_scale_hu72` | 72.39% | `vp_stride_nest_w8` | 25.82% (below) |
-| `vp_stride_sum_hu24` | 68.16% | `vp_stride_sum2_bu64` | 21.33% (below) |
-| `vp_tight_loop` | 65.93% | `vp_stride_sum_h64` | 0.59% (below) |
-| `vp_stride_sum_w16` | 63.98% | `vp_stride_nest_hu16` | 0.36% (below) |
-| `vp_stride_sum_du64` | 0.20% (below) | `vp_stride_nest_b24` | 0.04% (below) |
+| `vp_stride_scale_d8` | 98.23% | `vp_stride_nest_d72` | 63.49% |
+| `vp_stride_scale_bu16` | 97.13% | `vp_stride_sum_wu72` | 61.98% |
+| `vp_stride_scale_w24` | 94.61% | `vp_stride_sum2_d16` | 36.70% (below) |
+| `vp_stride_sum2_wu8` | 73.52% | `vp_stride_sum2_h24` | 34.68% (below) |
+| `vp_stride_scale_hu72` | 72.39% | `vp_stride_sum_bu72` | 32.63% (below) |
+| `vp_stride_sum_d8` | 70.05% | `vp_stride_nest_w8` | 25.80% (below) |
+| `vp_stride_sum_w16` | 69.39% | `vp_stride_sum2_bu64` | 20.46% (below) |
+| `vp_stride_sum_hu24` | 68.14% | `vp_stride_sum_h64` | 0.98% (below) |
+| `vp_tight_loop` | 65.94% | `vp_stride_nest_hu16` | 0.36% (below) |
+| `vp_stride_sum_du64` | 0.22% (below) | `vp_stride_nest_b24` | 0.04% (below) |
 | `vp_stride_sum_b64` | 0.00% (below) | | |
 
-`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) ran on d985cbf,
-whose RTL is that of the release, in 2,360 s. The run before it, on d239463, missed setup by 12.8 ps on 96
-endpoints, on the route from `i_satp` through the context-change compare and the prefetch engine's fill
-into the value table's write mask. The release takes the context change off that fill (DR-36 in
-`doc/design_review.rst`), and its worst route now starts at the store queue's forwarding select.
+`make synth` (ASAP7, before placement, ideal clocks, WC corner for setup, BC for hold) ran on the RTL of
+6955369 in 2,884 s on three cores. Each corner times the SRAM macros with a copy of their typical library
+scaled to that corner, 1.5 at WC and 0.7 at BC (`syn/README.md`), so a macro read takes 327 ps at WC.
 
 | Figure | Requirement | Measured |
 | --- | --- | --- |
-| Total area | none | 127,566.3 um2, of which 34,031.6 um2 are macros (44 fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp, 2 fakeregfile_64x64 in gl_vt), 760,383 cells |
-| gl_at, gl_vt and gl_vpf against the LSU | at most 10% | 9.30% (gl_at 5,867.8, gl_vt 5,313.6, gl_vpf 685.9 um2) |
-| Setup at 425 MHz, WC | no negative slack | +10.0 ps worst, no failing endpoint (store queue's forwarding select through the load queue's value-table fill into the data macros' write mask) |
-| Hold, BC (not a sign-off figure before placement) | no negative slack | -21.7 ps worst, 10 failing endpoints (decode valids into gl_mdp's SSIT macro read enables, and gl_at's predicted address into gl_vt's macro read address, with no cell between) |
+| Total area | none | 128,193.0 um2, of which 34,031.6 um2 are macros (44 fakeram_256x64 in gl_dc, 8 fakeregfile_128x64 in gl_at, 4 in gl_mdp, 2 fakeregfile_64x64 in gl_vt), 764,092 cells |
+| gl_at, gl_vt and gl_vpf against the LSU | at most 10% | 9.27% (gl_at 5,887.8, gl_vt 5,335.9, gl_vpf 653.5 um2) |
+| Setup at 425 MHz, WC | no negative slack | +110.1 ps worst, no failing endpoint (the value table's data macro through gl_at to `o_pred_value`) |
+| Hold, BC (not a sign-off figure before placement) | no negative slack | -5.9 ps worst, 3 failing endpoints (decode valids into gl_mdp's SSIT macro read enables, with no cell between) |
 
 `make pnr` lays the LSU out unit by unit with the stock OpenROAD flow, from the config and SDC of `make
-synth`, with each unit's port delays taken from the netlist of an earlier `make synth` run (8d82586,
-`syn/README.md`). Units far over 40,000 cells run at the reduced sizes of `syn/config.mk`. Each row is the
-latest layout of the unit, on the RTL that `syn/README.md` gives for it. Slack is in ps and area in um2.
+synth`, with each unit's port delays measured by `make budgets` on the netlist of a `make synth` run of
+the same unit RTL (`syn/README.md`). Units far over 40,000 cells run at the reduced sizes of
+`syn/config.mk`. Slack is in ps and area in um2.
 
 | Unit | Size | Cells | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed | Target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gl_agu | whole | 34,524 | 5,003.1 | 117.9 | 443.6 | 36.8 | 23.6 | 0 | yes | `make pnr UNITS=gl_agu` |
-| gl_l2if | whole | 5,084 | 629.6 | 840.6 | 1,206.5 | 61.0 | 34.0 | 0 | yes | `make pnr UNITS=gl_l2if` |
-| gl_vpf | whole | 5,388 | 705.1 | 10.6 | 159.6 | 43.1 | 34.6 | 0 | yes | `make pnr UNITS=gl_vpf` |
-| gl_regs | whole | 8,788 | 1,200.1 | 64.7 | 105.5 | 26.8 | 21.1 | 0 | yes | `make pnr UNITS=gl_regs` |
-| gl_mshr | `MSHRS 2 WBB_ENTRIES 1` | 25,878 | 3,605.8 | 99.7 | 289.5 | 26.5 | 6.5 | 0 | yes | `make pnr UNITS=gl_mshr` |
-| gl_stq | `ENTRIES 12` | 24,203 | 3,116.6 | -48.2 | 239.9 | 32.5 | 33.5 | 0 | yes | `make pnr UNITS=gl_stq` |
-| gl_at | whole, router stopped | 29,505 after synthesis | | -19.5 after global routing | | | | 9,232 after one pass | no | `make pnr UNITS=gl_at` |
-| gl_vt | whole, router stopped | 35,677 | 5,538 | 3.8 after global routing | | | | 1,235 after three passes | no | `make pnr UNITS=gl_vt` |
-| gl_sbuf | `LINES 2` | | | | | | | | | not run |
-| gl_mdp | `SSIT_DEPTH 256 LFST_DEPTH 16 STQ_SLOTS 24` | | | | | | | | | not run |
-| gl_ldq | `ENTRIES 4` | | | | | | | | | not run |
-| gl_dc | `SETS 8` | | | | | | | | | not run |
+| gl_regs | whole | 9,645 | 1,279.3 | 347.8 | 392.0 | 47.5 | 37.1 | 0 | yes | `make pnr UNITS=gl_regs` |
+| gl_vpf | whole | 5,317 | 705.8 | 58.1 | 454.7 | 49.3 | 37.0 | 0 | yes | `make pnr UNITS=gl_vpf` |
+| gl_l2if | whole | 5,090 | 631.5 | 863.1 | 1,162.6 | 62.1 | 36.0 | 0 | yes | `make pnr UNITS=gl_l2if` |
+| gl_mshr | `MSHRS 2 WBB_ENTRIES 1` | 28,371 | 3,923.7 | 147.5 | 312.4 | 26.0 | 12.9 | 0 | yes | `make pnr UNITS=gl_mshr` |
+| gl_stq | `ENTRIES 12` | 24,374 | 3,132.2 | -105.9 | 176.7 | 20.5 | 25.1 | 0 | yes | `make pnr UNITS=gl_stq` |
+| gl_sbuf | `LINES 2` | 25,995 | 3,307.4 | 16.4 | 262.5 | 68.9 | 34.7 | 0 | yes | `make pnr UNITS=gl_sbuf` |
+| gl_ldq | `ENTRIES 4` | 19,507 | 2,310.8 | 13.3 | 288.1 | 31.2 | 32.7 | 0 | yes | `make pnr UNITS=gl_ldq` |
+| gl_agu | whole | | | | | | | | | not laid out on this RTL |
+| gl_dc | `SETS 8` | | | | | | | | | not laid out |
+| gl_mdp | `SSIT_DEPTH 256 LFST_DEPTH 16 STQ_SLOTS 24` | | | | | | | | | not laid out |
+| gl_vt | whole | | | | | | | | | not laid out on this RTL |
+| gl_at | whole | | | | | | | | | not laid out on this RTL |
 
-The gate-level checks ran with `make gls` on the netlist of the `make synth` run of d985cbf, whose RTL is
-that of the release. The netlist harness is built unit by unit, one Verilator library per unit, so that
-it fits beside other jobs on a 24 GB machine (`doc/test_plan.rst`).
+The first five rows ran on 7335ad8, whose RTL of those units is that of the release, with the budgets
+of the `make synth` run of 8e9da4f, and the next two on 6506778 with the budgets of the release's own
+`make synth`. Every layout times the macros with the per-corner libraries. The gate-level checks ran
+with `make gls` on the netlist of the release's `make synth`. The netlist harness is built unit by unit,
+one Verilator library per unit, so that it fits beside other jobs on a 24 GB machine
+(`doc/test_plan.rst`).
 
 | Check | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Reset from X in Icarus, 8 and 1 reset cycles | every control output known from the first reset edge on | pass (a run without reset finds unknown outputs, as it must) | `make gls-reset` |
+| Reset from X in Icarus, 8 and 1 reset cycles | every control output known from the first reset edge on | pass | `make gls-reset` |
 | One top-level test on the netlist in Verilator | passes | `dir_smoke` passes (147 cycles) | `make gls-test` |
-| Predictor trace run on the netlist | at least 40% of loads with a used prediction | `vp_stride_sum_d8` passes (23,608 cycles), as on the RTL | `make gls-test` |
+| Predictor trace run on the netlist | at least 40% of loads with a used prediction | `vp_stride_sum_d8` passes (23,606 cycles, 70.05%), as on the RTL | `make gls-test` |
 
 ## Known issues
 
-`dv/tests/known_failures.txt` gives every test that fails today with its reason. In short:
+`dv/tests/known_failures.txt` gives every test that fails today with the figures it misses and its
+reason. In short:
 
-- The value predictor's coverage is below 40% on 10 of the 21 strided-array kernels. The stride_sum2
-  kernels offer two prefetch candidates a cycle to an engine that issues one. The kernels whose every
-  instance reads a new line (stride_sum_b64, du64, h64, bu72) find the pipes busy with demand replays and
-  the four-MSHR gate of the prefetch engine rarely open. In stride_nest about 32 instances are in flight,
-  more than a row, so confident lookups aim past the row end. Two attempts have been made.
-- Among the strided kernels that meet the target, the bypass of the address table's macro collisions
-  (`doc/spec_predictor.rst`, Reads that meet a write) moved coverage in both directions, for example
-  `vp_stride_sum_d8` from 57.94% to 74.13% and `vp_stride_sum_hu24` from 83.98% to 68.16%
-  (`make tb-tests`, before and after). A lookup now sees a change of confidence or prefetch distance
-  one instance sooner. Why some kernels lost coverage has not been analysed.
+- The value predictor's coverage is below 40% on 10 of the 21 strided-array kernels, and on
+  `vp_pf_stride64`. The stride_sum2 kernels offer two prefetch candidates a cycle to an engine that issues
+  one. The kernels whose every instance reads a new line (stride_sum_b64, du64, h64, bu72) find the pipes
+  busy with demand replays and the four-MSHR gate of the prefetch engine rarely open. In stride_nest about
+  32 instances are in flight, more than a row, so confident lookups aim past the row end.
+  `vp_pf_stride64` loads bank 0 of a new set in every cycle, so no prefetch of a later instance can share
+  a cycle with a load, and 13 of 400 prefetches issue. Two attempts have been made at the kernels.
+- Used predictions are below 99.5% correct on `vp_stride_nest_hu16` (70.49%), `vp_stride_nest_w8`
+  (94.02%) and `vp_stride_sum_h64` (92.50%), and `vp_stride_sum_b64` and `vp_pf_stride64` make no used
+  prediction to measure (`make test`). Every wrong prediction is caught in LS3 and flushed, so no wrong
+  value commits. In stride_nest_w8 the address aimed past the row end is one slot off and hits a
+  prefetched entry of the next row. Why hu16 and h64 predict wrongly has not been analysed.
+- The prefetch engine now passes over an entry that gl_agu holds back twice in a row, but it still offers
+  its lowest ready entry first, so an entry that is never held back can wait for as long as lower entries
+  keep becoming ready. `vp_stride_sum_d8` fell from 74.13% to 70.05% with that change and
+  `vp_stride_sum_w16` rose from 63.98% to 69.39% (`make tb-tests`, before and after). The drop has not
+  been analysed. Earlier, the bypass of the address table's macro collisions moved coverage in both
+  directions as well (`vp_stride_sum_hu24` from 83.98% to 68.14%).
+- An update of the value table that meets a fill offered in the same cycle invalidates its entry instead
+  of writing it, because the write mask follows the early offer (DR-37). Builds in which demand loads
+  fill the table lose some coverage: `vt_set_churn_vpf0` fell from 29.96% to 26.56% (`make tb-tests`).
 - `lrsc_evict` and `lrsc_evict_interrupt` miss their target `sc_retries>=40` (0 in both). The reserved
-  way is kept out of victim choice during the LR's hold-off, so the younger loads of those tests no longer
-  clear the reservation, which is the case the target counts.
-- Setup at 425 MHz has 10.0 ps of margin before placement (`make synth`), on the route from the store
-  queue's forwarding select through the load queue's value-table fill into the data macros' write mask,
-  which crosses three units, so no unit layout times it whole. Hold fails by up to 21.7 ps on 10
-  endpoints before placement, where inputs drive macro read pins with no cell between. The layouts repair
-  hold.
-- `make pnr` fails. Five of the twelve units are routed without DRC violations and meet setup and hold at
-  WC and BC: gl_agu, gl_l2if, gl_vpf and gl_regs whole, and gl_mshr at its reduced size. gl_stq at its reduced size is routed without DRC violations but misses setup by 48.2 ps at WC on `o_ls3_fwd`, the forwarding data that the load queue passes on to the value-table fill, which must leave by 483 ps. The
-  detailed router of gl_at and of gl_vt was stopped after one and three passes, with 9,232 and 1,235
-  violations left, to give the machine to the reduced units. After global routing gl_vt meets setup and
-  hold, and gl_at misses by 19.5 ps at WC on `o_pred_valid[1]` behind `i_vt_lookup_hit`, whose budget was
-  measured before DR-32 moved the hit earlier. gl_sbuf, gl_mdp, gl_ldq and gl_dc have not been laid out
-  at their reduced sizes. The port budgets come from the `make synth` run of 8d82586 and were not
-  refreshed with `make budgets`. gl_at and gl_vt have had two layouts each, the other units one
-  (`syn/README.md`).
+  way is kept out of victim choice during the LR's hold-off, so the younger loads of those tests no
+  longer clear the reservation, which is the case the target counts. The harness has no figure for the
+  longest run of failed SCs, which would test the new rule, and the 16-failure limit of the core model
+  is the only bound checked.
+- A store-buffer line or atomic that claims its line (`doc/spec_cache.rst`, Ownership claims) makes
+  misses to that line under other colours wait until it drains or completes. `dir_alias_sv39` took
+  18,916 cycles instead of 17,792. The bound on a claimed request is given in steps, not cycles, and a
+  stale answer caused by the allocator's history overflowing or by an L2 snoop can still repeat.
+- The L2 model keeps a queue per line and returns request credits at once, so it never holds a read at
+  the head of the request channel as `doc/spec_link.rst` (Rules of the L2) allows an L2 to do. The
+  L1's rule that a GrantAck goes out before new requests on its MSHR id, and the snoop-order deadlock
+  that the rules of the L2 exclude, are not tested against an L2 that holds its channel.
+- The store buffer reports an ownership error a second time four cycles after the response, two cycles
+  after the MSHRs' report, so a write that clears ERR_STATUS.VALID in the third or fourth cycle logs the
+  error twice (`doc/registers.rst`, Error log). The harness matches error reports from the first beat of
+  a response with a slack of six cycles, not with the exact cycles that the error log now specifies.
+- Two write-back entries of one line can now be in flight together, when the line was granted again
+  under another colour before the first entry's WriteBackAck. `col_alias_random_agent_s8` reaches this
+  once, after the first entry's data had arrived, and no test reaches the other order. The marking of a
+  write-back entry as answered when a fill installs its line is reached by no test.
+- `a_fill_after_read` in gl_dc_snoop keeps one bit per half of a line, so when an M snoop and an eviction
+  of the same line both owe a read of the same half, the snoop's read clears the eviction's. The
+  assertion can miss that case but cannot fire on legal traffic. The top-level misaligned-atomic tests
+  use word atomics only.
+- `make pnr` fails, so the requirements' release criterion of a passing layout is not met. Six of the
+  twelve units are routed without DRC violations and meet setup and hold at WC and BC: gl_regs, gl_vpf
+  and gl_l2if whole, and gl_mshr, gl_sbuf and gl_ldq at their reduced sizes.
+  gl_stq at 12 entries is routed without DRC violations but misses setup at WC by 105.9 ps on
+  `o_ls3_fwd`, the forwarded store data. Its best of two layouts missed by 48.2 ps, with older budgets
+  and typical macro timing. A unit budget takes the worst bit of a port on both sides, so the bit with
+  the longest route through the load queue sets the budget of every bit, while in `make synth` every
+  route through that port has at least 110 ps. Budgets per bit have not been tried. gl_agu and gl_vt,
+  which changed in this release, and gl_at were not laid out again, and gl_dc and gl_mdp have never been
+  laid out, for machine time: gl_agu takes 80 minutes and the macro units an hour or more each in the
+  detailed router. gl_at and gl_vt had two layouts each on earlier RTL, both stopped in the detailed
+  router (gl_vt +3.8 ps and gl_at -19.5 ps at WC after global routing, `syn/README.md`).
+- `make synth` times ideal clocks before placement and reports hold only at BC, where 3 endpoints miss
+  by up to 5.9 ps (decode valids into gl_mdp's SSIT macro read enables, with no cell between). With the
+  macros' hold time scaled to 75 ps at WC those pins miss by about 38 ps at WC before placement. The
+  layouts repair hold at both corners.
 - The reduced layouts leave the deep searches of the full-size units untimed with wires: the load
   queue's 64-entry ordering, replay and flush picks (4 entries laid out), the store queue's 48-entry
   forwarding search (12), the store buffer's 16-line searches and age matrix (2), the MSHRs' line
@@ -309,16 +349,9 @@ it fits beside other jobs on a 24 GB machine (`doc/test_plan.rst`).
   early in both cases. Neither takes the other's error (`doc/spec_cache.rst`). A store to a line that a
   load miss has just brought in also asks the allocator for ownership once more than it needs, about six
   cycles (`own_at_last_beat`, `make unit-dc`). No data is lost or duplicated.
-- Two cover properties are reached by no test and are listed with their reasons in
-  `dv/coverage/known_uncovered.txt`: a satp change with a walk in flight, and a second snoop of a line
-  whose write-back entry already answered one. The first is also the only way to test the interface's
-  rule for a walk response that meets an SFENCE.VMA or a satp change, which therefore has no test.
-  `c_fill_beat_no_match` is reached once, by the unit bench's `colour_alias`.
-- The specification gives no cycle count from an error response to its entry in the error log, so the
-  harness accepts either order for an error that arrives up to six cycles before a clearing write.
 - `make formal` covers nine units (`doc/test_plan.rst`). The arbiter's and write-back buffer's progress
   bounds count only cycles in which they advance, no proof shows that an ownership request is accepted
-  in the end, and that the cache raises its leaving-line flag from a line's invalidation until its event,
-  which the exposed-load rule needs, is not proved.
+  in the end or that a claimed line reaches its claimant, and that the cache raises its leaving-line
+  flag from a line's invalidation until its event, which the exposed-load rule needs, is not proved.
 - `syn/config.mk` raises the flow's SYNTH_MEMORY_MAX_BITS to 6,144, because the load queue's 5,568-bit
   entry payload is a flop array with many read ports.

@@ -99,59 +99,40 @@ A stale table can give a unit port a budget that is looser than the top-level po
 
 ### Results
 
-The table gives the latest layout of each unit with `make pnr UNITS=<unit>`, one layout at a time. Every
-run used the committed `unit_budgets.txt`, which `make budgets` measured on the netlist of the `make
-synth` run of 8d82586 (127,417 um2, 758,186 cells, worst setup slack 56.6 ps at WC), so the budgets
-predate the changes to the value table's hit (DR-32) and to the ownership requests. The four small units
-ran on the RTL of 8d82586, gl_at on 9b84e1c, and the rest on d239463. All of them timed the macros with
-the typical library at both corners, before the per-corner copies. The budget check flags this table on
-the netlist of `make synth` on 54a6495: gl_ldq's `i_disp` has 480 ps, where `i_disp_ld_pred_used` and
-`i_disp_ld_pred_value` reach it with 1,170.6 ps. `make pnr` therefore stops until `make budgets` has
-measured the table again. Slack is in ps, and area in um2.
+The table gives the latest layout of each unit with `make pnr UNITS=<unit>`, one layout at a time, with
+the per-corner macro libraries. gl_regs, gl_vpf, gl_l2if, gl_stq and gl_mshr ran on 7335ad8, with the
+budgets that `make budgets` measured on the netlist of the `make synth` run of 8e9da4f, whose RTL of
+those five units is that of the release (6955369). gl_sbuf and gl_ldq ran on 6506778, with the budgets
+of the release's own `make synth` (128,193.0 um2, 764,092 cells, worst setup slack 110.1 ps at WC). The
+budget check passed before both runs. Slack is in ps, and area in um2.
 
 | unit | size | cells | macros | area | setup WC | setup BC | hold WC | hold BC | DRC | routed | measured by, or reason |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gl_agu | whole | 34,524 | 0 | 5,003.1 | 117.9 | 443.6 | 36.8 | 23.6 | 0 | yes | `make pnr UNITS=gl_agu` |
-| gl_l2if | whole | 5,084 | 0 | 629.6 | 840.6 | 1,206.5 | 61.0 | 34.0 | 0 | yes | `make pnr UNITS=gl_l2if` |
-| gl_vpf | whole | 5,388 | 0 | 705.1 | 10.6 | 159.6 | 43.1 | 34.6 | 0 | yes | `make pnr UNITS=gl_vpf` |
-| gl_regs | whole | 8,788 | 0 | 1,200.1 | 64.7 | 105.5 | 26.8 | 21.1 | 0 | yes | `make pnr UNITS=gl_regs` |
-| gl_at | whole | 29,505 after synthesis | 8 | | -19.5 after global routing | | | | 9,232 after the first pass | no | stopped in the detailed router (below) |
-| gl_vt | whole | 35,677 | 2 | 5,538 | 3.8 after global routing | | | | 1,235 after the third pass | no | stopped in the detailed router (below) |
-| gl_mshr | `MSHRS 2 WBB_ENTRIES 1` | 25,878 | 0 | 3,605.8 | 99.7 | 289.5 | 26.5 | 6.5 | 0 | yes | `make pnr UNITS=gl_mshr`, 33 minutes |
-| gl_stq | `ENTRIES 12` | 24,203 | 0 | 3,116.6 | -48.2 | 239.9 | 32.5 | 33.5 | 0 | yes | `make pnr UNITS=gl_stq`, 41 minutes, misses setup (below) |
-| gl_sbuf | `LINES 2` | | 0 | | | | | | | | not laid out yet |
+| gl_regs | whole | 9,645 | 0 | 1,279.3 | 347.8 | 392.0 | 47.5 | 37.1 | 0 | yes | `make pnr UNITS=gl_regs`, 13 minutes |
+| gl_vpf | whole | 5,317 | 0 | 705.8 | 58.1 | 454.7 | 49.3 | 37.0 | 0 | yes | `make pnr UNITS=gl_vpf`, 11 minutes |
+| gl_l2if | whole | 5,090 | 0 | 631.5 | 863.1 | 1,162.6 | 62.1 | 36.0 | 0 | yes | `make pnr UNITS=gl_l2if`, 7 minutes |
+| gl_mshr | `MSHRS 2 WBB_ENTRIES 1` | 28,371 | 0 | 3,923.7 | 147.5 | 312.4 | 26.0 | 12.9 | 0 | yes | `make pnr UNITS=gl_mshr`, 46 minutes |
+| gl_stq | `ENTRIES 12` | 24,374 | 0 | 3,132.2 | -105.9 | 176.7 | 20.5 | 25.1 | 0 | yes | `make pnr UNITS=gl_stq`, 44 minutes, misses setup (below) |
+| gl_sbuf | `LINES 2` | 25,995 | 0 | 3,307.4 | 16.4 | 262.5 | 68.9 | 34.7 | 0 | yes | `make pnr UNITS=gl_sbuf`, 35 minutes |
+| gl_ldq | `ENTRIES 4` | 19,507 | 0 | 2,310.8 | 13.3 | 288.1 | 31.2 | 32.7 | 0 | yes | `make pnr UNITS=gl_ldq`, 18 minutes |
+| gl_agu | whole | | 0 | | | | | | | | not laid out on this RTL. On 8d82586 it met at both corners (117.9 ps setup at WC with typical macro timing) in 80 minutes and 12.6 GB |
+| gl_at | whole | | 8 | | | | | | | | not laid out again. The second layout, on 9b84e1c, was stopped in the detailed router with 9,232 violations, -19.5 ps at WC after global routing |
+| gl_vt | whole | | 2 | | | | | | | | not laid out on this RTL. The second layout, on d239463, was stopped in the detailed router with 1,235 violations, +3.8 ps at WC after global routing |
 | gl_mdp | `SSIT_DEPTH 256 LFST_DEPTH 16 STQ_SLOTS 24` | | 4 | | | | | | | | not laid out yet |
-| gl_ldq | `ENTRIES 4` | | 0 | | | | | | | | not run: the first try stopped in pin placement, since fixed by a 30% die (below) |
 | gl_dc | `SETS 8` | | 44 | | | | | | | | not laid out yet |
 
-A row without routed figures was stopped before the router finished, for the reason given, and its slack
-is the flow's own estimate after global routing. `make pnr` without `UNITS` lays out every unit in turn,
-and it fails while any row has a negative slack, a DRC violation or an unrouted net.
+`make pnr` without `UNITS` lays out every unit in turn, and it fails while any row has a negative slack,
+a DRC violation or an unrouted net. The units with register-file macros (gl_at, gl_vt) start the
+detailed router with about 10,000 violations around the macros' pins and take an hour or more, and the
+detailed router of gl_at used 11 GB.
 
-The small units take 10 to 15 minutes each at a machine load of 5 to 8, and gl_agu (34,524 cells) took 80
-minutes and 12.6 GB, most of it in the detailed router. gl_agu's router started from 14,720 violations
-and needed six passes to clear them. The units with register-file macros (gl_at, gl_vt) start the router
-with about 10,000 violations around the macros' pins and take an hour or more, and the detailed router
-of gl_at used 11 GB.
-
-gl_vpf has the least margin of the routed units, 10.6 ps at WC. Its worst path runs from
-`i_vt_fill_taken`, which arrives at 1,720 ps, through the drop count to `o_evt_dropped`.
-
-gl_at was laid out twice. In the first layout the predicted value missed its 700 ps by 88.8 ps after
-global routing, on the byte select and sign extension behind the value table's macro. After the change
-of DR-31 it meets, and the only failing endpoint after global routing is `o_pred_valid[1]`, 19.5 ps
-short, on the path from `i_vt_lookup_hit`, whose budget of 1,940 ps was measured before DR-32 moved the
-hit earlier. The detailed router started from 9,232 violations and was stopped in its second pass to
-free the machine for the units below. gl_vt was also laid out twice. The first layout missed by 98.5 ps
-after clock-tree synthesis on `o_lookup_hit`, behind the demand fill (DR-32). The second meets setup and
-hold after global routing, and its router was stopped in its fourth pass with 1,235 violations left.
-
-gl_stq at 12 entries is routed without DRC violations and meets hold, but misses setup by 48.2 ps at WC
-on `o_ls3_fwd`, the forwarded store data, whose budget of 1,870 ps lets it leave only 483 ps after the
-clock. In the whole LSU that output continues through the load queue into the value table's fill and the
-data macros' write mask, the route with the least margin in `make synth` (-15.0 ps at WC on 54a6495,
-with the macros' setup time at 75 ps), so the forwarding
-select has to get faster, or the fill a cycle later, before this unit can close.
+gl_stq at 12 entries is routed without DRC violations and meets hold, but misses setup by 105.9 ps at WC
+on `o_ls3_fwd`, the forwarded store data, whose budget of 1,930 ps lets it leave only 423 ps after the
+clock. Its earlier layout missed by 48.2 ps with a budget of 1,870 ps and typical macro timing. The
+budget takes the worst bit of the port on both sides, and the bit with the longest route through the load
+queue is not the bit with the latest select in the store queue. In `make synth` every route through
+`o_ls3_fwd` has at least 110.1 ps, so the miss comes from the port budget, and a budget per bit would
+be needed to lay this unit out alone.
 
 ### Reduced sizes
 

@@ -143,21 +143,22 @@ is off, so switching it on again needs nothing else.
 Error log
 ---------
 
-An imprecise error is an error response to a request that no instruction waits for: an ownership
-request of the store buffer, a WriteBack or a WriteNC of a committed I/O store. The ownership request of
-an atomic at the ROB head is logged only if a flush cancelled the atomic before it took the error,
-because otherwise the atomic takes the error as a precise access fault (``interface.rst``). The first
-imprecise error sets ERR_STATUS.VALID and records its address and source. Later errors are not recorded
-until software clears VALID. An error reported in the same cycle as the write that clears VALID is
-recorded. The MSHRs report an error two cycles after the response that carries it is on the link, which is
-the WriteBackAck of a WriteBack, the NcAck of a WriteNC, and the Grant or last GrantData beat of an
-ownership request. For example, a WriteBackAck with its error flag in cycle 10 is reported in cycle 12, and
-a read of ERR_STATUS from cycle 13 on sees VALID. The store buffer reports its own ownership errors a
-second time, four cycles after the response, so a write that clears VALID in the third or fourth cycle
+An imprecise error is an error response to a request that no instruction waits for: an ownership request
+of the store buffer, a WriteBack or a WriteNC of a committed I/O store. The ownership request of an atomic
+at the ROB head is logged only if a flush cancelled the atomic before it took the error, because otherwise
+the atomic takes the error as a precise access fault (``interface.rst``). The first imprecise error sets
+ERR_STATUS.VALID and records its address and source. Later errors are not recorded until software clears
+VALID. An error reported in the same cycle as the write that clears VALID is recorded. The MSHRs report an
+error two cycles after the response that carries it is on the link, which is the WriteBackAck of a
+WriteBack, the NcAck of a WriteNC, and the Grant or last GrantData beat of an ownership request. For
+example, a WriteBackAck with its error flag in cycle 10 is reported in cycle 12, and a read of ERR_STATUS
+from cycle 13 on sees VALID. The store buffer reports its own ownership errors a second time, four cycles
+after the response, except for a line whose wait on MSHR 0 a stale completion ended (``spec_store.rst``,
+Ownership errors), which the MSHRs alone report. So a write that clears VALID in the third or fourth cycle
 after the response logs the error again. The ownership error of an atomic that a flush cancelled is
 reported five cycles after its response. ERR_ADDR holds the line's base address for an ownership request
-or a WriteBack and the byte address of the store for a WriteNC. If the store buffer and the MSHRs report an
-error in the same cycle, the store buffer's is recorded.
+or a WriteBack and the byte address of the store for a WriteNC. If the store buffer and the MSHRs report
+an error in the same cycle, the store buffer's is recorded.
 
 ERR_STATUS.PROTOCOL is set by any message that no state of gl_mshr or gl_l2if expects, and stays set
 until it is cleared. Writing 1 to a bit of ERR_STATUS clears it, writing 0 leaves it. If a bit is set

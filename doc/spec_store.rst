@@ -288,14 +288,16 @@ buffer would never empty and every FENCE would wait forever.
 
 The error counts only on an MSHR that asked for ownership. An ownership request that finds a load's or a
 prefetch's ReadShared MSHR for its line waits on that MSHR and claims the line. If that fill carries an
-error, the line keeps its bytes, looks the line up again and sends its own request, whose answer
-decides. A stale request is
-handled the same way. It is told MSHR id 0 (``spec_cache.rst``), and MSHR 0 is also a real MSHR, so the
-fill of MSHR 0 for some other line can reach the store buffer before the stale completion does. The line
-then looks up again and ignores that fill's error. gl_mshr flags both cases with ``o_own_waits`` beside
-``o_own_ready``. A request that waits on another ownership request of its line, such as that of an atomic
-that a flush cancelled, takes that fill's error as its own. The head engine of atomics follows the same
-rule, so an atomic that waited on a load's failed fill, or was stale, is not given an access fault for it.
+error, the line keeps its bytes, looks the line up again and sends its own request, whose answer decides.
+A stale request is handled the same way. It is told MSHR id 0 (``spec_cache.rst``), and MSHR 0 is also a
+real MSHR, so the fill of MSHR 0 for some other line can reach the store buffer before the stale
+completion does. The line then looks up again and ignores that fill's error. gl_mshr flags both cases with
+``o_own_waits`` beside ``o_own_ready``. The reverse also happens, when a stale completion ends a line's
+wait on MSHR 0 before that MSHR's own fill comes back. The line does not take that fill's error. It keeps
+its bytes and asks again, and only the MSHRs report the error. A request that waits on another ownership
+request of its line, such as that of an atomic that a flush cancelled, takes that fill's error as its own.
+The head engine of atomics follows the same rule, so an atomic that waited on a load's failed fill, or was
+stale, is not given an access fault for it.
 
 One weakness of this rule is known. Loads may already have forwarded the discarded bytes from the store
 buffer, so they can commit a value that memory never held, and only the imprecise error reports it.

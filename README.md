@@ -267,9 +267,10 @@ reason. In short:
   L1's rule that a GrantAck goes out before new requests on its MSHR id, and the snoop-order deadlock
   that the rules of the L2 exclude, are not tested against an L2 that holds its channel.
 - The store buffer reports an ownership error a second time four cycles after the response, two cycles
-  after the MSHRs' report, so a write that clears ERR_STATUS.VALID in the third or fourth cycle logs the
-  error twice (`doc/registers.rst`, Error log). The harness matches error reports from the first beat of
-  a response with a slack of six cycles, not with the exact cycles that the error log now specifies.
+  after the MSHRs' report (unless a stale completion ended the line's wait on MSHR 0), so a write that
+  clears ERR_STATUS.VALID in the third or fourth cycle logs the error twice (`doc/registers.rst`, Error
+  log). The harness matches error reports from the first beat of a response with a slack of six cycles,
+  not with the exact cycles that the error log now specifies.
 - Two write-back entries of one line can now be in flight together, when the line was granted again
   under another colour before the first entry's WriteBackAck. `col_alias_random_agent_s8` reaches this
   once, after the first entry's data had arrived, and no test reaches the other order. The marking of a

@@ -759,12 +759,16 @@ module gl_mdp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lfst_slots_distinct);
 
   // Lookup tags differ
+  // An atomic can be looked up on a load lane and the store lane under one tag.
+  // Both lanes then read the same entry and write the same answer, so we allow
+  // that pair when the PCs are equal.
   logic lookup_tags_clash;
   always_comb begin
     lookup_tags_clash = 1'b0;
     for (int a = 0; a < LOOKUP_LANES; a++) begin
       for (int b = a + 1; b < LOOKUP_LANES; b++) begin
-        if (lookup_valid[a] && lookup_valid[b] && (lookup_tag[a] == lookup_tag[b])) begin
+        if (lookup_valid[a] && lookup_valid[b] && (lookup_tag[a] == lookup_tag[b]) &&
+            !((b == STORE_LANE) && (lookup_pc[a] == lookup_pc[b]))) begin
           lookup_tags_clash = 1'b1;
         end
       end

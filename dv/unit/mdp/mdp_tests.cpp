@@ -198,6 +198,8 @@ struct Op {
   unsigned tag = 0;
   unsigned slot = 0;
   unsigned rob = 0;
+  // An atomic's LDQ slot; its STQ slot is in slot
+  unsigned load_slot = 0;
 };
 
 class Front {
@@ -218,6 +220,31 @@ class Front {
     b_.in.dec_st_pc = pc;
     b_.in.dec_st_tag = op.tag;
     return op;
+  }
+
+  // An atomic looked up on a load lane and on the store lane under one tag
+  Op decode_atomic(uint64_t pc, unsigned lane) {
+    Op op{true, pc, next_tag(), 0, 0};
+    b_.in.dec_ld_valid[lane] = true;
+    b_.in.dec_ld_pc[lane] = pc;
+    b_.in.dec_ld_tag[lane] = op.tag;
+    b_.in.dec_st_valid = true;
+    b_.in.dec_st_pc = pc;
+    b_.in.dec_st_tag = op.tag;
+    return op;
+  }
+
+  // Both parts under one ROB id and the lookup's tag. The store part is not
+  // older than its own load lane.
+  void dispatch_atomic(Op &op, unsigned lane) {
+    dispatch_store(op);
+    op.load_slot = ldq_tail_;
+    ldq_tail_ = (ldq_tail_ + 1) % mdp::kLdqDepth;
+    b_.in.disp_ld_valid[lane] = true;
+    b_.in.disp_ld_pc[lane] = op.pc;
+    b_.in.disp_ld_tag[lane] = op.tag;
+    b_.in.disp_ldq_idx[lane] = op.load_slot;
+    b_.in.disp_st_older[lane] = false;
   }
 
   void dispatch_store(Op &op) {
@@ -399,6 +426,7 @@ constexpr uint64_t kStoreB = 0x2400;
 constexpr uint64_t kLoadB = 0x3800;
 constexpr uint64_t kStoreC = 0x5a10;
 constexpr uint64_t kLoadC = 0x7c20;
+constexpr uint64_t kAtomic = 0x4a30;
 
 void test_alloc(Bench &b) {
   Front f(b);
@@ -1172,8 +1200,114 @@ void test_disable_chain(Bench &b) {
   c.expect_released(t[1].slot, true, "the chain resolved");
 }
 
-// Random traffic with flushes, violations, enable changes and resets
-void test_random(Bench &b, uint64_t seed, bool with_resets) {
+// Atomics looked up on load lane 0 or 1 and on the store lane under one decode
+// tag, and dispatched with that tag on both, among loads and stores of their set.
+// Dispatch comes in D+3, D+1 and D+2, so both the decode-tag table and the
+// lookups still in their read stage answer.
+void test_atomic_one_tag(Bench &b) {
+  Front f(b);
+  Check c{b};
+
+  // Untrained, with a younger load on lane 1
+  Op first = f.decode_atomic(kAtomic, 0);
+  Op other = f.decode_load(kLoadC, 1);
+  b.idle(3);
+  f.dispatch_atomic(first, 0);
+  f.dispatch_load(other, 1, true);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait for an atomic of no set");
+  c.expect_wait(1, false, 0, "no wait for a load of no set behind it");
+  c.expect(!b.model().has_pred(first.slot), "no predecessor for an atomic of no set");
+  f.wake(first);
+  b.tick();
+
+  // Set 0, which the atomic joins through a load that ran ahead of it
+  f.train_pair(kStoreA, kLoadA);
+  Op trained = f.decode_atomic(kAtomic, 0);
+  Op ahead = f.decode_load(kLoadA, 1);
+  b.tick();
+  f.dispatch_atomic(trained, 0);
+  f.dispatch_load(ahead, 1, true);
+  b.tick();
+  c.expect_wait(1, false, 0, "no wait on an atomic of no set");
+  f.violate(trained, ahead);
+  f.wake(trained);
+  b.tick();
+  c.expect(b.model().entry_valid(kAtomic) && b.model().entry_id(kAtomic) == 0, "the atomic's PC in set 0");
+
+  // Lane 0, dispatched in D+3 behind a store of the set
+  std::vector<Op> x = f.stores(kStoreA, 1);
+  Op lane0 = f.decode_atomic(kAtomic, 0);
+  b.idle(3);
+  f.dispatch_atomic(lane0, 0);
+  b.tick();
+  c.expect(b.model().has_pred(lane0.slot) && b.model().pred(lane0.slot) == x[0].slot,
+           "the atomic chained behind the store");
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(lane0.slot), "the set to name the atomic");
+  f.load(kLoadA);
+  c.expect_wait(0, true, lane0.slot, "a younger load of the set to wait on the atomic");
+  f.wake(lane0);
+  b.tick();
+  c.expect_released(lane0.slot, false, "the atomic held by the store before it");
+  f.wake(x[0]);
+  b.tick();
+  c.expect_released(x[0].slot, true, "the store released by its address");
+  b.idle(2);
+  c.expect_released(lane0.slot, true, "the atomic resolved behind the store");
+  f.load(kLoadA);
+  c.expect_wait(0, false, 0, "no wait once the atomic has resolved");
+
+  // Lane 1 behind a load of no set, dispatched in D+1 behind a store of the set
+  std::vector<Op> y = f.stores(kStoreA, 1);
+  Op load = f.decode_load(kLoadC, 0);
+  Op lane1 = f.decode_atomic(kAtomic, 1);
+  b.tick();
+  f.dispatch_load(load, 0);
+  f.dispatch_atomic(lane1, 1);
+  b.tick();
+  c.expect_wait(0, false, 0, "no wait for the load of no set ahead of the atomic");
+  c.expect(b.model().has_pred(lane1.slot) && b.model().pred(lane1.slot) == y[0].slot,
+           "the atomic on lane 1 chained behind the store");
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(lane1.slot), "the set to name the atomic on lane 1");
+
+  // Lane 0 with a younger load of the set in its group, dispatched in D+2,
+  // then a store of the set
+  Op grouped = f.decode_atomic(kAtomic, 0);
+  Op behind = f.decode_load(kLoadA, 1);
+  b.idle(2);
+  f.dispatch_atomic(grouped, 0);
+  f.dispatch_load(behind, 1, true);
+  b.tick();
+  c.expect_wait(1, true, grouped.slot, "the younger load of the group to wait on the atomic");
+  c.expect(b.model().has_pred(grouped.slot) && b.model().pred(grouped.slot) == lane1.slot,
+           "the atomic chained behind the atomic before it");
+  std::vector<Op> z = f.stores(kStoreA, 1);
+  b.tick();
+  c.expect(b.model().has_pred(z[0].slot) && b.model().pred(z[0].slot) == grouped.slot,
+           "the store chained behind the atomic");
+
+  // A flush from the last atomic puts the entry back on the atomic before it
+  f.flush_from(grouped, y[0].rob);
+  b.tick();
+  c.expect(b.model().relink(lane1.slot), "the surviving atomic marked");
+  b.tick();
+  c.expect(b.model().lfst_slot(0) == static_cast<int>(lane1.slot), "the entry back on the surviving atomic");
+  f.load(kLoadA);
+  c.expect_wait(0, true, lane1.slot, "a load after the flush to wait on the surviving atomic");
+
+  f.wake(lane1);
+  b.tick();
+  f.wake(y[0]);
+  b.tick();
+  b.idle(2);
+  c.expect_released(lane1.slot, true, "the surviving atomic resolved behind the store");
+  f.load(kLoadA);
+  c.expect_wait(0, false, 0, "no wait once the set has resolved");
+}
+
+// Random traffic with flushes, violations, enable changes and resets, and with
+// atomics when asked
+void test_random(Bench &b, uint64_t seed, bool with_resets, bool with_atomics = false) {
   std::mt19937_64 rng(seed);
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
   auto pick = [&](size_t n) { return static_cast<size_t>(rng() % n); };
@@ -1182,6 +1316,7 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
   // and store 0x1c0004 share one entry.
   const std::vector<uint64_t> load_pcs = {0x1004, 0x1008, 0x100c, 0x3800, 0x7c20, 0x9002, 0x1c0806, 0x44a0, 0x52c8, 0x6060};
   const std::vector<uint64_t> store_pcs = {0x1000, 0x2400, 0x5a10, 0x100e, 0x1c0004, 0x8888};
+  const std::vector<uint64_t> atomic_pcs = {0x4a30, 0x1012};
 
   struct Inst {
     bool store;
@@ -1196,11 +1331,16 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
     bool waiting = false;
     unsigned wait_slot = 0;
     uint64_t ready_since = 0;
+    // Atomics: a store with a load lane, its LDQ slot and the store lane's tag
+    bool atomic = false;
+    unsigned load_slot = 0;
+    unsigned store_tag = 0;
   };
   std::deque<Inst> front;            // decoded, not yet dispatched, program order
   std::deque<Inst> window;           // dispatched, program order
   unsigned tag = 0, rob = 0, ldq_tail = 0, stq_tail = 0, ldq_count = 0, stq_count = 0;
   const uint64_t cycles = 30000;
+  uint64_t atomics = 0, atomics_one_tag = 0;
 
   for (uint64_t n = 0; n < cycles && b.errors() == 0; n++) {
     Inputs &in = b.in;
@@ -1221,6 +1361,27 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
       bool store = false;
       unsigned count = 1 + pick(3);
       for (unsigned k = 0; k < count; k++) {
+        // An atomic takes a load lane and the store lane, mostly under one tag
+        if (with_atomics && !store && loads < 2 && chance(0.15)) {
+          Inst inst{true, atomic_pcs[pick(atomic_pcs.size())], tag, b.cycle()};
+          tag = (tag + 1) % mdp::kDecTags;
+          inst.atomic = true;
+          inst.store_tag = inst.tag;
+          if (chance(0.25)) {
+            inst.store_tag = tag;
+            tag = (tag + 1) % mdp::kDecTags;
+          }
+          in.dec_ld_valid[loads] = true;
+          in.dec_ld_pc[loads] = inst.pc;
+          in.dec_ld_tag[loads] = inst.tag;
+          in.dec_st_valid = true;
+          in.dec_st_pc = inst.pc;
+          in.dec_st_tag = inst.store_tag;
+          loads++;
+          store = true;
+          front.push_back(inst);
+          continue;
+        }
         bool is_store = !store && (loads == 2 || chance(0.4));
         if (!is_store && loads == 2) break;
         Inst inst{is_store, is_store ? store_pcs[pick(store_pcs.size())] : load_pcs[pick(load_pcs.size())], tag,
@@ -1261,16 +1422,34 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
         Inst inst = front[k];
         if (inst.decoded + 1 + pick(2) > b.cycle()) break;
         if (inst.store && (group_store || stq_count + 1 > mdp::kStqDepth)) break;
-        if (!inst.store && (group_loads == 2 || ldq_count + group_loads + 1 > mdp::kLdqDepth)) break;
+        bool takes_load = !inst.store || inst.atomic;
+        if (takes_load && (group_loads == 2 || ldq_count + group_loads + 1 > mdp::kLdqDepth)) break;
         if (inst.store) group_store = true;
-        if (!inst.store) group_loads++;
+        if (takes_load) group_loads++;
         group.push_back(inst);
       }
     }
     unsigned lane = 0;
     for (Inst &inst : group) {
       inst.rob = rob++;
-      if (inst.store) {
+      if (inst.atomic) {
+        inst.slot = stq_tail;
+        inst.load_slot = (ldq_tail + lane) % mdp::kLdqDepth;
+        in.disp_st_valid = true;
+        in.disp_st_pc = inst.pc;
+        in.disp_st_tag = inst.store_tag;
+        in.disp_stq_idx = inst.slot;
+        in.disp_st_rob = inst.rob & 0xff;
+        in.disp_ld_valid[lane] = true;
+        in.disp_ld_pc[lane] = inst.pc;
+        in.disp_ld_tag[lane] = inst.tag;
+        in.disp_ldq_idx[lane] = inst.load_slot;
+        lane++;
+        if (!flush) {
+          atomics++;
+          if (inst.store_tag == inst.tag) atomics_one_tag++;
+        }
+      } else if (inst.store) {
         inst.slot = stq_tail;
         in.disp_st_valid = true;
         in.disp_st_pc = inst.pc;
@@ -1286,11 +1465,15 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
         lane++;
       }
     }
-    // Older-store bits: a load is younger than the group's store if it follows it
+    // Older-store bits: a load is younger than the group's store if it follows
+    // it, and an atomic's store part is not older than its own load lane
     lane = 0;
     bool store_seen = false;
     for (Inst &inst : group) {
-      if (inst.store) {
+      if (inst.atomic) {
+        in.disp_st_older[lane++] = false;
+        store_seen = true;
+      } else if (inst.store) {
         store_seen = true;
       } else {
         in.disp_st_older[lane++] = store_seen;
@@ -1358,9 +1541,10 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
         load.waiting = false;
       }
     }
+    // The LDQ drops the wait of an atomic, which runs at the ROB head
     for (unsigned lane = 0, k = 0; k < group.size(); k++) {
-      if (group[k].store) continue;
-      if (b.out.wait[lane] && !flush) {
+      if (group[k].store && !group[k].atomic) continue;
+      if (!group[k].atomic && b.out.wait[lane] && !flush) {
         group[k].waiting = true;
         group[k].wait_slot = b.out.wait_idx[lane];
         group[k].ready_since = b.cycle();
@@ -1379,8 +1563,9 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
           if (!tail_set_st) stq_tail = inst.slot;
           tail_set_st = true;
           stq_count--;
-        } else {
-          if (!tail_set_ld) ldq_tail = inst.slot;
+        }
+        if (!inst.store || inst.atomic) {
+          if (!tail_set_ld) ldq_tail = inst.atomic ? inst.load_slot : inst.slot;
           tail_set_ld = true;
           ldq_count--;
         }
@@ -1392,7 +1577,8 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
         if (inst.store) {
           stq_tail = (stq_tail + 1) % mdp::kStqDepth;
           stq_count++;
-        } else {
+        }
+        if (!inst.store || inst.atomic) {
           ldq_tail = (ldq_tail + 1) % mdp::kLdqDepth;
           ldq_count++;
         }
@@ -1402,12 +1588,17 @@ void test_random(Bench &b, uint64_t seed, bool with_resets) {
     }
 
     for (size_t k = 0; k < retire; k++) {
-      if (window.front().store) {
-        stq_count--;
-      } else {
-        ldq_count--;
-      }
+      if (window.front().store) stq_count--;
+      if (!window.front().store || window.front().atomic) ldq_count--;
       window.pop_front();
+    }
+  }
+
+  if (with_atomics) {
+    std::printf("atomics dispatched %llu, under one tag %llu\n", static_cast<unsigned long long>(atomics),
+                static_cast<unsigned long long>(atomics_one_tag));
+    if (atomics_one_tag == 0 || atomics_one_tag == atomics) {
+      b.fail("a random run without atomics under one tag and under two");
     }
   }
 }
@@ -1444,8 +1635,10 @@ int main(int argc, char **argv) {
       {"rewind_dispatch", [&] { test_rewind_dispatch(bench); }},
       {"train_flush", [&] { test_train_flush(bench); }},
       {"disable_chain", [&] { test_disable_chain(bench); }},
+      {"atomic_one_tag", [&] { test_atomic_one_tag(bench); }},
       {"random", [&] { test_random(bench, seed, false); }},
       {"random_reset", [&] { test_random(bench, seed, true); }},
+      {"random_atomic", [&] { test_random(bench, seed, true, true); }},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

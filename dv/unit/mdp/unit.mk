@@ -37,11 +37,14 @@ MDU_TESTS := \
   rewind_dispatch:1 \
   train_flush:1 \
   disable_chain:1 \
+  atomic_one_tag:1 \
   random:1 \
   random:2 \
   random:3 \
   random_reset:4 \
-  random_reset:5
+  random_reset:5 \
+  random_atomic:6 \
+  random_atomic:7
 
 MDU_COMMON_FLAGS := --cc --exe --build -j $(MDU_JOBS) --top-module gl_mdp \
   -GCLEAR_PERIOD=$(MDU_CLEAR_PERIOD) \

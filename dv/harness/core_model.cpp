@@ -855,6 +855,7 @@ void CoreModel::choose_dispatch(const LsuOutputs &now, LsuInputs &in) {
       in.disp_st_rl = uop.rec.rl;
       in.disp_st_pc = uop.rec.pc;
       in.disp_st_dec_tag = static_cast<uint8_t>(uop.st_tag);
+      if (load && uop.st_tag == uop.ld_tag) stats_.atomics_one_tag_dispatched++;
     }
 
     if (uop.ld_tag >= 0) predictions_.erase(static_cast<uint8_t>(uop.ld_tag));
@@ -910,10 +911,17 @@ void CoreModel::choose_decode(LsuInputs &in) {
     }
     if (is_store) {
       store = true;
-      uop.st_tag = next_dec_tag_;
-      next_dec_tag_ = (next_dec_tag_ + 1) % DEC_TAGS;
-      predictions_.erase(static_cast<uint8_t>(uop.st_tag));
-      lookups_.erase(static_cast<uint8_t>(uop.st_tag));
+      if (is_atomic(uop) && chance(config_.atomic_one_tag_rate)) {
+        // The load lane's lookup and prediction are kept under the shared tag
+        uop.st_tag = uop.ld_tag;
+        stats_.atomics_one_tag++;
+      } else {
+        if (is_atomic(uop)) stats_.atomics_two_tags++;
+        uop.st_tag = next_dec_tag_;
+        next_dec_tag_ = (next_dec_tag_ + 1) % DEC_TAGS;
+        predictions_.erase(static_cast<uint8_t>(uop.st_tag));
+        lookups_.erase(static_cast<uint8_t>(uop.st_tag));
+      }
       in.dec_st_valid = true;
       in.dec_st_pc = uop.rec.pc;
       in.dec_st_tag = static_cast<uint8_t>(uop.st_tag);
@@ -1279,6 +1287,9 @@ std::string CoreModel::summary() const {
   text << "cycles " << s.cycles << " committed " << s.committed << " (trace " << s.committed_trace
        << ", loads " << s.committed_loads << ", stores " << s.committed_stores << ", atomics "
        << s.committed_atomics << ")\n";
+  if (config_.atomic_one_tag_rate > 0)
+    text << "atomics under one decode tag: looked up " << s.atomics_one_tag << ", dispatched "
+         << s.atomics_one_tag_dispatched << ", looked up under two tags " << s.atomics_two_tags << "\n";
   text << "predictions received " << s.predictions_received << " used " << s.predictions_used
        << " wrong " << s.predictions_wrong << ", committed trace loads " << s.trace_loads
        << " with a used prediction " << s.predictions_used_committed << "\n";

@@ -180,6 +180,9 @@ struct CoreConfig {
   double commit_stall_rate = 0.0;
   double issue_shuffle_rate = 0.0;
   double use_prediction_rate = 1.0;
+  // Chance that an atomic is looked up and dispatched on a load lane and the store lane under one
+  // decode tag instead of one tag for each lane
+  double atomic_one_tag_rate = 0.0;
 
   // Chance that a load issues as soon as its base is ready, ahead of older
   // store addresses, instead of waiting for them
@@ -211,6 +214,9 @@ struct CoreStats {
   uint64_t committed_loads = 0;
   uint64_t committed_stores = 0;
   uint64_t committed_atomics = 0;
+  uint64_t atomics_one_tag = 0;
+  uint64_t atomics_one_tag_dispatched = 0;
+  uint64_t atomics_two_tags = 0;
   uint64_t committed_trace = 0;
   uint64_t trace_loads = 0;
   uint64_t predictions_received = 0;

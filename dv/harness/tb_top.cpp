@@ -122,6 +122,7 @@ struct Options {
   unsigned interrupt_sweep = 0;
   double early_loads = -1;  // below 0: 0.5 in trace runs and random directed lists, else 0
   double issue_shuffle = 0;
+  double atomic_one_tag = 0;  // chance that an atomic is looked up on both lanes under one decode tag
   unsigned alu_latency = 1;
   unsigned dispatch_delay_min = 3;
   unsigned dispatch_delay_max = 3;
@@ -207,6 +208,7 @@ struct Options {
                "  core:   --flush-rate P --backpressure P --window N --reset-at CYCLE --reset-cycles N\n"
                "          --max-cycles N --watchdog N --interrupt-sweep N --early-loads P\n"
                "          --issue-shuffle P --alu-latency N --dispatch-delay MIN[:MAX] --build-bits N\n"
+               "          --atomic-one-tag --atomic-one-tag-rate P\n"
                "  vm:     --satp bare|sv39|sv48 --page 4k|2m|1g --pa-offset X --clear-a --clear-d --priv m|s|u\n"
                "          --invalid-pages N --tlb-latency MIN:MAX --tlb-ready P --switch SYMBOL:satp|priv\n"
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
@@ -222,7 +224,8 @@ struct Options {
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
                "          flushed_atomic_errors, error_log_entries, error_log_lag, ldq_peak, stq_peak, walks,\n"
                "          fills_in_flight_max, read_shared, writebacks_in_flight_max, satp_switches,\n"
-               "          satp_switch_walks, flush_rounds, store_drain_max)\n");
+               "          satp_switch_walks, flush_rounds, store_drain_max, atomics_one_tag,\n"
+               "          atomics_one_tag_dispatched, atomics_two_tags)\n");
   std::exit(2);
 }
 
@@ -263,7 +266,7 @@ Options parse(int argc, char **argv) {
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
                      key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads" ||
                      key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe" ||
-                     key == "counter-probe";
+                     key == "counter-probe" || key == "atomic-one-tag";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -378,6 +381,8 @@ Options parse(int argc, char **argv) {
         if (options.dispatch_delay_max < options.dispatch_delay_min) usage("--dispatch-delay needs MIN:MAX with MIN <= MAX");
       }
       else if (key == "issue-shuffle") options.issue_shuffle = std::stod(value);
+      else if (key == "atomic-one-tag") options.atomic_one_tag = 1.0;
+      else if (key == "atomic-one-tag-rate") options.atomic_one_tag = std::stod(value);
       else if (key == "build-bits") options.build_bits = int(parse_number(value));
       else if (key == "flush-rate") options.flush_rate = std::stod(value);
       else if (key == "backpressure") options.backpressure = std::stod(value);
@@ -456,6 +461,8 @@ Options parse(int argc, char **argv) {
     }
   }
   if (options.elf.empty() == options.directed.empty()) usage("give either --elf/--log or --directed");
+  if (options.atomic_one_tag > 0 && options.elf.empty())
+    usage("--atomic-one-tag and --atomic-one-tag-rate need a program");
   if (!options.elf.empty() && options.log.empty()) usage("--elf needs --log");
   if (options.release_agent && options.agent) usage("--release-agent and --agent are two agents for one slot");
   if ((options.release_agent || !options.agent_symbols.empty()) && options.elf.empty())
@@ -2135,6 +2142,9 @@ bool run_count(const std::string &name, const CoreStats &core, const RvwmoStats 
   else if (name == "interrupts") value = double(core.flushes_interrupt);
   else if (name == "agent_writes") value = double(agent.agent_writes);
   else if (name == "sc_retries") value = double(core.sc_retries);
+  else if (name == "atomics_one_tag") value = double(core.atomics_one_tag);
+  else if (name == "atomics_one_tag_dispatched") value = double(core.atomics_one_tag_dispatched);
+  else if (name == "atomics_two_tags") value = double(core.atomics_two_tags);
   else return false;
   return true;
 }
@@ -2490,6 +2500,7 @@ int main(int argc, char **argv) {
       core_config.decode_to_dispatch = options.dispatch_delay_min;
       core_config.decode_to_dispatch_max = options.dispatch_delay_max;
       core_config.issue_shuffle_rate = options.issue_shuffle;
+      core_config.atomic_one_tag_rate = options.atomic_one_tag;
       core_config.satp = privilege.satp;
       core_config.priv = uint8_t(privilege.priv);
       core_config.sum = privilege.sum;

@@ -556,6 +556,8 @@ void VpModel::dispatch(const LsuInputs &in, const LsuOutputs &out) {
 // Lookups: the instance's position among every instance of its PC since reset gives the address
 // for each recent version of the entry, whichever version the design had written by then
 void VpModel::lookup(const LsuInputs &in) {
+  // The store lane's tag is retired before the load lanes record theirs, because an atomic can be
+  // looked up on a load lane and the store lane under one tag
   if (in.dec_st_valid) lookups_.erase(in.dec_st_tag);
   for (unsigned lane = 0; lane < DEC_LOADS; lane++) {
     if (!in.dec_ld_valid[lane]) continue;

@@ -61,6 +61,21 @@ class Bench {
     return tag_++ % 32;
   }
 
+  // Lookup of an atomic on load lane 0 and the store lane under one decode tag
+  uint8_t lookup_one_tag(uint64_t pc) {
+    LsuInputs in{};
+    in.rob_head = next_rob_;
+    in.dec_ld_valid[0] = true;
+    in.dec_ld_pc[0] = pc;
+    in.dec_ld_size[0] = 3;
+    in.dec_ld_tag[0] = tag_;
+    in.dec_st_valid = true;
+    in.dec_st_pc = pc;
+    in.dec_st_tag = tag_;
+    step(in, ready());
+    return tag_++ % 32;
+  }
+
   void run_load(uint64_t pc, uint64_t va, bool predict = false, uint64_t value = 0) {
     uint8_t tag = lookup(pc);
     idle();
@@ -380,6 +395,23 @@ int main() {
     results.push_back({right ? "prediction beside a load of the same index and another key"
                              : "prediction that counts a load of the same index and another key",
                        !right, bench.failures() + (counted ? 0 : 1)});
+  }
+
+  // Atomic looked up on a load lane and the store lane under one tag, answered three cycles later
+  for (bool right : {true, false}) {
+    Bench bench;
+    train(bench);
+    uint8_t tag = bench.lookup_one_tag(PC);
+    bench.idle();
+    bench.idle();
+    LsuOutputs out = bench.ready();
+    out.pred_valid[0] = true;
+    out.pred_tag[0] = tag;
+    out.pred_value[0] = bench.memory(right ? BASE + 72 : BASE + 80);
+    bench.step(LsuInputs{}, out);
+    results.push_back({right ? "prediction for a lookup on a load lane and the store lane under one tag"
+                             : "wrong prediction for a lookup on a load lane and the store lane under one tag",
+                       !right, bench.failures()});
   }
 
   // Address-table sweep after reset

@@ -1828,6 +1828,27 @@ Atomics and I/O
      - ``prog_amo_ops_agent``, ``prog_atomics_agent``
 
        No property. The agent's timing is the L2 model's.
+   * - An atomic looked up on a load lane and the store lane under one decode tag and dispatched with
+       that tag on both lanes (``interface.rst``, Decode lookup and prediction)
+     - ``prog_amo_ops_one_tag``, ``prog_atomics_one_tag``, and the same with the agent, flushes and
+       backpressure (``_agent``). The core model counts the atomics it looked up under one tag
+       (``atomics_one_tag``), dispatched under one tag (``atomics_one_tag_dispatched``) and looked up
+       under two (``atomics_two_tags``), and an atomic that a flush sends back counts again.
+       ``--atomic-one-tag`` gives every atomic one tag, so the first two must reach the atomics of the
+       program's QEMU trace (1,152 and 2,913 by ``make programs-check``) and the third must stay 0.
+       ``prog_amo_ops_one_tag_mdp0`` and ``prog_amo_ops_one_tag_vp0_vpf0_mdp1`` run ``amo_ops`` the same
+       way in the build without the store-set predictor and in the build with only it. All six pass
+       (``make tb-tests``).
+
+       No property.
+   * - Atomics under one decode tag mixed with atomics under two
+     - ``rnd_atomic_one_tag_churn`` (``vt_set_churn`` with agent writes, flushes and loads issued early)
+       and ``rnd_atomic_one_tag_head`` (``head_atomic_miss`` with interrupts at the ROB head and the
+       agent). With ``--atomic-one-tag-rate 0.5`` each atomic takes one tag or two at even odds, and
+       both forms must be seen (``atomics_one_tag``, ``atomics_two_tags``). Both pass (``make
+       tb-tests``).
+
+       No property.
    * - LR/SC loops that succeed under snoop traffic, with the hold-off checked
      - ``prog_lrsc_snoop``
 

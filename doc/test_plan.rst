@@ -1697,6 +1697,12 @@ cycles once every older store up to that one has an address.
      - ``random``, ``random_reset``
 
        Property ``c_violation_during_training``.
+   * - An atomic looked up on load lane 0 or 1 and on the store lane under one decode tag, among loads
+       and stores of its set, dispatched in D+1 to D+3 with that tag on both lanes, and a flush that puts
+       the entry back on such an atomic
+     - ``atomic_one_tag``, and ``random_atomic`` (seeds 6 and 7, one tag or two per atomic, with resets)
+
+       No property. The bench's model checks every output in every cycle.
    * - A load that violates once and then waits, at the top level, and a build without ``MDP_EN``
      - ``ss_once``, ``ss_merge``, ``ss_late_*``, ``ss_once_mdp0``, ``ss_late_mdp0``
 
@@ -1806,9 +1812,8 @@ The figures come from the core model, the predictor model and the link:
        Properties ``c_counter_read``, and ``c_flush_miss_in_ls4`` for the flush in LS4 (reached by
        ``ls4_miss_flush`` and ``dir_random_miss_flush``).
 
-In ``make tb-tests`` every one of these tests passes except ``head_atomic_interrupt``,
-``head_atomic_interrupt_agent`` and ``lrsc_evict_interrupt``, in which the assertion ``a_lookup_held`` of
-gl_sbuf_amo fails after interrupts of atomics at the ROB head (``known_failures.txt``).
+In ``make tb-tests`` every one of these tests passes except ``lrsc_evict`` and ``lrsc_evict_interrupt``,
+which miss their target ``sc_retries>=40`` (``known_failures.txt``).
 
 Atomics and I/O
 ~~~~~~~~~~~~~~~

@@ -238,13 +238,7 @@ class Front {
   // older than its own load lane.
   void dispatch_atomic(Op &op, unsigned lane) {
     dispatch_store(op);
-    op.load_slot = ldq_tail_;
-    ldq_tail_ = (ldq_tail_ + 1) % mdp::kLdqDepth;
-    b_.in.disp_ld_valid[lane] = true;
-    b_.in.disp_ld_pc[lane] = op.pc;
-    b_.in.disp_ld_tag[lane] = op.tag;
-    b_.in.disp_ldq_idx[lane] = op.load_slot;
-    b_.in.disp_st_older[lane] = false;
+    op.load_slot = take_load_slot(op, lane, false);
   }
 
   void dispatch_store(Op &op) {
@@ -261,14 +255,20 @@ class Front {
   // Lane 1 only with lane 0 and after it; a store in the same group counts as
   // older when asked
   void dispatch_load(Op &op, unsigned lane = 0, bool store_older = false) {
-    op.slot = ldq_tail_;
     op.rob = rob_++;
+    op.slot = take_load_slot(op, lane, store_older);
+  }
+
+  // The next LDQ slot, dispatched on this lane
+  unsigned take_load_slot(const Op &op, unsigned lane, bool store_older) {
+    unsigned slot = ldq_tail_;
     ldq_tail_ = (ldq_tail_ + 1) % mdp::kLdqDepth;
     b_.in.disp_ld_valid[lane] = true;
     b_.in.disp_ld_pc[lane] = op.pc;
     b_.in.disp_ld_tag[lane] = op.tag;
-    b_.in.disp_ldq_idx[lane] = op.slot;
+    b_.in.disp_ldq_idx[lane] = slot;
     b_.in.disp_st_older[lane] = store_older;
+    return slot;
   }
 
   void wake(const Op &store) {

@@ -112,8 +112,8 @@ bench (dc, mshr and l2if on the cache-cluster bench, mdp on the store-set bench)
 goes through ccache with a fixed number of Verilator output files, so a row recompiles only the C++ that
 its changed line reaches, and a top-level row builds only the harness that its test runs on.
 
-`.ci/run` passed on the release from a clean clone and with an empty HOME, on the 8-core machine with a
-layout beside it, in 29 minutes (1,761 s). The mutant rows took 620 s of it.
+`.ci/run` passed on the release from a clean clone and with an empty HOME, on the 8-core machine, in 21
+minutes (1,251 s). The mutant rows took 365 s of it.
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -130,11 +130,12 @@ cycles instead of 2^20 (`ss_clear`).
 
 ## Results
 
-This README describes release 1.1 of Gladiolus-LSU, the RTL of commit 6955369. Later commits change only
-the testbench's lists, the documents and the unit port budgets. The table gives every target of the
-requirements beside its measured figure and the make target that measured it. `make ci` ran on 6955369,
-`make synth`, `make gls` and `make model` on its RTL, and the layouts on the commits named below the
-layout table.
+This README describes release 1.1 of Gladiolus-LSU. Its synthesized RTL is that of commit 6955369. Later
+commits change the testbench, the documents, the unit port budgets and one assertion of gl_mdp, which sits
+outside synthesis (gl_mdp.sv read with SYNTHESIS defined is the same text as at 6955369). The table gives
+every target of the requirements beside its measured figure and the make target that measured it. `make
+ci` ran on 6785542, `make synth`, `make gls` and `make model` on the RTL of 6955369, and the layouts on
+the commits named below the layout table.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
@@ -143,7 +144,7 @@ layout table.
 | Stores per cycle on the same stream | 1 | 1.000 (`perf_bank_stream`) | `make test` |
 | Fill bandwidth, streaming misses, L2 at 30 cycles | at least 80% of 32 B/cycle | 84.2%, 26.9 B/cycle (`perf_fill_bw_rotate`), and 83.8% on the cache-cluster bench (`bw_stream_miss`) | `make test` |
 | Committed loads with a used prediction, strided-array kernels | at least 40% on each | met on 11 of 21 kernels, 0.00% to 98.23% (table below), and not met by `vp_pf_stride64` | `make test` |
-| Correct used predictions, all trace runs | at least 99.5% | 99.73% (556,047 of 557,535 in 219 runs) | `make test` |
+| Correct used predictions, all trace runs | at least 99.5% | 99.73% (559,810 of 561,302 in 227 runs) | `make test` |
 | Correct used predictions, each kernel | at least 99.5% | not met by 3 kernels: `vp_stride_nest_hu16` 70.49% (43 of 61), `vp_stride_nest_w8` 94.02% (4,006 of 4,261) and `vp_stride_sum_h64` 92.50% (37 of 40). Not measured on `vp_stride_sum_b64` and `vp_pf_stride64`, which make no used prediction | `make test` |
 | Predictor area (gl_at, gl_vt, gl_vpf) | at most 10% of the LSU | 9.27% (11,877.2 of 128,193.0 um2) | `make synth` |
 | Setup at 425 MHz before placement, WC, macros timed slow | no negative slack | +110.1 ps worst, no failing endpoint | `make synth` |
@@ -157,17 +158,16 @@ layout table.
 | Lint and elaboration | clean | 8 builds clean in Verilator `-Wall` and slang, 6 units clean at their layout sizes, 53 files in Verible format, 8 builds without latch, loop or driver fault | `make lint`, `make elab` |
 | Netlist from X through reset, and a top-level test on the netlist | every control output known, test passes | every control output known through resets of 8 and 1 cycles, and `dir_smoke` and `vp_stride_sum_d8` pass | `make gls` |
 
-`.ci/run` passed on 6506778 (the RTL of 6955369) from a clean clone with an empty HOME in 29 minutes
-(1,761 s), beside a layout on six cores, and `make ci` passed on 6955369. Its `make test` ran 397 tests:
-384 passed, none failed unexpectedly, and 13 are the expected failures of `dv/tests/known_failures.txt`,
-each of which failed only on the figures listed for it. The count covers the top-level list on nine
-harnesses (the eight builds and the short store-set clear, 313 tests), the cache-cluster bench (62) and
-the store-set bench (22). The predictor unit bench (17 tests), the store-set bench at its layout size
-(22) and the predictor model's self-check passed as well and are not in the count. The 219 trace runs
-counted 5,848 store-load violations and 54,826 exposed-load flushes, and the RVWMO checker accepted every
-committed load. Every counter of the register block is read through the register port at the end of
-every run and compared with the harness's own count of its port event, or bounded where the event is
-internal (`doc/test_plan.rst`).
+`.ci/run` passed on 6785542 from a clean clone with an empty HOME in 21 minutes (1,251 s). Its `make test`
+ran 408 tests: 395 passed, none failed unexpectedly, and 13 are the expected failures of
+`dv/tests/known_failures.txt`, each of which failed only on the figures listed for it. The count covers
+the top-level list on nine harnesses (the eight builds and the short store-set clear, 321 tests), the
+cache-cluster bench (62) and the store-set bench (25). The predictor unit bench (17 tests), the store-set
+bench at its layout size (25) and the predictor model's self-check passed as well and are not in the
+count. The 227 trace runs counted 6,114 store-load violations and 56,375 exposed-load flushes, and the
+RVWMO checker accepted every committed load. Every counter of the register block is read through the
+register port at the end of every run and compared with the harness's own count of its port event, or
+bounded where the event is internal (`doc/test_plan.rst`).
 
 | Kernel | Used predictions | Kernel | Used predictions |
 | --- | --- | --- | --- |
@@ -279,6 +279,15 @@ reason. In short:
   of the same line both owe a read of the same half, the snoop's read clears the eviction's. The
   assertion can miss that case but cannot fire on legal traffic. The top-level misaligned-atomic tests
   use word atomics only.
+- The core model looks up every atomic on a load lane and on the store lane, under one decode tag or two
+  (`--atomic-one-tag`, `--atomic-one-tag-rate`). The forms that look an atomic up on one lane alone, which
+  `doc/interface.rst` also allows, are not tested, and how often a one-tag atomic took load lane 1 at the
+  top level was not counted. The store-set bench looks up one-tag atomics on both load lanes
+  (`atomic_one_tag`, `make unit-mdp`).
+- No test checks that `a_lookup_tags_differ` of gl_mdp still fires on an illegal lookup, two load lanes
+  under one tag or a load lane and the store lane under one tag with different PCs. A probe on a copy of
+  the bench showed it firing in both cases and staying quiet for one-tag atomics on either load lane. The
+  probe is not in the tree.
 - `make pnr` fails, so the requirements' release criterion of a passing layout is not met. Six of the
   twelve units are routed without DRC violations and meet setup and hold at WC and BC: gl_regs, gl_vpf
   and gl_l2if whole, and gl_mshr, gl_sbuf and gl_ldq at their reduced sizes.

@@ -40,11 +40,12 @@ COV_PREFIX_unit-vp := vp_
 .PHONY: cov-report cov-force $(addprefix cov-data-,$(COV_BENCHES))
 
 # The control file is rewritten only when the exclusions move, so that the benches that read it
-# rebuild only then
+# rebuild only then. The harness builds' own make remakes it too, so each make writes a temporary
+# file of its own and renames it into place
 $(COV_CONTROL): $(COV_EXCLUSIONS) cov-force
 	@mkdir -p $(dir $@)
-	@cd $(COV_ROOT) && awk -f $(COV_DIR)/exclude.awk $(COV_EXCLUSIONS) > $@.tmp
-	@if cmp -s $@.tmp $@; then rm $@.tmp; else mv $@.tmp $@; fi
+	@tmp=$@.tmp.$$$$; cd $(COV_ROOT) && awk -f $(COV_DIR)/exclude.awk $(COV_EXCLUSIONS) > $$tmp && \
+	  if cmp -s $$tmp $@; then rm $$tmp; else mv $$tmp $@; fi
 
 # A unit bench's data files of an earlier run go before it runs
 $(addprefix cov-data-,$(COV_BENCHES)):

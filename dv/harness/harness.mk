@@ -78,7 +78,8 @@ tb_build_serial = $(if $(1),$(MAKE) --no-print-directory -j$(TB_BUILD_SIDE) -f $
 harnesses:
 	@$(call tb_build_serial,$(foreach variant,$(TB_VARIANTS),$(call tb_bin,$(variant))))
 
-tb-harnesses:
+# The parent make writes the coverage sources before the harness builds' make starts and reads them
+tb-harnesses: $(TB_COVER_SOURCES)
 	@$(call tb_build_serial,$(foreach variant,$(filter $(TB_VARIANTS),$(TB_USED)),$(call tb_bin,$(variant))))
 
 define TB_RULE

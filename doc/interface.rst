@@ -568,6 +568,9 @@ Register access
      - 1, 64
      - Read data, in the cycle after the read.
 
+The write bit, address and write data are ignored while ``i_reg_valid`` is low, and ``i_reg_wdata`` is
+ignored on a read.
+
 The registers are listed in ``doc/registers.rst`` and in ``sw/gl_lsu_regs.h``. That document also gives
 what a read or a write includes when it meets the events of a counter or an error in the same cycle
 (Access, Error log and Event counters).

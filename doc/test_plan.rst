@@ -433,6 +433,44 @@ the second and fail the run.
      - ``stride_scale_w24`` with predictions and prefetches in flight, branch flushes and backpressure,
        and a reset at cycle 9,000.
 
+Error log and the idle payload
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``--err-poll`` the testbench reads ERR_STATUS whenever the port is free. When VALID is set it reads
+ERR_ADDR and ERR_INFO and then writes the bits it read back to ERR_STATUS, which clears them. Each entry
+must be the first imprecise error reported since the clear before it, with its address and source.
+
+``--err-other-writes`` holds each logged error a little longer. After ERR_ADDR and ERR_INFO are read, CTRL
+is written with the value it holds, and ERR_ADDR, ERR_INFO, BUILD and one unlisted address are written
+with all ones (the unlisted address is 0x028, 0x0f8, 0x178, 0x208, 0x408, 0x808 or 0xff8, in turn). Each
+of these writes has bit 0 set and must change nothing, because a later error is not recorded until VALID
+is cleared. ERR_STATUS, ERR_ADDR and ERR_INFO are then read again, and the run fails unless VALID is still
+set and the address and source are unchanged. The figure ``error_log_holds`` counts these checks.
+
+``--reg-junk`` drives random write data in every cycle that carries no write, and a random write bit and
+address in every cycle in which ``i_reg_valid`` is low. Half of those addresses name a listed register, so
+an idle cycle often looks like a write to it. ``interface.rst`` has the register block ignore all of it.
+The figure ``reg_junk_writes`` counts the idle cycles shaped as a write to a listed register, and
+``error_log_junk_cycles`` counts the cycles with write data bit 0 set and no write between a read that
+found VALID and the clear. Junk that cleared VALID would lose the logged error, and the next entry would
+then fail the first-error check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it runs
+   * - ``audit_errlog_other_writes``
+     - The ``random`` directed list with an error on about 20% of the WriteBackAcks and ``--err-other-writes``,
+       with at least 100 entries and 100 holds.
+   * - ``audit_errlog_idle_payload``
+     - The same with an error on about half of the WriteBackAcks and ``--reg-junk`` instead, with at least 200
+       entries and 200 junk cycles while an error was held.
+   * - ``audit_reg_probe_junk``
+     - ``audit_reg_probe`` with ``--reg-junk``. CTRL and the counters are read at the end of the run as in
+       every run, after at least 300 idle cycles shaped as writes.
+
 Translation across reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

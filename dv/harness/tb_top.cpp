@@ -177,6 +177,11 @@ struct Options {
   bool err_poll = false;
   bool reg_probe = false;
 
+  // Writes of bit 0 to other registers while the error log holds an error, and a random payload on
+  // every cycle of the register port that carries no write
+  bool err_other_writes = false;
+  bool reg_junk = false;
+
   // The predictor counters written at power-on and read in the next cycle
   bool counter_probe = false;
 
@@ -214,7 +219,7 @@ struct Options {
                "          --asid N --global --reset-remap --reset-invalid-pages N --reset-on-walk\n"
                "          --tlb-answer-at-reset --sum 0|1 --mxr 0|1 --walk-access-fault VA --alias-groups SYMBOL:N\n"
                "  regs:   --ctrl-at CYCLE:VALUE --reg-traffic --counter-at CYCLE:NAME:VALUE --counter-reads\n"
-               "          --err-poll --reg-probe --counter-probe\n"
+               "          --err-poll --err-other-writes --reg-probe --counter-probe --reg-junk\n"
                "  tests:  --ops N --lines N --window-loads FROM:TO --verbose --trace-line PA\n"
                "          --target FIGURE>=VALUE|FIGURE<=VALUE\n"
                "          (lpc, lpc_window, spc_window, fill_bw, fill_bw_pct, load_to_use, violations,\n"
@@ -222,7 +227,8 @@ struct Options {
                "          pred_latency, vp_coverage, vp_accuracy and the vp_ counts\n"
                "          of the predictor model, stores, atomics, flushes, interrupts, agent_writes,\n"
                "          refetches, head_flush_requests, flush_misses, sc_retries, ownership_error_faults,\n"
-               "          flushed_atomic_errors, error_log_entries, error_log_lag, ldq_peak, stq_peak, walks,\n"
+               "          flushed_atomic_errors, error_log_entries, error_log_lag, error_log_holds,\n"
+               "          error_log_junk_cycles, reg_junk_writes, ldq_peak, stq_peak, walks,\n"
                "          fills_in_flight_max, read_shared, writebacks_in_flight_max, satp_switches,\n"
                "          satp_switch_walks, flush_rounds, store_drain_max, atomics_one_tag,\n"
                "          atomics_one_tag_dispatched, atomics_two_tags)\n");
@@ -266,7 +272,8 @@ Options parse(int argc, char **argv) {
                      key == "check-holdoff" || key == "reg-traffic" || key == "global" || key == "reset-remap" ||
                      key == "reset-on-walk" || key == "tlb-answer-at-reset" || key == "counter-reads" ||
                      key == "error-wback-behind-own" || key == "err-poll" || key == "reg-probe" ||
-                     key == "counter-probe" || key == "atomic-one-tag";
+                     key == "counter-probe" || key == "atomic-one-tag" || key == "err-other-writes" ||
+                     key == "reg-junk";
     if (equals != std::string::npos) {
       value = key.substr(equals + 1);
       key = key.substr(0, equals);
@@ -301,6 +308,8 @@ Options parse(int argc, char **argv) {
       } else if (key == "error-wback-behind-own") options.wback_error_behind_own = true;
       else if (key == "protocol-error-at") options.protocol_error_at = parse_number(value);
       else if (key == "err-poll") options.err_poll = true;
+      else if (key == "err-other-writes") options.err_other_writes = true;
+      else if (key == "reg-junk") options.reg_junk = true;
       else if (key == "reg-probe") options.reg_probe = true;
       else if (key == "counter-probe") options.counter_probe = true;
       else if (key == "vp-range") {
@@ -475,6 +484,7 @@ Options parse(int argc, char **argv) {
     usage("--counter-at and --counter-reads go without --reg-traffic, which writes the counters itself");
   if (options.err_poll && (options.reg_traffic || options.counter_reads || options.reset_at))
     usage("--err-poll goes without --reg-traffic, --counter-reads and --reset-at, which use the port or clear the log");
+  if (options.err_other_writes && !options.err_poll) usage("--err-other-writes needs --err-poll");
   if (options.reg_probe && (options.reg_traffic || options.reset_at))
     usage("--reg-probe goes without --reg-traffic and --reset-at");
   if (options.counter_probe && (options.reg_traffic || options.reset_at || options.counter_reads))
@@ -3041,18 +3051,57 @@ int main(int argc, char **argv) {
   ErrorLogWatch error_log;
   bool error_poll_busy = false;
   bool error_follow_up = false;
+  bool error_held = false;
   uint64_t error_status = 0;
   bool irq_at[8] = {};
+
+  // With --err-other-writes a logged error is held through writes with bit 0 set to registers that
+  // such a write leaves alone, and it must read the same afterwards. CTRL gets the value it holds, so
+  // the run goes on as without them
+  const uint16_t hold_unlisted[] = {0x028, 0x0f8, 0x178, 0x208, 0x408, 0x808, 0xff8};
+  uint64_t logged_addr = 0;
+  uint64_t logged_info = 0;
+  uint64_t holds_started = 0;
+  uint64_t error_holds = 0;
+  auto hold_error = [&]() {
+    const uint64_t ones = ~uint64_t{0};
+    uint16_t unlisted = hold_unlisted[holds_started++ % (sizeof hold_unlisted / sizeof hold_unlisted[0])];
+    write(REG_CTRL, ctrl_queued);
+    for (uint16_t addr : {uint16_t(REG_ERR_ADDR), uint16_t(REG_ERR_INFO), uint16_t(REG_BUILD), unlisted})
+      write(addr, ones);
+    std::string after = " after writes to CTRL, ERR_ADDR, ERR_INFO, BUILD and " + hex(unlisted);
+    read(REG_ERR_STATUS, [&, after](uint64_t value) {
+      if (!(value & 1)) failures.fail(cycle, "error log", "ERR_STATUS.VALID cleared" + after);
+    });
+    read(REG_ERR_ADDR, [&, after](uint64_t value) {
+      if (value != logged_addr)
+        failures.fail(cycle, "error log", "ERR_ADDR went from " + hex(logged_addr) + " to " + hex(value) + after);
+    });
+    read(REG_ERR_INFO, [&, after](uint64_t value) {
+      if (value != logged_info)
+        failures.fail(cycle, "error log", "ERR_INFO went from " + hex(logged_info) + " to " + hex(value) + after);
+      error_holds++;
+    });
+  };
+
   auto poll_error_log = [&]() {
     if (error_follow_up) {
       error_follow_up = false;
       if (error_status & 1) {
-        read(REG_ERR_ADDR, [&](uint64_t value) { error_log.address(value); });
-        read(REG_ERR_INFO, [&](uint64_t value) { error_log.info(value); });
+        read(REG_ERR_ADDR, [&](uint64_t value) {
+          error_log.address(value);
+          logged_addr = value;
+        });
+        read(REG_ERR_INFO, [&](uint64_t value) {
+          error_log.info(value);
+          logged_info = value;
+        });
+        if (options.err_other_writes) hold_error();
       }
       port.write(REG_ERR_STATUS, error_status & 3, [&](uint64_t written, uint64_t bits) {
         error_log.cleared(written, bits);
         error_poll_busy = false;
+        error_held = false;
       });
       return;
     }
@@ -3061,10 +3110,19 @@ int main(int argc, char **argv) {
       check_read(REG_ERR_STATUS, taken, status);
       error_log.status(taken, status, irq_at[taken % 8], failures);
       error_status = status;
+      error_held = (status & 1) != 0;
       error_follow_up = (status & 3) != 0;
       if (!error_follow_up) error_poll_busy = false;
     });
   };
+
+  // With --reg-junk every cycle that carries no write drives random write data, and every cycle with
+  // i_reg_valid low also drives a random address and write bit. Half of those addresses name a listed
+  // register, so that an idle cycle looks like a write to it
+  std::vector<uint16_t> listed_addrs = {REG_CTRL, REG_ERR_STATUS, REG_ERR_ADDR, REG_ERR_INFO, REG_BUILD};
+  for (unsigned counter = 0; counter < COUNTERS; counter++) listed_addrs.push_back(counter_addr(counter));
+  uint64_t junk_writes = 0;
+  uint64_t junk_while_held = 0;
 
   dut->i_clk = 1;
   dut->i_rst_n = 0;
@@ -3209,6 +3267,20 @@ int main(int argc, char **argv) {
     dut->i_reg_write = port.write_valid();
     dut->i_reg_addr = port.addr();
     dut->i_reg_wdata = port.wdata();
+    if (options.reg_junk) {
+      uint64_t junk = rng();
+      uint64_t pick = rng();
+      if (!port.write_valid()) {
+        dut->i_reg_wdata = junk;
+        if (!in_reset && (junk & 1) && error_held) junk_while_held++;
+      }
+      if (!port.valid()) {
+        bool listed = pick & 2;
+        dut->i_reg_write = pick & 1;
+        dut->i_reg_addr = listed ? listed_addrs[(pick >> 8) % listed_addrs.size()] : uint16_t((pick >> 8) & 0xfff);
+        if (!in_reset && listed && (pick & 1)) junk_writes++;
+      }
+    }
     dut->i_clk = 0;
     dut->eval();
     read_core(*dut, settled);
@@ -3511,6 +3583,17 @@ int main(int argc, char **argv) {
     std::printf("error log: %" PRIu64 " ERR_STATUS reads, %" PRIu64 " entries checked, %" PRIu64 " clears, %" PRIu64
                 " decided by the lag of a flushed atomic's error\n",
                 error_log.reads(), error_log.logged(), error_log.clears(), error_log.lag_decided());
+  if (options.err_other_writes)
+    std::printf("error log: error_log_holds=%" PRIu64 ", each logged error read again after writes with bit 0 set "
+                "to CTRL, ERR_ADDR, ERR_INFO, BUILD and an unlisted address\n",
+                error_holds);
+  if (options.reg_junk)
+    std::printf("register port: reg_junk_writes=%" PRIu64 " idle cycles driven as writes to listed registers\n",
+                junk_writes);
+  if (options.reg_junk && options.err_poll)
+    std::printf("error log: error_log_junk_cycles=%" PRIu64 " cycles with write data bit 0 set and no write while "
+                "the log held an error\n",
+                junk_while_held);
   if (options.tlb_answer_at_reset && mid_reset_done && tlb.stats().answered_at_reset == 0)
     failures.fail(cycle, "tlb", "no walk was in flight to answer at the mid-run reset");
   if (options.counter_reads)
@@ -3583,6 +3666,18 @@ int main(int argc, char **argv) {
     if (target.figure == "error_log_entries" || target.figure == "error_log_lag") {
       known = options.err_poll;
       value = double(target.figure == "error_log_entries" ? error_log.logged() : error_log.lag_decided());
+    }
+    if (target.figure == "error_log_holds") {
+      known = options.err_other_writes;
+      value = double(error_holds);
+    }
+    if (target.figure == "reg_junk_writes") {
+      known = options.reg_junk;
+      value = double(junk_writes);
+    }
+    if (target.figure == "error_log_junk_cycles") {
+      known = options.reg_junk && options.err_poll;
+      value = double(junk_while_held);
     }
     if (target.figure == "satp_switches" || target.figure == "satp_switch_walks") {
       known = true;

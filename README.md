@@ -112,8 +112,8 @@ bench (dc, mshr and l2if on the cache-cluster bench, mdp on the store-set bench)
 goes through ccache with a fixed number of Verilator output files, so a row recompiles only the C++ that
 its changed line reaches, and a top-level row builds only the harness that its test runs on.
 
-`.ci/run` passed on the release from a clean clone and with an empty HOME, on the 8-core machine, in 20
-minutes (1,183 s). The mutant rows took 332 s of it.
+`.ci/run` passed on the release from a clean clone and with an empty HOME, on the 8-core machine, in 25
+minutes (1,486 s). The mutant rows took 487 s of it.
 
 Spike is not served by the package registries used here, so QEMU user mode (`qemu-riscv64` from
 Debian's `qemu-user`) stands in for it. Its per-instruction CPU-state log supplies the commit trace that
@@ -134,7 +134,7 @@ This README describes release 1.1 of Gladiolus-LSU. Its synthesized RTL is that 
 commits change the testbench, the documents, the unit port budgets and one assertion of gl_mdp, which sits
 outside synthesis (gl_mdp.sv read with SYNTHESIS defined is the same text as at 6955369). The table gives
 every target of the requirements beside its measured figure and the make target that measured it. `make
-ci` ran on a849e02, `make synth`, `make gls` and `make model` on the RTL of 6955369, and the layouts on
+ci` ran on 8873161, `make synth`, `make gls` and `make model` on the RTL of 6955369, and the layouts on
 the commits named below the layout table.
 
 | Figure | Requirement | Measured | Target |
@@ -158,16 +158,17 @@ the commits named below the layout table.
 | Lint and elaboration | clean | 8 builds clean in Verilator `-Wall` and slang, 6 units clean at their layout sizes, 53 files in Verible format, 8 builds without latch, loop or driver fault | `make lint`, `make elab` |
 | Netlist from X through reset, and a top-level test on the netlist | every control output known, test passes | every control output known through resets of 8 and 1 cycles, and `dir_smoke` and `vp_stride_sum_d8` pass | `make gls` |
 
-`.ci/run` passed on a849e02 from a clean clone with an empty HOME in 20 minutes (1,183 s). Its `make test`
-ran 408 tests: 395 passed, none failed unexpectedly, and 13 are the expected failures of
+`.ci/run` passed on 8873161 from a clean clone with an empty HOME in 25 minutes (1,486 s). Its `make test`
+ran 411 tests: 398 passed, none failed unexpectedly, and 13 are the expected failures of
 `dv/tests/known_failures.txt`, each of which failed only on the figures listed for it. The count covers
-the top-level list on nine harnesses (the eight builds and the short store-set clear, 321 tests), the
+the top-level list on nine harnesses (the eight builds and the short store-set clear, 324 tests), the
 cache-cluster bench (62) and the store-set bench (25). The predictor unit bench (17 tests), the store-set
 bench at its layout size (25) and the predictor model's self-check passed as well and are not in the
 count. The 227 trace runs counted 6,114 store-load violations and 56,375 exposed-load flushes, and the
 RVWMO checker accepted every committed load. Every counter of the register block is read through the
 register port at the end of every run and compared with the harness's own count of its port event, or
-bounded where the event is internal (`doc/test_plan.rst`).
+bounded where the event is internal (`doc/test_plan.rst`). The error log is also read while other
+registers are written with bit 0 set and while the port carries a random payload on its idle cycles.
 
 | Kernel | Used predictions | Kernel | Used predictions |
 | --- | --- | --- | --- |

@@ -272,6 +272,9 @@ reason. In short:
   clears ERR_STATUS.VALID in the third or fourth cycle logs the error twice (`doc/registers.rst`, Error
   log). The harness matches error reports from the first beat of a response with a slack of six cycles,
   not with the exact cycles that the error log now specifies.
+- `audit_errlog_idle_payload` sees a log cleared by the idle payload only through the first-error check
+  of a later entry, because the poll holds each logged error for about four cycles. The error-log tests
+  run only on the default build.
 - Two write-back entries of one line can now be in flight together, when the line was granted again
   under another colour before the first entry's WriteBackAck. `col_alias_random_agent_s8` reaches this
   once, after the first entry's data had arrived, and no test reaches the other order. The marking of a
